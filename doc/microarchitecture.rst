@@ -1,0 +1,443 @@
+Microarchitecture
+=================
+
+The slice is built from seven units joined by valid/ready handshakes, credits and fixed-latency
+pipelines. The tag pipeline (T0 to T4) never stalls: an op that enters T0 leaves T4 four cycles
+later, and a unit that receives an op from T4 must take it in that cycle. Every queue that a
+pipeline stage writes into has room reserved before the op enters T0, so no stall propagates back
+into a RAM pipeline. Signal names start with the sending unit (``fe_`` front, ``tp_`` tag pipe,
+``rp_`` replacement, ``ms_`` MSHR, ``wb_`` write-back buffer, ``dt_`` data, ``rg_`` registers).
+
+Geometry and parameters
+-----------------------
+
+The top level ``akg_slc`` takes five parameters. The Makefile selects the build.
+
+======================  ========  ========  ========
+parameter               large     small     formal
+======================  ========  ========  ========
+``WAYS``                16        8         8
+``SETS``                2048      1024      4
+``MSHRS``               32        16        4
+``WBUFS``               16        8         2
+``PARTS``               4         2         2
+======================  ========  ========  ========
+
+A line address is bits 39:6 of the byte address. Its low ``SET_W = log2(SETS)`` bits are the set
+and the rest is the tag (``TAG_W = 34 - SET_W``). Ways are grouped in fours (``GROUPS = WAYS / 4``),
+and group g holds ways 4g to 4g+3.
+
+RAMs
+----
+
+Every RAM is an instance of ``akg_ram_sp`` (single port) or ``akg_ram_1r1w`` (one read and one
+write port). An address presented with its enable in cycle c gives read data in cycle c+2. A write
+in cycle c is seen by a read presented in cycle c+1. In the two-port RAM a read and a write of the
+same row in one cycle return the old row. The behavioral models provide ``flip_bit``, ``poke`` and
+``peek`` for the testbench and are left out of synthesis, where arrays over 4,096 bits map onto
+the platform's SRAM macros.
+
+=============================  ========  ==========  =====================  ====================
+RAM                            unit      type        large                  small
+=============================  ========  ==========  =====================  ====================
+tag, one per way               tagpipe   single      2048 x 62              1024 x 64
+replacement state              repl      1R1W        2048 x 35              1024 x 18
+data bank 0 and bank 1         data      single      32768 x 288 each       8192 x 288 each
+MSHR line buffer, two halves   mshr      1R1W        32 x 256 each          16 x 256 each
+write-back data                wbuf      1R1W        16 x 512               8 x 512
+read data buffer               front     1R1W        64 x 512               64 x 512
+write data buffer              front     1R1W        64 x 576               64 x 576
+=============================  ========  ==========  =====================  ====================
+
+Error codes
+-----------
+
+A tag entry holds ``{dirty, valid, tag}`` and is protected by an extended Hamming code
+(``akg_secded_enc`` and ``akg_secded_dec``) with 6 check bits, giving 31 bits in the large build
+and 32 in the small one. Each tag RAM row holds two such copies, copy 0 in the low bits. A data
+row holds four 64-bit words, each followed by its 8 check bits, word 0 in the low bits. The code
+places data bit i at the i-th codeword position that is not a power of two, starting at 3, and
+the last check bit is the parity of the whole word.
+
+Tag pipeline timing
+-------------------
+
+======  ======  ============================================================================
+stage   cycle   work
+======  ======  ============================================================================
+T0      c       arbitration; tag and state RAM addresses; a fill's tag write
+T1      c+1     RAM access; ``tp_t1_line`` to the MSHR and write-back CAMs
+T2      c+2     tag SECDED correction and copy select; CAM results ``ms_t2_*``, ``wb_t2_*``;
+                state parity and permutation check
+T3      c+3     way compare, pending-way mask, hazards against older commits; victim choice
+T4/D0   c+4     commit; data op; MSHR, write-back, state and tag-write updates
+D1      c+5     data RAM access
+D2      c+6     data SECDED correction; ``ms_dt_fill_*`` for a fill committed at D0
+D3      c+7     ``dt_ret_*`` for a read hit committed at D0
+======  ======  ============================================================================
+
+T0 grants, in priority order, a fill op, then a front op. T0 is left empty (a bubble) in a cycle
+in which an op at T4 writes a tag, in the cycle after a write hit commits, for k-1 cycles after a
+fill with k targets commits, and once for each pulse of ``dt_hold_req``. A bubble reaches akg_data
+four cycles later as a cycle with no data op, in which both banks, the WDB read port and the return
+port are free for queued work. A fill is never
+granted in a cycle in which T4 writes a tag, because the fill writes its own tag at T0.
+
+Front ops and replay
+--------------------
+
+The front offers one op at a time on ``fe_op_*`` and holds it until ``tp_op_ready``. Ops are
+offered in issue queue order. Exactly one ``tp_cmt_valid`` report is made for every front op that
+reaches T4, in issue order. A report with ``tp_cmt_replay`` cancels the op and every younger front
+op still in T0 to T3, including one taken in that same cycle; no report is made for those. The
+front then offers the replayed entry again. With ``tp_cmt_park`` it waits until it has seen
+``tp_unpark`` since the report (an unpark in the same cycle counts). The tag pipe parks an op only
+when no MSHR is free, and pulses ``tp_unpark`` when it grants a fill, which frees an entry at its
+T4, so the parked op commits right behind that fill. An op whose ``fe_kill`` bit is set when it is
+at T3 has failed a protocol check: it changes nothing and is reported as committed.
+
+Data ops
+--------
+
+The tag pipe sends at most one data op per cycle at T4, and akg_data must accept it.
+
+===========  =========================================================================================
+kind         action in akg_data
+===========  =========================================================================================
+READ         Read both half-lines of (set, way); return the line on ``dt_ret_*`` to the RDB slot,
+             SLVERR on a half with an uncorrectable word.
+WRITE        Read the WDB slot; write its strobed bytes into the touched half-lines, by
+             read-modify-write for a half that is not fully strobed; return a write completion.
+             SLVERR and no write if the read of an RMW is uncorrectable.
+EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with all
+             strobes set, and ``dt_wb_poison`` if a word is uncorrectable.
+WTHRU        Read the WDB slot and pass data and strobes to the write-back entry.
+FWD          Read write-back entry ``tp_dop_wbuf`` through ``dt_wb_rd_*`` and return the line.
+FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, apply the write targets
+             in order over the line, write both half-lines of (set, way) unless ``tp_dop_noalloc``,
+             then return the line to every read target and a completion to every write target.
+             With an error response, write nothing and return the response to every target.
+RESP         Return ``tp_dop_resp`` to the slot without touching the array (read or write by
+             ``tp_dop_write``).
+RETIRE       Reserved for retire ops.
+===========  =========================================================================================
+
+akg_data lands writes to a row in commit order. A read of a row that has a write pending returns
+the merged data. Writes, fills and queued returns use the bank and port cycles that data ops leave
+free. akg_data pulses ``dt_hold_req`` whenever queued work needs a cycle that the ops already in
+flight will not leave free, so no queued item can be starved by a stream of read hits. The return port carries one item per cycle. A read hit returns in D3 unless an
+older item is still queued, so the read-hit latency of 9 cycles from the AR handshake holds on an
+idle slice.
+
+MSHR entries
+------------
+
+An entry is allocated at T4 with its reserved way and first target. A fetching entry sends one
+fetch on ``ms_fetch_*`` (a line-aligned INCR of two beats with ARID equal to the entry) and
+collects both beats in its line buffer. An entry allocated for a full-line write needs no fetch.
+When its line is complete (or at once without a fetch) the entry raises ``ms_fill_valid``. It takes
+merges until its fill is granted (``ms_t2_closed`` from then on) and holds at most four targets.
+The fill commits at T4, which frees the entry; the descriptor and the line reach akg_data on
+``ms_dt_fill_*`` exactly two cycles later. The line buffer row is not rewritten before it has been
+read for that fill.
+
+Write-back entries
+------------------
+
+An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. It then
+writes the line to memory (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison bit)
+and frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
+its B response it offers a completion with memory's code on ``wb_dt_cmp_*`` and frees when akg_data
+takes it. A fetch whose line matches an outstanding AW waits for that write's B response.
+``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived.
+
+Unit interface
+--------------
+
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| signal               | width        | from    | to          | meaning                                                                                  |
++======================+==============+=========+=============+==========================================================================================+
+| fe_op_valid          | 1            | front   | tagpipe     | A line op is offered at T0                                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_qid            | QID_W        | front   | tagpipe     | Issue queue entry of the op                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_write          | 1            | front   | tagpipe     | Write op (else read)                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_line           | LINE_W       | front   | tagpipe     | Line address, bits 39:6                                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_part           | PART_W       | front   | tagpipe     | Requester partition                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_alloc_part     | PART_W       | front   | tagpipe     | Partition that allocates (stash partition for a stash write)                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_stash          | 1            | front   | tagpipe     | Stash write                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_slot           | SLOT_W       | front   | tagpipe     | RDB slot (read) or WDB slot (write)                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_half           | 2            | front   | tagpipe     | Half-lines the op touches                                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_op_half_full      | 2            | front   | tagpipe     | Half-lines whose 32 strobes are all set (writes)                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_kill              | QDEPTH       | front   | tagpipe     | Per issue queue entry, op cancelled by a failed protocol check; sampled for the op at T3 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_op_ready          | 1            | tagpipe | front       | The offered op enters T0 this cycle                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_cmt_valid         | 1            | tagpipe | front       | A front op leaves T4 (commit or replay)                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_cmt_qid           | QID_W        | tagpipe | front       | Its issue queue entry                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_cmt_replay        | 1            | tagpipe | front       | The op and every younger front op are cancelled; re-issue from this entry                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_cmt_park          | 1            | tagpipe | front       | With replay, re-issue only after tp_unpark                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_unpark            | 1            | tagpipe | front       | A parked op may issue (pulse, may precede or follow the park)                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| init_done            | 1            | top     | front, regs | Tag, state and data initialization walks have finished                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_ret_valid         | 1            | data    | front       | Read data or a write completion returns (no backpressure)                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_ret_write         | 1            | data    | front       | Write completion (else read data)                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_ret_slot          | SLOT_W       | data    | front       | RDB slot (read) or WDB slot (write)                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_ret_resp          | 4            | data    | front       | Response per half-line, [1:0] low half, [3:2] high half; writes use [1:0]                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_ret_data          | LINE_BITS    | data    | front       | Whole line for a read                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wdb_rd_valid      | 1            | data    | front       | WDB read request                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wdb_rd_slot       | SLOT_W       | data    | front       | WDB slot to read                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_rd_data       | LINE_BITS    | front   | data        | WDB data, two cycles after the request                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_rd_strb       | 64           | front   | data        | WDB byte strobes, two cycles after the request                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_err_valid         | 1            | front   | regs        | Error event                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_err_code          | ERR_W        | front   | regs        | Error class                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_err_addr          | ADDR_W       | front   | regs        | Address of the request                                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_rd_valid       | 1            | tagpipe | repl        | An op (front, fill) enters T0 and reads the set state                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_rd_set         | SET_W        | tagpipe | repl        | Its set                                                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_t3_group_mask  | GROUPS       | tagpipe | repl        | Groups the allocating partition may use, for the op at T3                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_t3_rsv         | WAYS         | tagpipe | repl        | Reserved ways of the set at T3, older commits included                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rp_t3_victim_valid   | 1            | repl    | tagpipe     | A group is available (else no allocation), at T3                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rp_t3_victim_way     | WAY_W        | repl    | tagpipe     | Bottom way of the selected group, at T3                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rp_t3_err            | 1            | repl    | tagpipe     | Parity or permutation error found at T2; the set was reset to way order                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_upd_valid      | 1            | tagpipe | repl        | The op at T4 commits (state written back)                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_upd_promote    | 1            | tagpipe | repl        | Promote tp_rp_upd_way (hit, or fill that merged a read)                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_upd_way        | WAY_W        | tagpipe | repl        | Way promoted                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_upd_alloc      | 1            | tagpipe | repl        | Allocating miss: counter moves past the group selected at T3                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rp_init_done         | 1            | repl    | tagpipe     | State initialization walk finished                                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_t1_valid          | 1            | tagpipe | mshr, wbuf  | Lookup address valid at T1                                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_t1_line           | LINE_W       | tagpipe | mshr, wbuf  | Line address at T1                                                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_t2_hit            | 1            | mshr    | tagpipe     | An active entry holds the line (registered, T2)                                          |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_t2_idx            | MSHR_W       | mshr    | tagpipe     | That entry                                                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_t2_closed         | 1            | mshr    | tagpipe     | Its fill op has been granted                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_t2_full           | 1            | mshr    | tagpipe     | It holds four targets                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_t2_has_read       | 1            | mshr    | tagpipe     | It holds a read target                                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_t2_noalloc        | 1            | mshr    | tagpipe     | It is a non-allocating read entry                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_t2_rsv            | WAYS         | mshr    | tagpipe     | Ways of the T1 set reserved by active entries                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_free_valid        | 1            | mshr    | tagpipe     | A free entry exists (allocations up to the previous cycle counted)                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_free_idx          | MSHR_W       | mshr    | tagpipe     | A free entry                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_valid    | 1            | tagpipe | mshr        | Allocate entry at T4                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_idx      | MSHR_W       | tagpipe | mshr        | Entry (ms_free_idx)                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_line     | LINE_W       | tagpipe | mshr        | Line                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_way      | WAY_W        | tagpipe | mshr        | Reserved way                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_noalloc  | 1            | tagpipe | mshr        | Non-allocating read entry (no way)                                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_fetch    | 1            | tagpipe | mshr        | Fetch the line (0 for a full-line write)                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_write    | 1            | tagpipe | mshr        | First target is a write                                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_alloc_slot     | SLOT_W       | tagpipe | mshr        | First target's slot                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_merge_valid    | 1            | tagpipe | mshr        | Add a target at T4                                                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_merge_idx      | MSHR_W       | tagpipe | mshr        | Entry                                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_merge_write    | 1            | tagpipe | mshr        | Target is a write                                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_ms_merge_slot     | SLOT_W       | tagpipe | mshr        | Target's slot                                                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fill_valid        | 1            | mshr    | tagpipe     | An entry requests its fill op                                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fill_idx          | MSHR_W       | mshr    | tagpipe     | Entry                                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fill_line         | LINE_W       | mshr    | tagpipe     | Line                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fill_way          | WAY_W        | mshr    | tagpipe     | Reserved way                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fill_dirty        | 1            | mshr    | tagpipe     | Entry holds a write target                                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fill_resp         | 2            | mshr    | tagpipe     | Fetch response (OKAY, or the error to return)                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fill_noalloc      | 1            | mshr    | tagpipe     | Non-allocating entry                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_fill_grant        | 1            | tagpipe | mshr        | The requested fill enters T0 this cycle                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_fill_cmt_valid    | 1            | tagpipe | mshr        | A fill op commits at T4 (entry freed)                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_fill_cmt_idx      | MSHR_W       | tagpipe | mshr        | Its entry                                                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_cmt_promote       | 1            | mshr    | tagpipe     | Entry tp_fill_cmt_idx merged a read (combinational)                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_cmt_ntgt          | 3            | mshr    | tagpipe     | Entry tp_fill_cmt_idx target count (combinational)                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_valid     | 1            | mshr    | data        | Fill descriptor, two cycles after tp_fill_cmt_valid                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_ntgt      | 3            | mshr    | data        | Target count                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_tgt_write | 4            | mshr    | data        | Target is a write, target 0 in bit 0                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_tgt_slot  | 4*SLOT_W     | mshr    | data        | Target slots, target 0 in the low bits                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_resp      | 2            | mshr    | data        | Fetch response                                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_data      | LINE_BITS    | mshr    | data        | Line from the line buffer                                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fetch_valid       | 1            | mshr    | wbuf        | Fetch request                                                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fetch_idx         | MSHR_W       | mshr    | wbuf        | Entry, used as ARID                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fetch_line        | LINE_W       | mshr    | wbuf        | Line                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fetch_ready       | 1            | wbuf    | mshr        | Fetch accepted                                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ms_r_valid        | 1            | wbuf    | mshr        | R beat from memory (no backpressure)                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ms_r_idx          | MSHR_W       | wbuf    | mshr        | Entry (RID)                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ms_r_last         | 1            | wbuf    | mshr        | RLAST (second beat, bytes 32 to 63)                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ms_r_data         | BEAT_W       | wbuf    | mshr        | RDATA                                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ms_r_resp         | 2            | wbuf    | mshr        | RRESP                                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_t2_hit            | 1            | wbuf    | tagpipe     | An entry holds the line (registered, T2)                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_t2_idx            | WBUF_W       | wbuf    | tagpipe     | That entry                                                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_t2_fwd            | 1            | wbuf    | tagpipe     | It holds the whole line and its data has arrived                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_free_valid        | 1            | wbuf    | tagpipe     | A free entry exists (allocations up to the previous cycle counted)                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_free_idx          | WBUF_W       | wbuf    | tagpipe     | A free entry                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_wb_alloc_valid    | 1            | tagpipe | wbuf        | Allocate entry at T4                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_wb_alloc_idx      | WBUF_W       | tagpipe | wbuf        | Entry (wb_free_idx)                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_wb_alloc_line     | LINE_W       | tagpipe | wbuf        | Line                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_wb_alloc_wthru    | 1            | tagpipe | wbuf        | Write-through (else eviction)                                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_wb_alloc_slot     | SLOT_W       | tagpipe | wbuf        | WDB slot of a write-through                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_valid         | 1            | tagpipe | data        | Data op at T4 (D0), no backpressure                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_kind          | DOP_W        | tagpipe | data        | Kind                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_set           | SET_W        | tagpipe | data        | Set                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_way           | WAY_W        | tagpipe | data        | Way                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_slot          | SLOT_W       | tagpipe | data        | RDB or WDB slot                                                                          |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_write         | 1            | tagpipe | data        | Front op is a write (for RESP)                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_half          | 2            | tagpipe | data        | Half-lines touched                                                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_half_full     | 2            | tagpipe | data        | Half-lines fully strobed                                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_resp          | 2            | tagpipe | data        | Response for RESP, or a fill's fetch response                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_mshr          | MSHR_W       | tagpipe | data        | MSHR entry of a fill                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_wbuf          | WBUF_W       | tagpipe | data        | Write-back entry of an eviction, write-through or forward                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_noalloc       | 1            | tagpipe | data        | Fill of a non-allocating entry                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_hold_req          | 1            | data    | tagpipe     | Request one T0 bubble (pulse per bubble)                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_init_done         | 1            | data    | top         | Data initialization walk finished                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_valid          | 1            | data    | wbuf        | Line data for an entry                                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_idx            | WBUF_W       | data    | wbuf        | Entry                                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_data           | LINE_BITS    | data    | wbuf        | Data                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_strb           | 64           | data    | wbuf        | Byte strobes (all set for an eviction)                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_poison         | 1            | data    | wbuf        | Uncorrectable data, written back with AWUSER poison                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (priority over the W channel)                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_rd_idx         | WBUF_W       | data    | wbuf        | Entry                                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_rd_data        | LINE_BITS    | wbuf    | data        | Entry data, two cycles after the request                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_cmp_valid      | 1            | wbuf    | data        | Write-through completion                                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_cmp_slot       | SLOT_W       | wbuf    | data        | Its WDB slot                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_cmp_resp       | 2            | wbuf    | data        | Memory's B response                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_cmp_ready      | 1            | data    | wbuf        | Completion taken                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_init_done         | 1            | tagpipe | top         | Tag initialization walk finished                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_gmask             | PARTS*GROUPS | regs    | tagpipe     | Group mask of each partition, partition p in bits [p*GROUPS +: GROUPS]                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_evt_valid         | 1            | tagpipe | regs        | Counter event                                                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_evt_kind          | EVT_W        | tagpipe | regs        | Event kind                                                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_evt_part          | PART_W       | tagpipe | regs        | Partition charged                                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_err_valid         | 1            | tagpipe | regs        | Error event                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_err_code          | ERR_W        | tagpipe | regs        | Error class                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_err_addr          | ADDR_W       | tagpipe | regs        | Address, or set and way                                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_err_valid         | 1            | data    | regs        | Error event                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_err_code          | ERR_W        | data    | regs        | Error class                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_err_addr          | ADDR_W       | data    | regs        | Set and way                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_err_valid         | 1            | wbuf    | regs        | Error event                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_err_code          | ERR_W        | wbuf    | regs        | Error class                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_err_addr          | ADDR_W       | wbuf    | regs        | Address                                                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
