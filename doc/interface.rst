@@ -1,0 +1,236 @@
+Interface
+=========
+
+The slice is an AXI4 subordinate on ``s_axi`` for the agents above it and an AXI4 manager on
+``m_axi`` toward one memory controller. Software configures it through the APB4 port ``s_apb``.
+Everything runs on one clock ``clk`` with one synchronous active-low reset ``rst_n``. The slice
+holds plain physical addresses and keeps the full tag, so it makes no assumption about address
+bits that the interconnect uses to pick a slice.
+
+Builds
+------
+
+Both builds have the same ports. They differ in the parameters of ``akg_slc``.
+
+===============================  ===============  ===============
+parameter                        large            small
+===============================  ===============  ===============
+capacity                         2 MiB            512 KiB
+ways (``WAYS``)                  16               8
+sets (``SETS``)                  2048             1024
+MSHRs (``MSHRS``)                32               16
+write-back entries (``WBUFS``)   16               8
+partitions (``PARTS``)           4                2
+initialization walk              32768 cycles     8192 cycles
+===============================  ===============  ===============
+
+Ports
+-----
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========  =====  =========  ================================================================
+port        width  direction  description
+==========  =====  =========  ================================================================
+``clk``     1      in         Clock, 600 MHz target
+``rst_n``   1      in         Synchronous reset, active low
+``irq``     1      out        Level interrupt (held low in this release)
+==========  =====  =========  ================================================================
+
+Subordinate port s_axi
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every AXI4 signal below is present with its usual meaning. Signals AxREGION, BUSER, RUSER and
+WUSER are absent.
+
+========================  =====  ====================================================================
+signal                    width  notes
+========================  =====  ====================================================================
+``s_axi_awid``            8
+``s_axi_awaddr``          40
+``s_axi_awlen``           8
+``s_axi_awsize``          3      1 to 32 bytes
+``s_axi_awburst``         2      FIXED, INCR or WRAP
+``s_axi_awlock``          1      accepted as a normal access, answered OKAY
+``s_axi_awcache``         4      ignored
+``s_axi_awprot``          3      ignored
+``s_axi_awqos``           4      ignored
+``s_axi_awuser``          5      [1:0] requester partition, [2] stash, [4:3] stash partition
+``s_axi_wdata``           256
+``s_axi_wstrb``           32
+``s_axi_wlast``           1
+``s_axi_bid``             8
+``s_axi_bresp``           2
+``s_axi_arid``            8
+``s_axi_araddr``          40
+``s_axi_arlen``           8
+``s_axi_arsize``          3      1 to 32 bytes
+``s_axi_arburst``         2      FIXED, INCR or WRAP
+``s_axi_arlock``          1      accepted as a normal access, answered OKAY
+``s_axi_arcache``         4      ignored
+``s_axi_arprot``          3      ignored
+``s_axi_arqos``           4      ignored
+``s_axi_aruser``          2      requester partition
+``s_axi_rid``             8
+``s_axi_rdata``           256
+``s_axi_rresp``           2
+``s_axi_rlast``           1
+========================  =====  ====================================================================
+
+Manager port m_axi
+~~~~~~~~~~~~~~~~~~
+
+========================  =====  ====================================================================
+signal                    width  notes
+========================  =====  ====================================================================
+``m_axi_arid``            6      MSHR entry number
+``m_axi_araddr``          40     line aligned
+``m_axi_arlen``           8      always 1 (two beats)
+``m_axi_arsize``          3      always 5 (32 bytes)
+``m_axi_arburst``         2      always INCR
+``m_axi_arlock``          1      always 0
+``m_axi_arcache``         4      always 4'b0011
+``m_axi_arprot``          3      always 0
+``m_axi_arqos``           4      always 0
+``m_axi_rid``             6
+``m_axi_rdata``           256
+``m_axi_rresp``           2
+``m_axi_rlast``           1
+``m_axi_rready``          1      high outside reset
+``m_axi_awid``            6      write-back entry number
+``m_axi_awaddr``          40     line aligned
+``m_axi_awlen``           8      always 1 (two beats)
+``m_axi_awsize``          3      always 5
+``m_axi_awburst``         2      always INCR
+``m_axi_awlock``          1      always 0
+``m_axi_awcache``         4      always 4'b0011
+``m_axi_awprot``          3      always 0
+``m_axi_awqos``           4      always 0
+``m_axi_awuser``          1      poison: the line held uncorrectable data
+``m_axi_wdata``           256
+``m_axi_wstrb``           32     all ones for an eviction, the writer's strobes for a write-through
+``m_axi_wlast``           1
+``m_axi_bid``             6
+``m_axi_bresp``           2
+``m_axi_bready``          1      high outside reset
+========================  =====  ====================================================================
+
+The memory controller may answer reads and writes in any order across IDs. The slice never has
+two reads, or two writes, outstanding with the same ID. A read of a line is not issued while a
+write of that line is outstanding.
+
+APB port s_apb
+~~~~~~~~~~~~~~
+
+APB4 with a 12-bit address and 32-bit data (``s_apb_paddr``, ``s_apb_psel``, ``s_apb_penable``,
+``s_apb_pwrite``, ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot``, ``s_apb_pready``,
+``s_apb_prdata``, ``s_apb_pslverr``). ``s_apb_pready`` is high in the access phase, so every
+transfer takes two cycles. An unmapped address returns PSLVERR, reads zero and writes nothing.
+``s_apb_pprot`` is ignored. The register map is given in the Registers chapter.
+
+Requests on s_axi
+-----------------
+
+Accepted bursts
+~~~~~~~~~~~~~~~
+
+The slice takes INCR, WRAP and FIXED bursts of every size from 1 to 32 bytes, narrow and
+unaligned. It accepts up to 64 read bursts and 32 write bursts at a time and lowers ARREADY or
+AWREADY while its trackers are full. WREADY stays low until the AW of the burst that the beat
+belongs to has been accepted, so W beats never run ahead of their address. A write burst can hold
+up to 64 lines, which is the largest legal burst.
+
+Each read beat returns the whole aligned 32-byte half-line that holds its address, so a narrow
+beat carries its bytes on the lanes that AXI assigns to them and the other lanes carry the
+neighbouring bytes of the same half-line. A FIXED read returns the same half-line on every beat.
+The beats of a FIXED write are applied in order, so a later beat's strobed bytes win.
+
+Malformed requests
+~~~~~~~~~~~~~~~~~~
+
+A burst that breaks one of these rules is malformed:
+
+- it crosses a 4 KB boundary (INCR);
+- a WRAP burst has a length other than 2, 4, 8 or 16 beats, or a start address not aligned to
+  its size;
+- AxBURST is the reserved value 2'b11;
+- AxSIZE is over 32 bytes;
+- a FIXED burst has more than 16 beats;
+- WLAST is asserted before the last beat that AWLEN gives, or is not asserted on it;
+- the requester partition (``aruser[1:0]`` or ``awuser[1:0]``) is not below ``PARTS``, or a stash
+  write names a stash partition (``awuser[4:3]``) that is not.
+
+A malformed read returns SLVERR on every one of its ARLEN+1 beats. A malformed write returns
+SLVERR on B after its beats have been taken up to WLAST. When WLAST comes early, the beats after
+it are taken as the next burst's beats, as AXI defines. A malformed request changes no cache or
+memory state, and each one is logged as a malformed-request error.
+
+Responses
+~~~~~~~~~
+
+R beats of one ID return in request order, and so do B responses of one ID. Beats of different
+IDs may interleave at any beat. The data of a beat whose RRESP is not OKAY is undefined.
+
+======================================================  =============================================
+event                                                   response
+======================================================  =============================================
+read of a line the slice holds or fetches without error OKAY
+fetch of a line answered SLVERR or DECERR               that code on every beat of every read that
+                                                        waited for the line, and on B of every write
+                                                        that did
+uncorrectable data in the array                         SLVERR on each beat of the affected half-line
+write whose line is written through and answered        memory's code on B
+with an error
+write of several lines                                  the highest code among its lines, by value
+                                                        (DECERR over SLVERR over OKAY)
+======================================================  =============================================
+
+A write completes, and its B is sent, when its data is in the cache or, for a partition that has
+no group to allocate in, when memory has answered the write-through. Exclusive access is not
+supported: AxLOCK is ignored and the answer is OKAY, never EXOKAY.
+
+Where requests meet
+-------------------
+
+The slice orders requests per line. Line operations issue in the order in which reads were
+accepted and writes completed their data (WLAST), and a line's operations take effect in that
+order.
+
+=====================================================  ===================================================
+requests                                               outcome
+=====================================================  ===================================================
+read issued after the B of a write to the same bytes   returns the write's data
+two reads, or two writes, with the same ID             take effect in request order
+read and write outstanding together, any IDs           order is free; for each line the read returns the
+                                                       bytes of that line either wholly before or wholly
+                                                       after the write's change to that line
+two writes with different IDs outstanding together,    order is free per line; the line ends with the
+to the same bytes                                      bytes of whichever took effect last
+malformed request among others                         has no effect on them
+group mask written while misses are in flight          applies to misses that commit after the APB write
+                                                       completes; a way already reserved is filled as
+                                                       planned; which misses in flight see the new mask
+                                                       is free
+access to a line that is being evicted                 read data is forwarded from the write-back
+                                                       buffer, or the access waits until memory has the
+                                                       line; either way it sees the evicted data
+fetch of a line and the write-back of that line        the fetch is issued after the write-back's B
+=====================================================  ===================================================
+
+A partition allocates only in the groups of its group mask, and a stash write allocates in the
+groups of its stash partition. Reads and writes of every partition hit in any way. A miss of a
+partition with no group available (an empty mask, or every permitted bottom way awaiting a fill)
+is served without allocation: a read is fetched and returned without filling, and a write is
+written through to memory.
+
+Reset and initialization
+------------------------
+
+While ``rst_n`` is low every VALID and READY output of ``s_axi`` and ``m_axi`` is low and
+``s_apb_pready`` is low. No transaction survives a reset, and the memory controller and the
+agents are reset with the slice. After reset the slice writes every tag invalid, every
+replacement state to way order and every data row to zero with valid check bits.
+ARREADY, AWREADY and WREADY stay low until that walk ends (the initialization walk in the builds
+table); the STATUS register tells when it has. APB accesses are served from the first cycle after
+reset. Cache contents never survive a reset: the first access to any line after reset misses.
