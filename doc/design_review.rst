@@ -1,0 +1,149 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan,
+and who reported only faults they could show with a failing case. A second review of the plan
+added cases 15 to 20, and a review of the changes made for them added the rows after that. The
+table keeps each finding, its fix and the test or run that covers it. A row whose test does not
+exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A fill writes its tag at T0 into a reserved way whose old tag has a flipped bit; an older
+       operation that read the old tag commits an ECC repair at T4 and writes the old tag back over
+       the new line.
+     - data corruption
+     - No tag write other than the fill's own touches a reserved way, and an ECC error in a
+       reserved way fails no operation. The fill's tag write itself stays at its own T0 (row 20).
+     - not written yet
+   * - 2
+     - A clean victim stays in its reserved way while its line is written elsewhere; the fill gets
+       DECERR, the reservation drops and the victim's old tag and data come back.
+     - data corruption
+     - An error fill writes an invalid entry into the reserved way.
+     - not written yet
+   * - 3
+     - A write hits the tag of a reserved way, whose data the fill then overwrites.
+     - data corruption
+     - A reserved way never matches, for any operation.
+     - not written yet
+   * - 4
+     - A partial write to a row reads at cycle c and writes at c+3; a younger fully strobed write to
+       the same row writes at c+1 and is lost.
+     - data corruption
+     - Writes to a row land in commit order; a later write merges into the pending one or waits.
+       An assertion in the data array's checker watches the order.
+     - not written yet
+   * - 5
+     - Back-to-back read hits take every bank cycle, so a partial write never finds a slot and its B
+       never comes.
+     - hang
+     - T0 stays empty in the cycle after every write hit, and the data array can ask for more empty
+       cycles for any queued work.
+     - not written yet
+   * - 6
+     - A fill with several targets needs one read buffer write and one write buffer read per target
+       in one pass.
+     - capacity
+     - At most four targets per entry; a fill with k targets takes k T0 cycles in all.
+     - not written yet
+   * - 7
+     - A failed eviction write-back frees its entry and a later read returns memory's stale copy
+       with OKAY; a write-through was answered before memory failed it.
+     - data corruption
+     - A write-through returns memory's B code. A failed eviction is retried once and then enters a
+       four-entry failed-line table whose lines answer SLVERR.
+     - write-through code and retry are built; the failed-line table is not built yet
+   * - 8
+     - A double-bit error in the tag of a dirty line loses its address, and a later read returns
+       stale memory data.
+     - data corruption
+     - Two SECDED copies per tag entry; only an operation that misses in every healthy way gets
+       SLVERR when both copies are bad.
+     - not written yet
+   * - 9
+     - A per-set clean step with sixteen dirty ways needs every write-back entry at once, and a step
+       waiting on a reserved way is starved by misses to its set.
+     - hang
+     - One way per step, first claim on the next free write-back entry, reserved ways skipped, a
+       step that meets an MSHR waits for it.
+     - maintenance is not built yet
+   * - 10
+     - Flipping one position bit and the counter bit keeps parity and leaves a group with two
+       bottoms.
+     - state inconsistent
+     - T2 also checks that every group's positions form a permutation and resets the set.
+     - not written yet
+   * - 11
+     - Under pipelined traffic a working-set line's second touch merges into its MSHR, so the line
+       stays at the bottom and is evicted every pass.
+     - target missed
+     - A fill whose entry merged a read promotes the new line once.
+     - not written yet
+   * - 12
+     - A fixed visit order of the working set settles near 50 % (pairs) or 0 % (sweeps) hits.
+     - target definition
+     - None in the policy. The measured pattern draws the working-set order afresh every pass, and
+       the tests report the fixed orders beside it.
+     - not written yet
+   * - 13
+     - Blind replays while the MSHR file is full cost about 1.2 cycles per miss in the small build,
+       which leaves it below 45 %.
+     - target missed
+     - An operation parked on a full MSHR file issues right behind the fill that frees an entry;
+       the turnaround budget is 68 cycles.
+     - not written yet
+   * - 14
+     - 1.6 adder-widths per stage is over the 600 MHz clock, and T0 carried the protocol checks.
+     - timing
+     - About 1.3 adder-widths per stage; T0 holds arbitration and RAM addressing only; protocol
+       checks run beside the first issue.
+     - synthesis not run yet
+   * - 15
+     - Four dirty victims fill the failed-line table; a fifth fails twice, only the overflow flag
+       is set, and a later read of its line returns memory's stale data with OKAY.
+     - data corruption
+     - While the overflow flag is set, every operation that misses is answered SLVERR and allocates
+       nothing, until software clears the flag. Written into the specification for the error log.
+     - the failed-line table is not built yet
+   * - 16
+     - The write-back data, MSHR line buffer, read data buffer and write data buffer RAMs hold data
+       without check bits, so one flipped bit under backpressure returns or writes back wrong data.
+     - data corruption
+     - Open. Check bits in all four RAMs, with the strobes protected too, are listed as a known
+       issue.
+     - not written yet
+   * - 17
+     - A partial write to a clean line meets a double-bit error; the tag was already marked dirty,
+       so the retire writes back the bad line with poison over the good copy in memory.
+     - data corruption
+     - A retire request from a failed read-modify-write says that the line was clean before, and
+       the retire invalidates it without a write-back unless a later write has committed.
+     - retire operations are not built yet
+   * - 18
+     - A write-through completion waits for the return port while read hits use it every cycle.
+     - hang
+     - The data array asks the tag pipe for an empty T0 cycle whenever queued work needs one.
+     - not written yet
+   * - 19
+     - An invalidate walked by sets skips a reserved way, completes, and the fill then installs
+       memory's old data for a line inside the range.
+     - data corruption
+     - A set, partition or set-and-way step also waits for an MSHR that has reserved a way in its
+       set if the command covers that MSHR's line or way. Written into the specification.
+     - maintenance is not built yet
+   * - 20
+     - A streaming miss took three T0 cycles (lookup, fill, and the fill's tag write at T4), which
+       caps the large build at 67 % of 32 bytes per cycle.
+     - target missed
+     - The fill writes its tag in its own T0 cycle, where the tag port is idle; the way stays
+       reserved until the fill commits.
+     - not written yet
