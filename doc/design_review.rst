@@ -147,3 +147,53 @@ exist yet says so.
      - The fill writes its tag in its own T0 cycle, where the tag port is idle; the way stays
        reserved until the fill commits.
      - not written yet
+   * - 21
+     - An operation issued just before a fill's grant merges into the entry after the grant, so a
+       target count taken at the grant gives the fill too few cycles, and a write merged late is
+       missing from the filled line.
+     - data corruption
+     - The fill's cycle count and its target list are taken when the fill commits, after every
+       older merge. Operations behind the fill that match its line replay.
+     - not written yet
+   * - 22
+     - A fill with write targets reads them from the write data buffer after its commit, so the
+       merged line is not ready in the fill's own bank cycle.
+     - data corruption
+     - The fill's array write waits in the data array's pending writes until its last write
+       target's data is in; reads of the row take the merged data, and the data array asks for an
+       empty T0 cycle to land it.
+     - not written yet
+   * - 23
+     - A fill granted in the empty T0 cycle that a partial write hit left takes the bank cycle the
+       write was waiting for, so under back-to-back read hits the write never lands.
+     - hang
+     - An empty T0 cycle grants nothing, not even a fill.
+     - not written yet
+   * - 24
+     - A set or partition maintenance step that waits for MSHRs reserving ways in its set is
+       starved when misses keep arriving in that set.
+     - hang
+     - At its first wait the step records the covered MSHRs of its set and waits only for those;
+       ways reserved later are skipped. Written into the specification for maintenance.
+     - maintenance is not built yet
+   * - 25
+     - A write to the other half of a clean line commits between a failed read-modify-write and
+       its retire, and the retire invalidates the line without writing that data back.
+     - data corruption
+     - Any write to the line behind the failed one, or committed before the retire, clears the
+       clean-before flag; a write merged into the failed read-modify-write also gets SLVERR.
+     - retire operations are not built yet
+   * - 26
+     - The line of a failed read-modify-write is evicted as a dirty victim before its retire
+       commits, and is written back with poison over memory's good copy.
+     - data corruption
+     - The data array keeps the failed line and its flag until the retire commits, and an
+       eviction of that line in the window drops the write-back.
+     - retire operations are not built yet
+   * - 27
+     - A line dropped while the failed-line table is full has no recorded address, so after
+       software clears the overflow flag its stale copy is read with OKAY.
+     - data corruption
+     - The error log keeps the first dropped line's address and counts the rest; the specification
+       of the error log must say what those lines return after the clear.
+     - the failed-line table is not built yet

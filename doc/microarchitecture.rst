@@ -80,8 +80,11 @@ T0 grants, in priority order, a fill op, then a front op. T0 is left empty (a bu
 in which an op at T4 writes a tag, in the cycle after a write hit commits, for k-1 cycles after a
 fill with k targets commits, and once for each pulse of ``dt_hold_req``. A bubble reaches akg_data
 four cycles later as a cycle with no data op, in which both banks, the WDB read port and the return
-port are free for queued work. A fill is never
-granted in a cycle in which T4 writes a tag, because the fill writes its own tag at T0.
+port are free for queued work. A bubble grants
+nothing, not even a fill, because akg_data counts on the free bank cycle it brings. A fill is
+never granted in a cycle in which T4 writes a tag, because the fill writes its own tag at T0. The
+k of a fill is its target count when it commits, so a merge committed by an older op after the
+grant is counted.
 
 Front ops and replay
 --------------------
