@@ -2,16 +2,16 @@
 `include "akg_defs.vh"
 
 module akg_mshr #(
-    parameter WAYS = 16,
-    parameter SETS = 2048,
-    parameter MSHRS = 32,
-    parameter WAY_W = $clog2(WAYS),
+    parameter WAYS   = 16,
+    parameter SETS   = 2048,
+    parameter MSHRS  = 32,
+    parameter WAY_W  = $clog2(WAYS),
     parameter MSHR_W = $clog2(MSHRS)
 ) (
-    input  wire clk,
-    input  wire rst_n,
-    input  wire tp_t1_valid,
-    input  wire [`AKG_LINE_W-1:0] tp_t1_line,
+    input wire clk,
+    input wire rst_n,
+    input wire tp_t1_valid,
+    input wire [`AKG_LINE_W-1:0] tp_t1_line,
     output wire ms_t2_hit,
     output wire [MSHR_W-1:0] ms_t2_idx,
     output wire ms_t2_closed,
@@ -21,18 +21,18 @@ module akg_mshr #(
     output wire [WAYS-1:0] ms_t2_rsv,
     output wire ms_free_valid,
     output wire [MSHR_W-1:0] ms_free_idx,
-    input  wire tp_ms_alloc_valid,
-    input  wire [MSHR_W-1:0] tp_ms_alloc_idx,
-    input  wire [`AKG_LINE_W-1:0] tp_ms_alloc_line,
-    input  wire [WAY_W-1:0] tp_ms_alloc_way,
-    input  wire tp_ms_alloc_noalloc,
-    input  wire tp_ms_alloc_fetch,
-    input  wire tp_ms_alloc_write,
-    input  wire [`AKG_SLOT_W-1:0] tp_ms_alloc_slot,
-    input  wire tp_ms_merge_valid,
-    input  wire [MSHR_W-1:0] tp_ms_merge_idx,
-    input  wire tp_ms_merge_write,
-    input  wire [`AKG_SLOT_W-1:0] tp_ms_merge_slot,
+    input wire tp_ms_alloc_valid,
+    input wire [MSHR_W-1:0] tp_ms_alloc_idx,
+    input wire [`AKG_LINE_W-1:0] tp_ms_alloc_line,
+    input wire [WAY_W-1:0] tp_ms_alloc_way,
+    input wire tp_ms_alloc_noalloc,
+    input wire tp_ms_alloc_fetch,
+    input wire tp_ms_alloc_write,
+    input wire [`AKG_SLOT_W-1:0] tp_ms_alloc_slot,
+    input wire tp_ms_merge_valid,
+    input wire [MSHR_W-1:0] tp_ms_merge_idx,
+    input wire tp_ms_merge_write,
+    input wire [`AKG_SLOT_W-1:0] tp_ms_merge_slot,
     output wire ms_fill_valid,
     output wire [MSHR_W-1:0] ms_fill_idx,
     output wire [`AKG_LINE_W-1:0] ms_fill_line,
@@ -40,9 +40,9 @@ module akg_mshr #(
     output wire ms_fill_dirty,
     output wire [1:0] ms_fill_resp,
     output wire ms_fill_noalloc,
-    input  wire tp_fill_grant,
-    input  wire tp_fill_cmt_valid,
-    input  wire [MSHR_W-1:0] tp_fill_cmt_idx,
+    input wire tp_fill_grant,
+    input wire tp_fill_cmt_valid,
+    input wire [MSHR_W-1:0] tp_fill_cmt_idx,
     output wire ms_cmt_promote,
     output wire [2:0] ms_cmt_ntgt,
     output wire ms_dt_fill_valid,
@@ -54,12 +54,334 @@ module akg_mshr #(
     output wire ms_fetch_valid,
     output wire [MSHR_W-1:0] ms_fetch_idx,
     output wire [`AKG_LINE_W-1:0] ms_fetch_line,
-    input  wire wb_fetch_ready,
-    input  wire wb_ms_r_valid,
-    input  wire [MSHR_W-1:0] wb_ms_r_idx,
-    input  wire wb_ms_r_last,
-    input  wire [`AKG_BEAT_W-1:0] wb_ms_r_data,
-    input  wire [1:0] wb_ms_r_resp
+    input wire wb_fetch_ready,
+    input wire wb_ms_r_valid,
+    input wire [MSHR_W-1:0] wb_ms_r_idx,
+    input wire wb_ms_r_last,
+    input wire [`AKG_BEAT_W-1:0] wb_ms_r_data,
+    input wire [1:0] wb_ms_r_resp
 );
+
+  localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  localparam SLOT_W = `AKG_SLOT_W;
+  localparam TGTS = 4;
+  localparam NTGT_W = 3;
+
+  // Entry state
+  reg     [      MSHRS-1:0] valid_reg;
+  reg     [      MSHRS-1:0] valid_next;
+  reg     [      MSHRS-1:0] noalloc_reg;
+  reg     [      MSHRS-1:0] fetch_reg;
+  reg     [      MSHRS-1:0] closed_reg;
+  reg     [      MSHRS-1:0] dirty_reg;
+  reg     [      MSHRS-1:0] has_read_reg;
+  reg     [      MSHRS-1:0] promote_reg;
+  reg     [`AKG_LINE_W-1:0] line_reg          [0:MSHRS-1];
+  reg     [      WAY_W-1:0] way_reg           [0:MSHRS-1];
+  reg     [     NTGT_W-1:0] ntgt_reg          [0:MSHRS-1];
+  reg     [       TGTS-1:0] tgt_write_reg     [0:MSHRS-1];
+  reg     [TGTS*SLOT_W-1:0] tgt_slot_reg      [0:MSHRS-1];
+  reg     [            1:0] resp_reg          [0:MSHRS-1];
+
+  // Free entry
+  reg                       free_valid_reg;
+  reg     [     MSHR_W-1:0] free_idx_reg;
+  reg     [     MSHR_W-1:0] free_idx_next;
+
+  // Lookup results
+  reg                       t2_hit_reg;
+  reg     [     MSHR_W-1:0] t2_idx_reg;
+  reg                       t2_closed_reg;
+  reg                       t2_full_reg;
+  reg                       t2_has_read_reg;
+  reg                       t2_noalloc_reg;
+  reg     [       WAYS-1:0] t2_rsv_reg;
+  reg     [      MSHRS-1:0] cam_hit;
+  reg     [     MSHR_W-1:0] cam_idx;
+  reg                       cam_closed;
+  reg                       cam_full;
+  reg                       cam_has_read;
+  reg                       cam_noalloc;
+  reg     [       WAYS-1:0] cam_rsv;
+
+  // Fill descriptor pipeline
+  reg                       fill_d1_valid_reg;
+  reg     [     NTGT_W-1:0] fill_d1_ntgt_reg;
+  reg     [       TGTS-1:0] fill_d1_write_reg;
+  reg     [TGTS*SLOT_W-1:0] fill_d1_slot_reg;
+  reg     [            1:0] fill_d1_resp_reg;
+  reg                       fill_d2_valid_reg;
+  reg     [     NTGT_W-1:0] fill_d2_ntgt_reg;
+  reg     [       TGTS-1:0] fill_d2_write_reg;
+  reg     [TGTS*SLOT_W-1:0] fill_d2_slot_reg;
+  reg     [            1:0] fill_d2_resp_reg;
+
+  wire                      r_first;
+  wire                      r_error;
+  wire                      fill_push_fetched;
+  wire                      fill_push_direct;
+  wire                      fetch_push;
+  wire    [`AKG_BEAT_W-1:0] buffer_low;
+  wire    [`AKG_BEAT_W-1:0] buffer_high;
+  wire    [      SET_W-1:0] t1_set;
+  wire    [      MSHRS-1:0] alloc_sel;
+  wire    [      MSHRS-1:0] merge_sel;
+  wire    [      MSHRS-1:0] beat_sel;
+  wire    [      MSHRS-1:0] grant_sel;
+  integer                   i;
+
+  // Decode beats
+  assign r_first = wb_ms_r_valid && !wb_ms_r_last;
+  assign r_error = wb_ms_r_resp[1];
+  assign fill_push_fetched = wb_ms_r_valid && wb_ms_r_last && fetch_reg[wb_ms_r_idx];
+  assign fill_push_direct = tp_ms_alloc_valid && !tp_ms_alloc_fetch;
+  assign fetch_push = tp_ms_alloc_valid && tp_ms_alloc_fetch;
+
+  // Select entries
+  assign alloc_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_alloc_valid} << tp_ms_alloc_idx;
+  assign merge_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_merge_valid} << tp_ms_merge_idx;
+  assign beat_sel = {{(MSHRS - 1) {1'b0}}, wb_ms_r_valid} << wb_ms_r_idx;
+  assign grant_sel = {{(MSHRS - 1) {1'b0}}, tp_fill_grant} << ms_fill_idx;
+
+  // Update entry control state
+  always @(*) begin
+    valid_next = valid_reg;
+    if (tp_fill_cmt_valid) valid_next[tp_fill_cmt_idx] = 1'b0;
+    if (tp_ms_alloc_valid) valid_next[tp_ms_alloc_idx] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg    <= {MSHRS{1'b0}};
+      noalloc_reg  <= {MSHRS{1'b0}};
+      fetch_reg    <= {MSHRS{1'b0}};
+      closed_reg   <= {MSHRS{1'b0}};
+      dirty_reg    <= {MSHRS{1'b0}};
+      has_read_reg <= {MSHRS{1'b0}};
+      promote_reg  <= {MSHRS{1'b0}};
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        ntgt_reg[i] <= {NTGT_W{1'b0}};
+        resp_reg[i] <= `AKG_RESP_OKAY;
+      end
+    end else begin
+      valid_reg <= valid_next;
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        if (alloc_sel[i]) begin
+          noalloc_reg[i]  <= tp_ms_alloc_noalloc;
+          fetch_reg[i]    <= tp_ms_alloc_fetch;
+          closed_reg[i]   <= 1'b0;
+          dirty_reg[i]    <= tp_ms_alloc_write;
+          has_read_reg[i] <= !tp_ms_alloc_write;
+          promote_reg[i]  <= 1'b0;
+          ntgt_reg[i]     <= 3'd1;
+          resp_reg[i]     <= `AKG_RESP_OKAY;
+        end
+        if (merge_sel[i]) begin
+          ntgt_reg[i] <= ntgt_reg[i] + 1'b1;
+          if (tp_ms_merge_write) dirty_reg[i] <= 1'b1;
+          else begin
+            has_read_reg[i] <= 1'b1;
+            promote_reg[i]  <= 1'b1;
+          end
+        end
+        if (beat_sel[i]) begin
+          if (wb_ms_r_last) fetch_reg[i] <= 1'b0;
+          // Keep the worse code, ignoring EXOKAY
+          if (r_error && wb_ms_r_resp > resp_reg[i]) resp_reg[i] <= wb_ms_r_resp;
+        end
+        if (grant_sel[i]) closed_reg[i] <= 1'b1;
+      end
+    end
+  end
+
+  // Record line, way and targets
+  always @(posedge clk) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (alloc_sel[i]) begin
+        line_reg[i]                <= tp_ms_alloc_line;
+        way_reg[i]                 <= tp_ms_alloc_way;
+        tgt_write_reg[i]           <= {3'b000, tp_ms_alloc_write};
+        tgt_slot_reg[i][0+:SLOT_W] <= tp_ms_alloc_slot;
+      end
+      if (merge_sel[i]) begin
+        tgt_write_reg[i][ntgt_reg[i][1:0]] <= tp_ms_merge_write;
+        tgt_slot_reg[i][ntgt_reg[i][1:0]*SLOT_W+:SLOT_W] <= tp_ms_merge_slot;
+      end
+    end
+  end
+
+  // Precompute the next free entry
+  always @(*) begin
+    free_idx_next = {MSHR_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+      if (!valid_next[i]) free_idx_next = i[MSHR_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b0;
+      free_idx_reg   <= {MSHR_W{1'b0}};
+    end else begin
+      free_valid_reg <= !(&valid_next);
+      free_idx_reg   <= free_idx_next;
+    end
+  end
+
+  // Match the T1 line
+  assign t1_set = tp_t1_line[SET_W-1:0];
+
+  always @(*) begin
+    cam_idx      = {MSHR_W{1'b0}};
+    cam_closed   = 1'b0;
+    cam_full     = 1'b0;
+    cam_has_read = 1'b0;
+    cam_noalloc  = 1'b0;
+    cam_rsv      = {WAYS{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      cam_hit[i] = valid_reg[i] && (line_reg[i] == tp_t1_line);
+      if (cam_hit[i]) begin
+        cam_idx      = cam_idx | i[MSHR_W-1:0];
+        cam_closed   = cam_closed | closed_reg[i];
+        cam_full     = cam_full | ntgt_reg[i][2];
+        cam_has_read = cam_has_read | has_read_reg[i];
+        cam_noalloc  = cam_noalloc | noalloc_reg[i];
+      end
+      if (valid_reg[i] && !noalloc_reg[i] && line_reg[i][SET_W-1:0] == t1_set)
+        cam_rsv[way_reg[i]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_hit_reg      <= 1'b0;
+      t2_idx_reg      <= {MSHR_W{1'b0}};
+      t2_closed_reg   <= 1'b0;
+      t2_full_reg     <= 1'b0;
+      t2_has_read_reg <= 1'b0;
+      t2_noalloc_reg  <= 1'b0;
+      t2_rsv_reg      <= {WAYS{1'b0}};
+    end else begin
+      t2_hit_reg      <= tp_t1_valid && (|cam_hit);
+      t2_idx_reg      <= cam_idx;
+      t2_closed_reg   <= cam_closed;
+      t2_full_reg     <= cam_full;
+      t2_has_read_reg <= cam_has_read;
+      t2_noalloc_reg  <= cam_noalloc;
+      t2_rsv_reg      <= tp_t1_valid ? cam_rsv : {WAYS{1'b0}};
+    end
+  end
+
+  // Queue fetches in allocation order
+  akg_mshr_queue #(
+      .DEPTH(MSHRS),
+      .WIDTH(MSHR_W)
+  ) u_fetch_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push0_valid(fetch_push),
+      .push0_data(tp_ms_alloc_idx),
+      .push1_valid(1'b0),
+      .push1_data({MSHR_W{1'b0}}),
+      .out_valid(ms_fetch_valid),
+      .out_data(ms_fetch_idx),
+      .out_ready(wb_fetch_ready)
+  );
+
+  assign ms_fetch_line = line_reg[ms_fetch_idx];
+
+  // Queue complete entries for their fill
+  akg_mshr_queue #(
+      .DEPTH(MSHRS),
+      .WIDTH(MSHR_W)
+  ) u_fill_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push0_valid(fill_push_fetched),
+      .push0_data(wb_ms_r_idx),
+      .push1_valid(fill_push_direct),
+      .push1_data(tp_ms_alloc_idx),
+      .out_valid(ms_fill_valid),
+      .out_data(ms_fill_idx),
+      .out_ready(tp_fill_grant)
+  );
+
+  assign ms_fill_line    = line_reg[ms_fill_idx];
+  assign ms_fill_way     = way_reg[ms_fill_idx];
+  assign ms_fill_dirty   = dirty_reg[ms_fill_idx];
+  assign ms_fill_resp    = resp_reg[ms_fill_idx];
+  assign ms_fill_noalloc = noalloc_reg[ms_fill_idx];
+
+  // Report the committing entry
+  assign ms_cmt_promote  = promote_reg[tp_fill_cmt_idx];
+  assign ms_cmt_ntgt     = ntgt_reg[tp_fill_cmt_idx];
+
+  // Store fetched beats
+  // The row of a committing fill is read in its commit cycle, so a later fetch into the
+  // reused entry cannot overwrite it first.
+  akg_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(`AKG_BEAT_W)
+  ) u_buffer_low (
+      .clk(clk),
+      .rd_en(tp_fill_cmt_valid),
+      .rd_addr(tp_fill_cmt_idx),
+      .rd_data(buffer_low),
+      .wr_en(r_first),
+      .wr_addr(wb_ms_r_idx),
+      .wr_data(wb_ms_r_data)
+  );
+
+  akg_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(`AKG_BEAT_W)
+  ) u_buffer_high (
+      .clk(clk),
+      .rd_en(tp_fill_cmt_valid),
+      .rd_addr(tp_fill_cmt_idx),
+      .rd_data(buffer_high),
+      .wr_en(fill_push_fetched),
+      .wr_addr(wb_ms_r_idx),
+      .wr_data(wb_ms_r_data)
+  );
+
+  // Carry the descriptor alongside the buffer read
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_d1_valid_reg <= 1'b0;
+      fill_d2_valid_reg <= 1'b0;
+    end else begin
+      fill_d1_valid_reg <= tp_fill_cmt_valid;
+      fill_d2_valid_reg <= fill_d1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_d1_ntgt_reg  <= ntgt_reg[tp_fill_cmt_idx];
+    fill_d1_write_reg <= tgt_write_reg[tp_fill_cmt_idx];
+    fill_d1_slot_reg  <= tgt_slot_reg[tp_fill_cmt_idx];
+    fill_d1_resp_reg  <= resp_reg[tp_fill_cmt_idx];
+    fill_d2_ntgt_reg  <= fill_d1_ntgt_reg;
+    fill_d2_write_reg <= fill_d1_write_reg;
+    fill_d2_slot_reg  <= fill_d1_slot_reg;
+    fill_d2_resp_reg  <= fill_d1_resp_reg;
+  end
+
+  // Drive outputs
+  assign ms_t2_hit            = t2_hit_reg;
+  assign ms_t2_idx            = t2_idx_reg;
+  assign ms_t2_closed         = t2_closed_reg;
+  assign ms_t2_full           = t2_full_reg;
+  assign ms_t2_has_read       = t2_has_read_reg;
+  assign ms_t2_noalloc        = t2_noalloc_reg;
+  assign ms_t2_rsv            = t2_rsv_reg;
+  assign ms_free_valid        = free_valid_reg;
+  assign ms_free_idx          = free_idx_reg;
+  assign ms_dt_fill_valid     = fill_d2_valid_reg;
+  assign ms_dt_fill_ntgt      = fill_d2_ntgt_reg;
+  assign ms_dt_fill_tgt_write = fill_d2_write_reg;
+  assign ms_dt_fill_tgt_slot  = fill_d2_slot_reg;
+  assign ms_dt_fill_resp      = fill_d2_resp_reg;
+  assign ms_dt_fill_data      = {buffer_high, buffer_low};
 
 endmodule
