@@ -2,13 +2,13 @@
 `include "akg_defs.vh"
 
 module akg_wbuf #(
-    parameter MSHRS = 32,
-    parameter WBUFS = 16,
+    parameter MSHRS  = 32,
+    parameter WBUFS  = 16,
     parameter MSHR_W = $clog2(MSHRS),
     parameter WBUF_W = $clog2(WBUFS)
 ) (
-    input  wire clk,
-    input  wire rst_n,
+    input wire clk,
+    input wire rst_n,
     output wire [`AKG_MID_W-1:0] m_axi_arid,
     output wire [`AKG_ADDR_W-1:0] m_axi_araddr,
     output wire [7:0] m_axi_arlen,
@@ -19,12 +19,12 @@ module akg_wbuf #(
     output wire [2:0] m_axi_arprot,
     output wire [3:0] m_axi_arqos,
     output wire m_axi_arvalid,
-    input  wire m_axi_arready,
-    input  wire [`AKG_MID_W-1:0] m_axi_rid,
-    input  wire [`AKG_BEAT_W-1:0] m_axi_rdata,
-    input  wire [1:0] m_axi_rresp,
-    input  wire m_axi_rlast,
-    input  wire m_axi_rvalid,
+    input wire m_axi_arready,
+    input wire [`AKG_MID_W-1:0] m_axi_rid,
+    input wire [`AKG_BEAT_W-1:0] m_axi_rdata,
+    input wire [1:0] m_axi_rresp,
+    input wire m_axi_rlast,
+    input wire m_axi_rvalid,
     output wire m_axi_rready,
     output wire [`AKG_MID_W-1:0] m_axi_awid,
     output wire [`AKG_ADDR_W-1:0] m_axi_awaddr,
@@ -37,21 +37,21 @@ module akg_wbuf #(
     output wire [3:0] m_axi_awqos,
     output wire m_axi_awuser,
     output wire m_axi_awvalid,
-    input  wire m_axi_awready,
+    input wire m_axi_awready,
     output wire [`AKG_BEAT_W-1:0] m_axi_wdata,
     output wire [31:0] m_axi_wstrb,
     output wire m_axi_wlast,
     output wire m_axi_wvalid,
-    input  wire m_axi_wready,
-    input  wire [`AKG_MID_W-1:0] m_axi_bid,
-    input  wire [1:0] m_axi_bresp,
-    input  wire m_axi_bvalid,
+    input wire m_axi_wready,
+    input wire [`AKG_MID_W-1:0] m_axi_bid,
+    input wire [1:0] m_axi_bresp,
+    input wire m_axi_bvalid,
     output wire m_axi_bready,
-    input  wire tp_t1_valid,
-    input  wire [`AKG_LINE_W-1:0] tp_t1_line,
-    input  wire ms_fetch_valid,
-    input  wire [MSHR_W-1:0] ms_fetch_idx,
-    input  wire [`AKG_LINE_W-1:0] ms_fetch_line,
+    input wire tp_t1_valid,
+    input wire [`AKG_LINE_W-1:0] tp_t1_line,
+    input wire ms_fetch_valid,
+    input wire [MSHR_W-1:0] ms_fetch_idx,
+    input wire [`AKG_LINE_W-1:0] ms_fetch_line,
     output wire wb_fetch_ready,
     output wire wb_ms_r_valid,
     output wire [MSHR_W-1:0] wb_ms_r_idx,
@@ -63,26 +63,588 @@ module akg_wbuf #(
     output wire wb_t2_fwd,
     output wire wb_free_valid,
     output wire [WBUF_W-1:0] wb_free_idx,
-    input  wire tp_wb_alloc_valid,
-    input  wire [WBUF_W-1:0] tp_wb_alloc_idx,
-    input  wire [`AKG_LINE_W-1:0] tp_wb_alloc_line,
-    input  wire tp_wb_alloc_wthru,
-    input  wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
-    input  wire dt_wb_valid,
-    input  wire [WBUF_W-1:0] dt_wb_idx,
-    input  wire [`AKG_LINE_BITS-1:0] dt_wb_data,
-    input  wire [63:0] dt_wb_strb,
-    input  wire dt_wb_poison,
-    input  wire dt_wb_rd_valid,
-    input  wire [WBUF_W-1:0] dt_wb_rd_idx,
+    input wire tp_wb_alloc_valid,
+    input wire [WBUF_W-1:0] tp_wb_alloc_idx,
+    input wire [`AKG_LINE_W-1:0] tp_wb_alloc_line,
+    input wire tp_wb_alloc_wthru,
+    input wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
+    input wire dt_wb_valid,
+    input wire [WBUF_W-1:0] dt_wb_idx,
+    input wire [`AKG_LINE_BITS-1:0] dt_wb_data,
+    input wire [63:0] dt_wb_strb,
+    input wire dt_wb_poison,
+    input wire dt_wb_rd_valid,
+    input wire [WBUF_W-1:0] dt_wb_rd_idx,
     output wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
     output wire wb_dt_cmp_valid,
     output wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     output wire [1:0] wb_dt_cmp_resp,
-    input  wire dt_wb_cmp_ready,
+    input wire dt_wb_cmp_ready,
     output wire wb_err_valid,
     output wire [`AKG_ERR_W-1:0] wb_err_code,
     output wire [`AKG_ADDR_W-1:0] wb_err_addr
 );
+
+  localparam LINE_W = `AKG_LINE_W;
+  localparam BEAT_W = `AKG_BEAT_W;
+  localparam STRB_W = 64;
+  localparam ERROR_DEPTH = 4;
+  localparam ERROR_W = 2;
+  localparam [7:0] AXLEN_LINE = 8'd1;
+  localparam [2:0] AXSIZE_BEAT = 3'd5;
+  localparam [3:0] AXCACHE_MODIFIABLE = 4'b0011;
+
+  // Entry state
+  reg     [      WBUFS-1:0] valid_reg;
+  reg     [      WBUFS-1:0] valid_next;
+  reg     [      WBUFS-1:0] wthru_reg;
+  reg     [      WBUFS-1:0] arrived_reg;
+  reg     [      WBUFS-1:0] poison_reg;
+  reg     [      WBUFS-1:0] retried_reg;
+  reg     [      WBUFS-1:0] send_reg;
+  reg     [      WBUFS-1:0] done_reg;
+  reg     [      WBUFS-1:0] cmp_reg;
+  reg     [     LINE_W-1:0] line_reg        [      0:WBUFS-1];
+  reg     [`AKG_SLOT_W-1:0] slot_reg        [      0:WBUFS-1];
+  reg     [            1:0] bresp_reg       [      0:WBUFS-1];
+  reg                       run_reg;
+
+  // Free entry
+  reg                       free_valid_reg;
+  reg     [     WBUF_W-1:0] free_idx_reg;
+  reg     [     WBUF_W-1:0] free_idx_next;
+
+  // Lookup results
+  reg                       t2_hit_reg;
+  reg     [     WBUF_W-1:0] t2_idx_reg;
+  reg                       t2_fwd_reg;
+  reg     [      WBUFS-1:0] cam_hit;
+  reg     [     WBUF_W-1:0] cam_idx;
+  reg                       cam_fwd;
+
+  // Read address channel
+  reg                       ar_valid_reg;
+  reg     [     MSHR_W-1:0] ar_id_reg;
+  reg     [     LINE_W-1:0] ar_line_reg;
+  reg     [      WBUFS-1:0] fetch_match;
+
+  // Write address channel
+  reg                       aw_valid_reg;
+  reg     [     WBUF_W-1:0] aw_idx_reg;
+  reg     [     LINE_W-1:0] aw_line_reg;
+  reg                       aw_poison_reg;
+  reg     [     WBUF_W-1:0] aw_pick;
+
+  // Write data order
+  reg     [     WBUF_W-1:0] order_store_reg [      0:WBUFS-1];
+  reg     [     WBUF_W-1:0] order_head_reg;
+  reg     [     WBUF_W-1:0] order_tail_reg;
+  reg     [       WBUF_W:0] order_count_reg;
+
+  // Write data buffer
+  reg                       read1_valid_reg;
+  reg                       read2_valid_reg;
+  reg     [            1:0] hold_valid_reg;
+  reg                       hold_head_reg;
+  reg                       hold_tail_reg;
+  reg                       hold_beat_reg;
+  reg     [   2*BEAT_W-1:0] hold_data_reg   [            0:1];
+  reg     [     STRB_W-1:0] hold_strb_reg   [            0:1];
+
+  // Completion offer
+  reg                       cmp_valid_reg;
+  reg     [     WBUF_W-1:0] cmp_idx_reg;
+  reg     [`AKG_SLOT_W-1:0] cmp_slot_reg;
+  reg     [            1:0] cmp_resp_reg;
+  reg     [     WBUF_W-1:0] cmp_pick;
+
+  // Error queue
+  reg     [ `AKG_ERR_W-1:0] error_code_reg  [0:ERROR_DEPTH-1];
+  reg     [     LINE_W-1:0] error_line_reg  [0:ERROR_DEPTH-1];
+  reg     [    ERROR_W-1:0] error_head_reg;
+  reg     [    ERROR_W-1:0] error_tail_reg;
+  reg     [      ERROR_W:0] error_count_reg;
+  reg     [      MSHRS-1:0] beat_fail_reg;
+  reg                       fail1_valid_reg;
+  reg                       fail2_valid_reg;
+
+  wire                      fetch_hazard;
+  wire                      ar_load;
+  wire                      ar_take;
+  wire                      aw_load;
+  wire                      aw_start;
+  wire                      order_nonempty;
+  wire    [     WBUF_W-1:0] order_head_idx;
+  wire    [            2:0] hold_used;
+  wire                      w_take;
+  wire                      w_done;
+  wire                      w_read;
+  wire                      ram_rd_en;
+  wire    [     WBUF_W-1:0] ram_rd_addr;
+  wire    [   2*BEAT_W-1:0] ram_rd_data;
+  wire    [     STRB_W-1:0] strb_rd_data;
+  wire                      b_take;
+  wire    [     WBUF_W-1:0] b_idx;
+  wire                      b_error;
+  wire                      b_free;
+  wire                      b_retry;
+  wire                      b_log;
+  wire    [ `AKG_ERR_W-1:0] b_log_code;
+  wire                      cmp_load;
+  wire                      cmp_start;
+  wire                      cmp_taken;
+  wire                      r_take;
+  wire    [     MSHR_W-1:0] r_idx;
+  wire                      r_fail;
+  wire    [     LINE_W-1:0] fail_line;
+  wire                      error_push0;
+  wire                      error_push1;
+  wire                      error_write0;
+  wire                      error_write1;
+  wire                      error_pop;
+  wire    [    ERROR_W-1:0] error_second;
+  wire    [      WBUFS-1:0] alloc_sel;
+  wire    [      WBUFS-1:0] data_sel;
+  wire    [      WBUFS-1:0] aw_sel;
+  wire    [      WBUFS-1:0] b_sel;
+  wire    [      WBUFS-1:0] cmp_sel;
+  wire    [      WBUFS-1:0] taken_sel;
+  wire    [      WBUFS-1:0] free_sel;
+  wire                      unused_ids;
+  integer                   i;
+
+  // Pick the lowest set bit
+  function [WBUF_W-1:0] lowest;
+    input [WBUFS-1:0] vector;
+    integer k;
+    begin
+      lowest = {WBUF_W{1'b0}};
+      for (k = WBUFS - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest = k[WBUF_W-1:0];
+      end
+    end
+  endfunction
+
+  // Pick round robin after the last grant
+  function [WBUF_W-1:0] rotate_pick;
+    input [WBUFS-1:0] vector;
+    input [WBUF_W-1:0] last;
+    reg [WBUFS-1:0] upper;
+    begin
+      upper = vector & ~({WBUFS{1'b1}} >> (WBUFS - 1 - last));
+      rotate_pick = (|upper) ? lowest(upper) : lowest(vector);
+    end
+  endfunction
+
+  // Leave out unused ID bits
+  assign unused_ids = &{1'b0, m_axi_rid, m_axi_bid};
+
+  // Hold the ready outputs low through reset
+  always @(posedge clk) begin
+    if (!rst_n) run_reg <= 1'b0;
+    else run_reg <= 1'b1;
+  end
+
+  // Accept B responses
+  assign b_take = m_axi_bvalid && run_reg;
+  assign b_idx = m_axi_bid[WBUF_W-1:0];
+  assign b_error = m_axi_bresp[1];
+  assign b_retry = b_take && !wthru_reg[b_idx] && b_error && !retried_reg[b_idx];
+  assign b_free = b_take && !wthru_reg[b_idx] && !b_retry;
+  assign b_log = b_take && b_error && (wthru_reg[b_idx] || retried_reg[b_idx]);
+  assign b_log_code = wthru_reg[b_idx] ? `AKG_ERR_WTHRU : `AKG_ERR_WBACK;
+
+  // Select entries
+  assign alloc_sel = {{(WBUFS - 1) {1'b0}}, tp_wb_alloc_valid} << tp_wb_alloc_idx;
+  assign data_sel = {{(WBUFS - 1) {1'b0}}, dt_wb_valid} << dt_wb_idx;
+  assign aw_sel = {{(WBUFS - 1) {1'b0}}, aw_start} << aw_pick;
+  assign b_sel = {{(WBUFS - 1) {1'b0}}, b_take} << b_idx;
+  assign cmp_sel = {{(WBUFS - 1) {1'b0}}, cmp_start} << cmp_pick;
+  assign taken_sel = {{(WBUFS - 1) {1'b0}}, cmp_taken} << cmp_idx_reg;
+  assign free_sel = ({WBUFS{b_free}} & b_sel) | taken_sel;
+
+  // Update entry control state
+  always @(*) begin
+    valid_next = (valid_reg & ~free_sel) | alloc_sel;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg   <= {WBUFS{1'b0}};
+      wthru_reg   <= {WBUFS{1'b0}};
+      arrived_reg <= {WBUFS{1'b0}};
+      poison_reg  <= {WBUFS{1'b0}};
+      retried_reg <= {WBUFS{1'b0}};
+      send_reg    <= {WBUFS{1'b0}};
+      done_reg    <= {WBUFS{1'b0}};
+      cmp_reg     <= {WBUFS{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+      for (i = 0; i < WBUFS; i = i + 1) begin
+        if (alloc_sel[i]) begin
+          wthru_reg[i]   <= tp_wb_alloc_wthru;
+          arrived_reg[i] <= 1'b0;
+          poison_reg[i]  <= 1'b0;
+          retried_reg[i] <= 1'b0;
+          send_reg[i]    <= 1'b0;
+          done_reg[i]    <= 1'b0;
+          cmp_reg[i]     <= 1'b0;
+        end
+        if (data_sel[i]) begin
+          arrived_reg[i] <= 1'b1;
+          poison_reg[i]  <= dt_wb_poison;
+          send_reg[i]    <= 1'b1;
+        end
+        if (aw_sel[i]) send_reg[i] <= 1'b0;
+        if (b_sel[i]) begin
+          if (b_retry) begin
+            retried_reg[i] <= 1'b1;
+            send_reg[i]    <= 1'b1;
+          end
+          if (wthru_reg[i]) begin
+            done_reg[i] <= 1'b1;
+            cmp_reg[i]  <= 1'b1;
+          end
+        end
+        if (cmp_sel[i]) cmp_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  // Record line, slot and response
+  always @(posedge clk) begin
+    for (i = 0; i < WBUFS; i = i + 1) begin
+      if (alloc_sel[i]) begin
+        line_reg[i] <= tp_wb_alloc_line;
+        slot_reg[i] <= tp_wb_alloc_slot;
+      end
+      if (b_sel[i]) bresp_reg[i] <= m_axi_bresp;
+    end
+  end
+
+  // Precompute the next free entry
+  always @(*) begin
+    free_idx_next = lowest(~valid_next);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b0;
+      free_idx_reg   <= {WBUF_W{1'b0}};
+    end else begin
+      free_valid_reg <= !(&valid_next);
+      free_idx_reg   <= free_idx_next;
+    end
+  end
+
+  // Match the T1 line
+  // A poisoned line is not offered for forwarding, because the forward port carries no
+  // error. The read replays until the entry frees and then misses to memory.
+  always @(*) begin
+    cam_idx = {WBUF_W{1'b0}};
+    cam_fwd = 1'b0;
+    for (i = 0; i < WBUFS; i = i + 1) begin
+      cam_hit[i] = valid_reg[i] && (line_reg[i] == tp_t1_line);
+      if (cam_hit[i]) begin
+        cam_idx = cam_idx | i[WBUF_W-1:0];
+        cam_fwd = cam_fwd | (!wthru_reg[i] && arrived_reg[i] && !poison_reg[i]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_hit_reg <= 1'b0;
+      t2_idx_reg <= {WBUF_W{1'b0}};
+      t2_fwd_reg <= 1'b0;
+    end else begin
+      t2_hit_reg <= tp_t1_valid && (|cam_hit);
+      t2_idx_reg <= cam_idx;
+      t2_fwd_reg <= tp_t1_valid && cam_fwd;
+    end
+  end
+
+  // Hold a fetch behind an unfinished write of its line
+  always @(*) begin
+    for (i = 0; i < WBUFS; i = i + 1) begin
+      fetch_match[i] = valid_reg[i] && !done_reg[i] && (line_reg[i] == ms_fetch_line);
+    end
+  end
+
+  assign fetch_hazard = |fetch_match;
+  assign ar_load = !ar_valid_reg || m_axi_arready;
+  assign ar_take = run_reg && ar_load && !fetch_hazard;
+
+  always @(posedge clk) begin
+    if (!rst_n) ar_valid_reg <= 1'b0;
+    else if (ar_load) ar_valid_reg <= ar_take && ms_fetch_valid;
+  end
+
+  always @(posedge clk) begin
+    if (ar_take && ms_fetch_valid) begin
+      ar_id_reg   <= ms_fetch_idx;
+      ar_line_reg <= ms_fetch_line;
+    end
+  end
+
+  // Issue write addresses round robin
+  assign aw_load  = !aw_valid_reg || m_axi_awready;
+  assign aw_start = aw_load && (|send_reg);
+
+  always @(*) begin
+    aw_pick = rotate_pick(send_reg, aw_idx_reg);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_reg <= 1'b0;
+      aw_idx_reg   <= {WBUF_W{1'b0}};
+    end else if (aw_load) begin
+      aw_valid_reg <= aw_start;
+      if (aw_start) aw_idx_reg <= aw_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_start) begin
+      aw_line_reg   <= line_reg[aw_pick];
+      aw_poison_reg <= poison_reg[aw_pick];
+    end
+  end
+
+  // Queue write data in address order
+  assign order_nonempty = (order_count_reg != {(WBUF_W + 1) {1'b0}});
+  assign order_head_idx = order_store_reg[order_head_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_head_reg  <= {WBUF_W{1'b0}};
+      order_tail_reg  <= {WBUF_W{1'b0}};
+      order_count_reg <= {(WBUF_W + 1) {1'b0}};
+    end else begin
+      if (aw_start) order_tail_reg <= order_tail_reg + 1'b1;
+      if (w_read) order_head_reg <= order_head_reg + 1'b1;
+      order_count_reg <= order_count_reg + {{WBUF_W{1'b0}}, aw_start} - {{WBUF_W{1'b0}}, w_read};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_start) order_store_reg[order_tail_reg] <= aw_pick;
+  end
+
+  // Read a row for the W channel
+  // Two rows are held, counting reads still in the RAM; a row whose last beat goes out
+  // this cycle is counted free, which keeps W beats back to back.
+  assign w_take = m_axi_wvalid && m_axi_wready;
+  assign w_done = w_take && hold_beat_reg;
+  assign hold_used = {2'b00, read1_valid_reg} + {2'b00, read2_valid_reg} + {2'b00, hold_valid_reg[0]} +
+      {2'b00, hold_valid_reg[1]} - {2'b00, w_done};
+  assign w_read = order_nonempty && !dt_wb_rd_valid && (hold_used < 3'd2);
+
+  // Share the data RAM with forward reads
+  assign ram_rd_en = dt_wb_rd_valid || w_read;
+  assign ram_rd_addr = dt_wb_rd_valid ? dt_wb_rd_idx : order_head_idx;
+
+  akg_ram_1r1w #(
+      .DEPTH(WBUFS),
+      .WIDTH(2 * BEAT_W)
+  ) u_data_ram (
+      .clk(clk),
+      .rd_en(ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data),
+      .wr_en(dt_wb_valid),
+      .wr_addr(dt_wb_idx),
+      .wr_data(dt_wb_data)
+  );
+
+  akg_ram_1r1w #(
+      .DEPTH(WBUFS),
+      .WIDTH(STRB_W)
+  ) u_strb_ram (
+      .clk(clk),
+      .rd_en(w_read),
+      .rd_addr(order_head_idx),
+      .rd_data(strb_rd_data),
+      .wr_en(dt_wb_valid),
+      .wr_addr(dt_wb_idx),
+      .wr_data(dt_wb_strb)
+  );
+
+  assign wb_dt_rd_data = ram_rd_data;
+
+  // Capture rows and send beats
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read1_valid_reg <= 1'b0;
+      read2_valid_reg <= 1'b0;
+      hold_valid_reg  <= 2'b00;
+      hold_head_reg   <= 1'b0;
+      hold_tail_reg   <= 1'b0;
+      hold_beat_reg   <= 1'b0;
+    end else begin
+      read1_valid_reg <= w_read;
+      read2_valid_reg <= read1_valid_reg;
+      if (read2_valid_reg) begin
+        hold_valid_reg[hold_tail_reg] <= 1'b1;
+        hold_tail_reg <= !hold_tail_reg;
+      end
+      if (w_take) hold_beat_reg <= !hold_beat_reg;
+      if (w_done) begin
+        hold_valid_reg[hold_head_reg] <= 1'b0;
+        hold_head_reg <= !hold_head_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read2_valid_reg) begin
+      hold_data_reg[hold_tail_reg] <= ram_rd_data;
+      hold_strb_reg[hold_tail_reg] <= strb_rd_data;
+    end
+  end
+
+  // Offer write-through completions round robin
+  assign cmp_taken = cmp_valid_reg && dt_wb_cmp_ready;
+  assign cmp_load  = !cmp_valid_reg || dt_wb_cmp_ready;
+  assign cmp_start = cmp_load && (|cmp_reg);
+
+  always @(*) begin
+    cmp_pick = rotate_pick(cmp_reg, cmp_idx_reg);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_valid_reg <= 1'b0;
+      cmp_idx_reg   <= {WBUF_W{1'b0}};
+    end else if (cmp_load) begin
+      cmp_valid_reg <= cmp_start;
+      if (cmp_start) cmp_idx_reg <= cmp_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmp_start) begin
+      cmp_slot_reg <= slot_reg[cmp_pick];
+      cmp_resp_reg <= bresp_reg[cmp_pick];
+    end
+  end
+
+  // Track failed fetches
+  // Both beats of a fetch are checked and one error is logged per fetch. The line is read
+  // back from a table written at the AR handshake.
+  assign r_take = m_axi_rvalid && run_reg;
+  assign r_idx  = m_axi_rid[MSHR_W-1:0];
+  assign r_fail = r_take && m_axi_rlast && (m_axi_rresp[1] || beat_fail_reg[r_idx]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_fail_reg   <= {MSHRS{1'b0}};
+      fail1_valid_reg <= 1'b0;
+      fail2_valid_reg <= 1'b0;
+    end else begin
+      if (r_take) beat_fail_reg[r_idx] <= !m_axi_rlast && m_axi_rresp[1];
+      fail1_valid_reg <= r_fail;
+      fail2_valid_reg <= fail1_valid_reg;
+    end
+  end
+
+  akg_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_W)
+  ) u_fetch_table (
+      .clk(clk),
+      .rd_en(r_fail),
+      .rd_addr(r_idx),
+      .rd_data(fail_line),
+      .wr_en(ar_valid_reg && m_axi_arready),
+      .wr_addr(ar_id_reg),
+      .wr_data(ar_line_reg)
+  );
+
+  // Queue error events
+  // Two events can arrive in one cycle and one leaves. An event that finds the queue
+  // full is dropped.
+  assign error_push0 = fail2_valid_reg;
+  assign error_push1 = b_log;
+  assign error_pop = (error_count_reg != {(ERROR_W + 1) {1'b0}});
+  assign error_write0 = error_push0 && (error_count_reg < ERROR_DEPTH);
+  assign error_write1 = error_push1 && (error_count_reg + {{ERROR_W{1'b0}}, error_write0} < ERROR_DEPTH);
+  assign error_second = error_write0 ? error_tail_reg + 1'b1 : error_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_head_reg  <= {ERROR_W{1'b0}};
+      error_tail_reg  <= {ERROR_W{1'b0}};
+      error_count_reg <= {(ERROR_W + 1) {1'b0}};
+    end else begin
+      error_head_reg <= error_pop ? error_head_reg + 1'b1 : error_head_reg;
+      error_tail_reg <= error_tail_reg + {{(ERROR_W - 1) {1'b0}}, error_write0} +
+          {{(ERROR_W - 1) {1'b0}}, error_write1};
+      error_count_reg <= error_count_reg + {{ERROR_W{1'b0}}, error_write0} +
+          {{ERROR_W{1'b0}}, error_write1} - {{ERROR_W{1'b0}}, error_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (error_write0) begin
+      error_code_reg[error_tail_reg] <= `AKG_ERR_FILL;
+      error_line_reg[error_tail_reg] <= fail_line;
+    end
+    if (error_write1) begin
+      error_code_reg[error_second] <= b_log_code;
+      error_line_reg[error_second] <= line_reg[b_idx];
+    end
+  end
+
+  // Drive the manager port
+  assign m_axi_arid = {{(`AKG_MID_W - MSHR_W) {1'b0}}, ar_id_reg};
+  assign m_axi_araddr = {ar_line_reg, 6'b000000};
+  assign m_axi_arlen = AXLEN_LINE;
+  assign m_axi_arsize = AXSIZE_BEAT;
+  assign m_axi_arburst = `AKG_BURST_INCR;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = AXCACHE_MODIFIABLE;
+  assign m_axi_arprot = 3'b000;
+  assign m_axi_arqos = 4'b0000;
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_rready = run_reg;
+  assign m_axi_awid = {{(`AKG_MID_W - WBUF_W) {1'b0}}, aw_idx_reg};
+  assign m_axi_awaddr = {aw_line_reg, 6'b000000};
+  assign m_axi_awlen = AXLEN_LINE;
+  assign m_axi_awsize = AXSIZE_BEAT;
+  assign m_axi_awburst = `AKG_BURST_INCR;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = AXCACHE_MODIFIABLE;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_awqos = 4'b0000;
+  assign m_axi_awuser = aw_poison_reg;
+  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_wdata   = hold_beat_reg ? hold_data_reg[hold_head_reg][BEAT_W+:BEAT_W] :
+      hold_data_reg[hold_head_reg][0+:BEAT_W];
+  assign m_axi_wstrb   = hold_beat_reg ? hold_strb_reg[hold_head_reg][32+:32] :
+      hold_strb_reg[hold_head_reg][0+:32];
+  assign m_axi_wlast = hold_beat_reg;
+  assign m_axi_wvalid = hold_valid_reg[hold_head_reg];
+  assign m_axi_bready = run_reg;
+
+  // Drive the unit ports
+  assign wb_fetch_ready = ar_take;
+  assign wb_ms_r_valid = r_take;
+  assign wb_ms_r_idx = r_idx;
+  assign wb_ms_r_last = m_axi_rlast;
+  assign wb_ms_r_data = m_axi_rdata;
+  assign wb_ms_r_resp = m_axi_rresp;
+  assign wb_t2_hit = t2_hit_reg;
+  assign wb_t2_idx = t2_idx_reg;
+  assign wb_t2_fwd = t2_fwd_reg;
+  assign wb_free_valid = free_valid_reg;
+  assign wb_free_idx = free_idx_reg;
+  assign wb_dt_cmp_valid = cmp_valid_reg;
+  assign wb_dt_cmp_slot = cmp_slot_reg;
+  assign wb_dt_cmp_resp = cmp_resp_reg;
+  assign wb_err_valid = error_pop;
+  assign wb_err_code = error_code_reg[error_head_reg];
+  assign wb_err_addr = {error_line_reg[error_head_reg], 6'b000000};
 
 endmodule

@@ -1,0 +1,161 @@
+// Write-back buffer checker
+`include "akg_defs.vh"
+
+module akg_wbuf_chk #(
+    parameter WBUFS  = 16,
+    parameter WBUF_W = $clog2(WBUFS)
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [      WBUFS-1:0] valid_reg,
+    input wire [      WBUFS-1:0] wthru_reg,
+    input wire [      WBUFS-1:0] arrived_reg,
+    input wire [      WBUFS-1:0] done_reg,
+    input wire [       WBUF_W:0] order_count_reg,
+    input wire                   error_push0,
+    input wire                   error_write0,
+    input wire                   error_push1,
+    input wire                   error_write1,
+    input wire [ `AKG_MID_W-1:0] m_axi_arid,
+    input wire [`AKG_ADDR_W-1:0] m_axi_araddr,
+    input wire                   m_axi_arvalid,
+    input wire                   m_axi_arready,
+    input wire                   m_axi_rready,
+    input wire [ `AKG_MID_W-1:0] m_axi_awid,
+    input wire [`AKG_ADDR_W-1:0] m_axi_awaddr,
+    input wire                   m_axi_awuser,
+    input wire                   m_axi_awvalid,
+    input wire                   m_axi_awready,
+    input wire [`AKG_BEAT_W-1:0] m_axi_wdata,
+    input wire [           31:0] m_axi_wstrb,
+    input wire                   m_axi_wlast,
+    input wire                   m_axi_wvalid,
+    input wire                   m_axi_wready,
+    input wire [ `AKG_MID_W-1:0] m_axi_bid,
+    input wire                   m_axi_bvalid,
+    input wire                   m_axi_bready,
+    input wire                   wb_fetch_ready,
+    input wire                   wb_ms_r_valid,
+    input wire                   wb_free_valid,
+    input wire [     WBUF_W-1:0] wb_free_idx,
+    input wire                   tp_wb_alloc_valid,
+    input wire [     WBUF_W-1:0] tp_wb_alloc_idx,
+    input wire                   dt_wb_valid,
+    input wire [     WBUF_W-1:0] dt_wb_idx,
+    input wire                   dt_wb_rd_valid,
+    input wire [     WBUF_W-1:0] dt_wb_rd_idx,
+    input wire                   wb_dt_cmp_valid,
+    input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
+    input wire [            1:0] wb_dt_cmp_resp,
+    input wire                   dt_wb_cmp_ready,
+    input wire                   wb_err_valid
+);
+
+  reg w_second_reg;
+
+  // Track the W beat within a burst
+  always @(posedge clk) begin
+    if (!rst_n) w_second_reg <= 1'b0;
+    else if (m_axi_wvalid && m_axi_wready) w_second_reg <= !w_second_reg;
+  end
+
+  // Hold manager requests until accepted
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ));
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awuser
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // Send two beats per burst
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> m_axi_wlast == w_second_reg);
+
+  // Keep RREADY and BREADY high outside reset
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> m_axi_rready && m_axi_bready);
+
+  // Keep valids and readies low through reset
+  a_reset_quiet :
+  assert property (@(posedge clk) $past(
+      !rst_n
+  ) |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
+      !wb_fetch_ready && !wb_ms_r_valid && !wb_free_valid && !wb_dt_cmp_valid && !wb_err_valid);
+
+  // Allocate only the advertised free entry
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wb_alloc_valid |-> wb_free_valid && tp_wb_alloc_idx == wb_free_idx &&
+      !valid_reg[tp_wb_alloc_idx]);
+
+  a_free_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> wb_free_valid == !(&valid_reg));
+
+  // Deliver data once to a waiting entry
+  a_data_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_wb_valid |-> valid_reg[dt_wb_idx] && !arrived_reg[dt_wb_idx]);
+
+  // Forward only from an arrived eviction
+  a_fwd_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_wb_rd_valid |-> valid_reg[dt_wb_rd_idx] && arrived_reg[dt_wb_rd_idx] &&
+      !wthru_reg[dt_wb_rd_idx]);
+
+  // Answer B only for an unfinished write
+  a_b_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid |-> valid_reg[m_axi_bid[WBUF_W-1:0]] && !done_reg[m_axi_bid[WBUF_W-1:0]]);
+
+  // Hold a completion until taken
+  a_cmp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_dt_cmp_valid && !dt_wb_cmp_ready |=> wb_dt_cmp_valid && $stable(
+      wb_dt_cmp_slot
+  ) && $stable(
+      wb_dt_cmp_resp
+  ));
+
+  // Never overflow the queues
+  a_wq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_reg <= WBUFS);
+
+  a_errq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (error_write0 == error_push0) && (error_write1 == error_push1));
+
+  c_err_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) error_push0 && error_push1);
+
+  c_ar_held :
+  cover property (@(posedge clk) disable iff (!rst_n) !wb_fetch_ready && !m_axi_arvalid && $past(
+      rst_n
+  ));
+
+endmodule
