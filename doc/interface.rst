@@ -116,7 +116,9 @@ signal                    width  notes
 ``m_axi_bready``          1      high outside reset
 ========================  =====  ====================================================================
 
-The memory controller may answer reads and writes in any order across IDs. The slice never has
+The memory controller may answer reads and writes in any order across IDs. It is expected to
+keep the poison bit of every line written with ``m_axi_awuser[0]`` set and to answer a later read
+of such a line with SLVERR, which the slice returns to the reader. The slice never has
 two reads, or two writes, outstanding with the same ID. A read of a line is not issued while a
 write of that line is outstanding.
 
