@@ -1,0 +1,38 @@
+// Tag pipeline checker binding
+bind akg_tagpipe akg_tagpipe_chk #(
+    .WAYS  (WAYS),
+    .MSHR_W(MSHR_W)
+) u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fe_op_valid      (fe_op_valid),
+    .tp_op_ready      (tp_op_ready),
+    .tp_init_done     (tp_init_done),
+    .ms_fill_valid    (ms_fill_valid),
+    .ms_fill_idx      (ms_fill_idx),
+    .tp_fill_grant    (tp_fill_grant),
+    .tp_unpark        (tp_unpark),
+    .tp_fill_cmt_valid(tp_fill_cmt_valid),
+    .tp_fill_cmt_idx  (tp_fill_cmt_idx),
+    .tp_cmt_valid     (tp_cmt_valid),
+    .tp_cmt_replay    (tp_cmt_replay),
+    .tp_cmt_park      (tp_cmt_park),
+    .tp_ms_alloc_valid(tp_ms_alloc_valid),
+    .ms_free_valid    (ms_free_valid),
+    .tp_ms_merge_valid(tp_ms_merge_valid),
+    .tp_wb_alloc_valid(tp_wb_alloc_valid),
+    .wb_free_valid    (wb_free_valid),
+    .tp_dop_valid     (tp_dop_valid),
+    .tp_rp_upd_valid  (tp_rp_upd_valid),
+    .tp_rp_upd_alloc  (tp_rp_upd_alloc),
+    .tp_evt_valid     (tp_evt_valid),
+    .tp_err_valid     (tp_err_valid),
+    .t3_front         (t3_front),
+    .t3_match         (t3_match),
+    .t3_rsv           (t3_rsv),
+    .t4_tag_write     (t4_tag_write),
+    .array_wr_en      (array_wr_en),
+    .walk_busy        (walk_busy_reg),
+    .evt_overflow     (evt_overflow),
+    .err_overflow     (err_overflow)
+);

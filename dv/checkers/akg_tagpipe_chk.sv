@@ -1,0 +1,127 @@
+// Tag pipeline checker
+module akg_tagpipe_chk #(
+    parameter WAYS   = 16,
+    parameter MSHR_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire fe_op_valid,
+    input wire tp_op_ready,
+    input wire tp_init_done,
+    input wire ms_fill_valid,
+    input wire [MSHR_W-1:0] ms_fill_idx,
+    input wire tp_fill_grant,
+    input wire tp_unpark,
+    input wire tp_fill_cmt_valid,
+    input wire [MSHR_W-1:0] tp_fill_cmt_idx,
+    input wire tp_cmt_valid,
+    input wire tp_cmt_replay,
+    input wire tp_cmt_park,
+    input wire tp_ms_alloc_valid,
+    input wire ms_free_valid,
+    input wire tp_ms_merge_valid,
+    input wire tp_wb_alloc_valid,
+    input wire wb_free_valid,
+    input wire tp_dop_valid,
+    input wire tp_rp_upd_valid,
+    input wire tp_rp_upd_alloc,
+    input wire tp_evt_valid,
+    input wire tp_err_valid,
+    input wire t3_front,
+    input wire [WAYS-1:0] t3_match,
+    input wire [WAYS-1:0] t3_rsv,
+    input wire t4_tag_write,
+    input wire [WAYS-1:0] array_wr_en,
+    input wire walk_busy,
+    input wire evt_overflow,
+    input wire err_overflow
+);
+
+  wire t4_commit = tp_cmt_valid && !tp_cmt_replay;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // T0 arbitration
+  a_ready_needs_valid :
+  assert property (tp_op_ready |-> fe_op_valid && tp_init_done);
+  a_grant_needs_request :
+  assert property (tp_fill_grant |-> ms_fill_valid && !tp_op_ready && tp_init_done);
+  a_unpark_at_grant :
+  assert property (tp_unpark == tp_fill_grant);
+  a_no_grant_on_tag_write :
+  assert property (t4_tag_write |-> !tp_fill_grant && !tp_op_ready);
+  a_no_op_before_init :
+  assert property (!tp_init_done |-> !tp_op_ready && !tp_fill_grant && !tp_cmt_valid);
+
+  // Tag RAM port use
+  a_lookup_alone :
+  assert property (tp_op_ready |-> array_wr_en == '0);
+  a_walk_alone :
+  assert property (walk_busy |-> !t4_tag_write && !tp_fill_grant);
+
+  // Fill ops leave T4 four cycles after the grant
+  a_fill_commit :
+  assert property (tp_fill_grant |-> ##4 tp_fill_cmt_valid && tp_fill_cmt_idx == $past(
+      ms_fill_idx, 4
+  ));
+  a_fill_commit_granted :
+  assert property (tp_fill_cmt_valid |-> $past(tp_fill_grant, 4));
+  a_one_op_at_t4 :
+  assert property (!(tp_fill_cmt_valid && tp_cmt_valid));
+
+  // Commit reports and their side effects
+  a_park_is_replay :
+  assert property (tp_cmt_park |-> tp_cmt_replay);
+  a_alloc_needs_free_mshr :
+  assert property (tp_ms_alloc_valid |-> ms_free_valid && t4_commit);
+  a_alloc_needs_free_wbuf :
+  assert property (tp_wb_alloc_valid |-> wb_free_valid && t4_commit);
+  a_alloc_or_merge :
+  assert property (!(tp_ms_alloc_valid && tp_ms_merge_valid));
+  a_merge_on_commit :
+  assert property (tp_ms_merge_valid |-> t4_commit);
+  a_dop_on_commit :
+  assert property (tp_dop_valid |-> t4_commit || tp_fill_cmt_valid);
+  a_state_on_commit :
+  assert property (tp_rp_upd_valid |-> t4_commit || tp_fill_cmt_valid);
+  a_state_alloc_on_mshr :
+  assert property (tp_rp_upd_alloc |-> tp_ms_alloc_valid);
+
+  // A line matches at most one way, and never a reserved one
+  a_one_way_matches :
+  assert property (t3_front |-> $onehot0(t3_match));
+  a_reserved_never_matches :
+  assert property (t3_front |-> (t3_match & t3_rsv) == '0);
+
+  // T4 tag writes leave reserved ways to their fills
+  a_tag_write_not_reserved :
+  assert property (t4_tag_write |-> (array_wr_en & $past(t3_rsv)) == '0);
+
+  // Event queues never overflow
+  a_event_queue :
+  assert property (!evt_overflow);
+  a_error_queue :
+  assert property (!err_overflow);
+
+  // Outputs are known outside reset
+  a_known :
+  assert property (!$isunknown(
+      {
+        tp_op_ready,
+        tp_fill_grant,
+        tp_cmt_valid,
+        tp_fill_cmt_valid,
+        tp_dop_valid,
+        tp_evt_valid,
+        tp_err_valid
+      }
+  ));
+  a_known_commit :
+  assert property (tp_cmt_valid |-> !$isunknown(
+      {tp_cmt_replay, tp_cmt_park, tp_ms_alloc_valid, tp_ms_merge_valid, tp_wb_alloc_valid}
+  ));
+
+endmodule

@@ -1,0 +1,125 @@
+// Tag array with duplicated SECDED copies
+`include "akg_defs.vh"
+
+module akg_tagpipe_array #(
+    parameter WAYS = 16,
+    parameter SETS = 2048,
+    parameter SET_W = $clog2(SETS),
+    parameter TAG_W = `AKG_LINE_W - SET_W,
+    parameter ENTRY_W = TAG_W + 2,
+    parameter CHK_W = (ENTRY_W <= 26) ? 6 : 7,
+    parameter COPY_W = ENTRY_W + CHK_W,
+    parameter ROW_W = 2 * COPY_W
+) (
+    input wire clk,
+    input wire rd_en,
+    input wire [SET_W-1:0] rd_set,
+    input wire [WAYS-1:0] wr_en,
+    input wire [WAYS-1:0] wr_sel,
+    input wire [SET_W-1:0] wr_set,
+    input wire [ENTRY_W-1:0] wr_entry_a,
+    input wire [ENTRY_W-1:0] wr_entry_b,
+    output reg [WAYS*ENTRY_W-1:0] t3_entry,
+    output reg [WAYS-1:0] t3_ce,
+    output reg [WAYS-1:0] t3_ue
+);
+
+  wire [CHK_W-1:0] check_a;
+  wire [CHK_W-1:0] check_b;
+  wire [ROW_W-1:0] row_a;
+  wire [ROW_W-1:0] row_b;
+  wire [WAYS*ROW_W-1:0] rdata;
+  wire [WAYS*ENTRY_W-1:0] t2_entry;
+  wire [WAYS-1:0] t2_ce;
+  wire [WAYS-1:0] t2_ue;
+
+  // Encode the two write rows
+  akg_secded_enc #(
+      .DATA_W(ENTRY_W),
+      .CHK_W (CHK_W)
+  ) u_enc_a (
+      .data (wr_entry_a),
+      .check(check_a)
+  );
+
+  akg_secded_enc #(
+      .DATA_W(ENTRY_W),
+      .CHK_W (CHK_W)
+  ) u_enc_b (
+      .data (wr_entry_b),
+      .check(check_b)
+  );
+
+  assign row_a = {check_a, wr_entry_a, check_a, wr_entry_a};
+  assign row_b = {check_b, wr_entry_b, check_b, wr_entry_b};
+
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_way
+      wire [COPY_W-1:0] copy0;
+      wire [COPY_W-1:0] copy1;
+      wire [ENTRY_W-1:0] fixed0;
+      wire [ENTRY_W-1:0] fixed1;
+      wire single0;
+      wire single1;
+      wire double0;
+      wire double1;
+      wire clean0;
+      wire clean1;
+
+      // Tag RAM of this way
+      akg_ram_sp #(
+          .DEPTH(SETS),
+          .WIDTH(ROW_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (rd_en || wr_en[w]),
+          .we   (wr_en[w]),
+          .addr (wr_en[w] ? wr_set : rd_set),
+          .wdata(wr_sel[w] ? row_b : row_a),
+          .rdata(rdata[w*ROW_W+:ROW_W])
+      );
+
+      assign copy0 = rdata[w*ROW_W+:COPY_W];
+      assign copy1 = rdata[w*ROW_W+COPY_W+:COPY_W];
+
+      // Correct both copies
+      akg_secded_dec #(
+          .DATA_W(ENTRY_W),
+          .CHK_W (CHK_W)
+      ) u_dec0 (
+          .data        (copy0[ENTRY_W-1:0]),
+          .check       (copy0[COPY_W-1:ENTRY_W]),
+          .corrected   (fixed0),
+          .single_error(single0),
+          .double_error(double0)
+      );
+
+      akg_secded_dec #(
+          .DATA_W(ENTRY_W),
+          .CHK_W (CHK_W)
+      ) u_dec1 (
+          .data        (copy1[ENTRY_W-1:0]),
+          .check       (copy1[COPY_W-1:ENTRY_W]),
+          .corrected   (fixed1),
+          .single_error(single1),
+          .double_error(double1)
+      );
+
+      // Select a copy, a clean one first
+      assign clean0 = !single0 && !double0;
+      assign clean1 = !single1 && !double1;
+      assign t2_entry[w*ENTRY_W+:ENTRY_W] = (clean0 || (!clean1 && !double0)) ? fixed0 : fixed1;
+      assign t2_ce[w] = !(clean0 && clean1) && !(double0 && double1);
+      assign t2_ue[w] = double0 && double1;
+    end
+  endgenerate
+
+  // Register the corrected entries into T3
+  always @(posedge clk) begin
+    t3_entry <= t2_entry;
+    t3_ce    <= t2_ce;
+    t3_ue    <= t2_ue;
+  end
+
+endmodule
