@@ -32,6 +32,7 @@ module akg_secded_dec #(
   wire [HAM_W-1:0] syndrome;
   wire             parity_flip;
   integer          i;
+  integer          bit_position;
 
   akg_secded_enc #(
       .DATA_W(DATA_W),
@@ -42,7 +43,7 @@ module akg_secded_dec #(
   );
 
   assign syndrome     = expected[HAM_W-1:0] ^ check[HAM_W-1:0];
-  assign parity_flip  = ^{data, check};
+  assign parity_flip  = expected[CHK_W-1] ^ check[CHK_W-1] ^ (^syndrome);
   assign single_error = parity_flip;
   assign double_error = !parity_flip && (syndrome != {HAM_W{1'b0}});
 
@@ -50,7 +51,8 @@ module akg_secded_dec #(
   always @* begin
     corrected = data;
     for (i = 0; i < DATA_W; i = i + 1) begin
-      if (parity_flip && (syndrome == position(i))) corrected[i] = !data[i];
+      bit_position = position(i);
+      if (parity_flip && ({{(32 - HAM_W) {1'b0}}, syndrome} == bit_position)) corrected[i] = !data[i];
     end
   end
 
