@@ -152,7 +152,26 @@ writes the line to memory (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]``
 and frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
 its B response it offers a completion with memory's code on ``wb_dt_cmp_*`` and frees when akg_data
 takes it. A fetch whose line matches an outstanding AW waits for that write's B response.
-``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived.
+``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived and
+is not poisoned, because the forward path carries no error code. A read of a poisoned line
+therefore replays until the write-back is answered and then misses. A freed entry's data stays
+readable until the entry is allocated again, and the tag pipe replays a forward whose entry was
+reallocated by one of the three commits ahead of it.
+
+Hazards and events
+------------------
+
+The CAM results at T2 show every commit up to the cycle before the op's T1. The tag pipe keeps
+the last three commits and replays an op whose line one of them allocated, merged or wrote
+through, rather than bypassing those updates. An op parks only when no granted fill is in T1 to
+T3 or has committed in the last two cycles, so the front never waits for an unpark that has
+already passed. An MSHR accepts a merge at T4 in the same cycle as its fill grant, and the fill
+counts it.
+
+Counter events go to the requester's partition. Hits and misses are sent one cycle after T4, and
+evictions and write-backs are sent in cycles without a hit or miss event. A merge, a forward, a
+write-through and an SLVERR answer count as misses. Error events for tags and state carry the set
+in ``err_addr[6 +: SET_W]`` and the way above it, in ``err_addr[6 + SET_W +: WAY_W]``.
 
 Unit interface
 --------------
