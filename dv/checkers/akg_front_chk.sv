@@ -1,0 +1,156 @@
+// Front end assertions
+`include "akg_defs.vh"
+
+module akg_front_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic s_axi_arvalid,
+    input logic s_axi_arready,
+    input logic s_axi_awvalid,
+    input logic s_axi_awready,
+    input logic s_axi_wvalid,
+    input logic s_axi_wready,
+    input logic s_axi_wlast,
+    input logic [`AKG_SID_W-1:0] s_axi_rid,
+    input logic [`AKG_BEAT_W-1:0] s_axi_rdata,
+    input logic [1:0] s_axi_rresp,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    input logic s_axi_rready,
+    input logic [`AKG_SID_W-1:0] s_axi_bid,
+    input logic [1:0] s_axi_bresp,
+    input logic s_axi_bvalid,
+    input logic s_axi_bready,
+    input logic fe_op_valid,
+    input logic [`AKG_QID_W-1:0] fe_op_qid,
+    input logic fe_op_write,
+    input logic [`AKG_LINE_W-1:0] fe_op_line,
+    input logic [`AKG_SLOT_W-1:0] fe_op_slot,
+    input logic [1:0] fe_op_half,
+    input logic tp_op_ready,
+    input logic tp_cmt_valid,
+    input logic [`AKG_QID_W-1:0] tp_cmt_qid,
+    input logic tp_cmt_replay,
+    input logic dt_ret_valid,
+    input logic dt_ret_write,
+    input logic [`AKG_SLOT_W-1:0] dt_ret_slot,
+    input logic fe_err_valid,
+    input logic [`AKG_ERR_W-1:0] fe_err_code,
+    input logic [`AKG_QID_W:0] iq_head,
+    input logic [`AKG_QID_W:0] iq_issue,
+    input logic [`AKG_QID_W:0] iq_tail,
+    input logic [`AKG_SLOTS-1:0] rdb_valid,
+    input logic [`AKG_SLOTS-1:0] rdb_ready,
+    input logic [6:0] rdb_free_count,
+    input logic [6:0] wdb_free_count,
+    input logic [2:0] lq_count
+);
+
+  localparam int QDEPTH = `AKG_QDEPTH;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Count open bursts at the ports
+  int reads_open;
+  int writes_open;
+  int w_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open <= 0;
+      writes_open <= 0;
+      w_open <= 0;
+    end else begin
+      reads_open <= reads_open + (s_axi_arvalid && s_axi_arready)
+          - (s_axi_rvalid && s_axi_rready && s_axi_rlast);
+      writes_open <= writes_open + (s_axi_awvalid && s_axi_awready)
+          - (s_axi_bvalid && s_axi_bready);
+      w_open <= w_open + (s_axi_awvalid && s_axi_awready)
+          - (s_axi_wvalid && s_axi_wready && s_axi_wlast);
+    end
+  end
+
+  // Nothing moves before initialization ends
+  a_quiet_in_init :
+  assert property (disable iff (1'b0) $past(
+      !rst_n || !init_done
+  ) && rst_n |-> !s_axi_arready && !s_axi_awready && !s_axi_wready && !s_axi_rvalid &&
+      !s_axi_bvalid && !fe_op_valid);
+
+  // Hold R and B until accepted
+  a_r_hold :
+  assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rid
+  ) && $stable(
+      s_axi_rdata
+  ) && $stable(
+      s_axi_rresp
+  ) && $stable(
+      s_axi_rlast
+  ));
+  a_b_hold :
+  assert property (s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bid
+  ) && $stable(
+      s_axi_bresp
+  ));
+
+  // Respond only to accepted bursts, within the tracker counts
+  a_reads_open :
+  assert property (reads_open >= 0 && reads_open <= 64);
+  a_writes_open :
+  assert property (writes_open >= 0 && writes_open <= 32);
+  a_r_has_burst :
+  assert property (s_axi_rvalid && s_axi_rlast |-> reads_open > 0);
+  a_b_has_burst :
+  assert property (s_axi_bvalid |-> writes_open > 0);
+  a_w_after_aw :
+  assert property (s_axi_wvalid && s_axi_wready |-> w_open > 0);
+
+  // Hold the offered op until the tag pipe takes it
+  a_op_hold :
+  assert property (fe_op_valid && !tp_op_ready && !(tp_cmt_valid && tp_cmt_replay) |=>
+      fe_op_valid && $stable(
+      fe_op_qid
+  ) && $stable(
+      fe_op_write
+  ) && $stable(
+      fe_op_line
+  ) && $stable(
+      fe_op_slot
+  ) && $stable(
+      fe_op_half
+  ));
+
+  // Keep the issue queue pointers ordered
+  a_iq_depth :
+  assert property (5'(iq_tail - iq_head) <= QDEPTH);
+  a_iq_issue :
+  assert property (5'(iq_issue - iq_head) <= 5'(iq_tail - iq_head));
+  a_op_in_queue :
+  assert property (fe_op_valid |-> iq_issue != iq_tail || fe_op_qid == iq_tail[3:0]);
+  a_cmt_head :
+  assert property (tp_cmt_valid |-> tp_cmt_qid == iq_head[3:0]);
+  a_cmt_issued :
+  assert property (tp_cmt_valid |-> iq_head != iq_issue);
+
+  // Return data only to a slot that waits for it
+  a_ret_slot :
+  assert property (dt_ret_valid && !dt_ret_write |->
+      rdb_valid[dt_ret_slot] && !rdb_ready[dt_ret_slot]);
+
+  // Never overfill the free lists or the line queue
+  a_rdb_free :
+  assert property (rdb_free_count <= 64);
+  a_wdb_free :
+  assert property (wdb_free_count <= 64);
+  a_lq :
+  assert property (lq_count <= 4);
+
+  a_err_class :
+  assert property (fe_err_valid |-> fe_err_code == `AKG_ERR_MALFORMED);
+
+endmodule

@@ -1,0 +1,569 @@
+// Write trackers, data assembly and B channel
+`include "akg_defs.vh"
+
+module akg_front_write #(
+    parameter PARTS = 4
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      aw_valid,
+    input  wire [    `AKG_SID_W-1:0] aw_id,
+    input  wire [   `AKG_ADDR_W-1:0] aw_addr,
+    input  wire [               7:0] aw_len,
+    input  wire [               2:0] aw_size,
+    input  wire [               1:0] aw_burst,
+    input  wire [               4:0] aw_user,
+    output wire                      aw_pop,
+    input  wire                      w_valid,
+    input  wire [   `AKG_BEAT_W-1:0] w_data,
+    input  wire [              31:0] w_strb,
+    input  wire                      w_last,
+    output wire                      w_pop,
+    output wire                      req_valid,
+    output wire [   `AKG_LINE_W-1:0] req_line,
+    output wire [   `AKG_PART_W-1:0] req_part,
+    output wire [   `AKG_PART_W-1:0] req_alloc_part,
+    output wire                      req_stash,
+    output wire [   `AKG_SLOT_W-1:0] req_slot,
+    output wire [               1:0] req_half,
+    output wire [               1:0] req_half_full,
+    input  wire                      grant,
+    input  wire                      ret_valid,
+    input  wire [   `AKG_SLOT_W-1:0] ret_slot,
+    input  wire [               1:0] ret_resp,
+    input  wire                      dt_wdb_rd_valid,
+    input  wire [   `AKG_SLOT_W-1:0] dt_wdb_rd_slot,
+    output wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
+    output wire [              63:0] fe_wdb_rd_strb,
+    output wire [    `AKG_SID_W-1:0] s_axi_bid,
+    output wire [               1:0] s_axi_bresp,
+    output wire                      s_axi_bvalid,
+    input  wire                      s_axi_bready,
+    output wire                      err_valid,
+    output wire [   `AKG_ADDR_W-1:0] err_addr,
+    input  wire                      err_ready
+);
+
+  localparam TRKS = 32;
+  localparam TRK_W = 5;
+  localparam SLOTS = `AKG_SLOTS;
+  localparam SLOT_W = `AKG_SLOT_W;
+  localparam SID_W = `AKG_SID_W;
+  localparam ADDR_W = `AKG_ADDR_W;
+  localparam LINE_W = `AKG_LINE_W;
+  localparam LINE_BITS = `AKG_LINE_BITS;
+  localparam STRB_W = LINE_BITS / 8;
+  // Staged op: tracker, slot, line, touched halves, full halves
+  localparam STG_W = TRK_W + SLOT_W + LINE_W + 4;
+  localparam [2:0] PARTS_LIMIT = PARTS;
+
+  // Tracker state
+  reg [TRKS-1:0] active_reg;
+  reg [TRKS-1:0] head_reg;
+  reg [TRKS-1:0] tail_reg;
+  reg [TRKS-1:0] has_succ_reg;
+  reg [TRKS-1:0] err_reg;
+  reg [TRKS-1:0] wlast_reg;
+  reg [TRKS-1:0] released_reg;
+  reg [TRK_W-1:0] succ_reg[0:TRKS-1];
+  reg [6:0] pend_reg[0:TRKS-1];
+  reg [1:0] resp_reg[0:TRKS-1];
+  reg [SID_W-1:0] id_reg[0:TRKS-1];
+  reg [ADDR_W-1:0] addr_reg[0:TRKS-1];
+  reg [7:0] len_reg[0:TRKS-1];
+  reg [2:0] size_reg[0:TRKS-1];
+  reg [1:0] burst_reg[0:TRKS-1];
+  reg [8:0] region_reg[0:TRKS-1];
+  reg [4:0] user_reg[0:TRKS-1];
+  reg [TRK_W-1:0] rr_reg;
+
+  // Acceptance order of trackers
+  reg [TRK_W-1:0] order_reg[0:TRKS-1];
+  reg [TRK_W:0] order_tail_reg;
+  reg [TRK_W:0] order_w_reg;
+  reg [TRK_W:0] order_rel_reg;
+
+  // Burst being assembled
+  reg w_busy_reg;
+  reg [TRK_W-1:0] w_trk_reg;
+  reg [ADDR_W-1:0] w_addr_reg;
+  reg [7:0] w_beat_reg;
+  reg [7:0] w_len_reg;
+  reg [2:0] w_size_reg;
+  reg [1:0] w_burst_reg;
+  reg [8:0] w_region_reg;
+  reg w_discard_reg;
+  reg w_over_reg;
+  reg w_newop_reg;
+
+  // Line assembly register
+  reg asm_valid_reg;
+  reg asm_complete_reg;
+  reg [TRK_W-1:0] asm_trk_reg;
+  reg [SLOT_W-1:0] asm_slot_reg;
+  reg [LINE_W-1:0] asm_line_reg;
+  reg [LINE_BITS-1:0] asm_data_reg;
+  reg [STRB_W-1:0] asm_strb_reg;
+
+  // Staged ops waiting for release
+  reg [STG_W-1:0] stg_reg[0:SLOTS-1];
+  reg [SLOT_W:0] stg_rd_reg;
+  reg [SLOT_W:0] stg_wr_reg;
+  reg [TRK_W-1:0] slot_trk_reg[0:SLOTS-1];
+
+  // B output and error event
+  reg b_valid_reg;
+  reg [SID_W-1:0] b_id_reg;
+  reg [1:0] b_resp_reg;
+  reg err_valid_reg;
+  reg [ADDR_W-1:0] err_addr_reg;
+
+  integer i;
+
+  // Allocate trackers
+  wire trk_valid;
+  wire [TRK_W-1:0] trk_idx;
+  wire b_pick;
+  wire [TRK_W-1:0] b_idx;
+
+  akg_front_freelist #(
+      .DEPTH(TRKS),
+      .IDX_W(TRK_W)
+  ) u_trk_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_valid(trk_valid),
+      .out_idx(trk_idx),
+      .pop(aw_pop),
+      .push(b_pick),
+      .push_idx(b_idx)
+  );
+
+  // Check the burst at the head of AW
+  wire geom_bad;
+  wire [6:0] geom_nops;
+  wire [5:0] geom_end_off;
+  wire [2:0] geom_size;
+  wire [4:0] geom_bytes_mask;
+  wire geom_wrap_small;
+  wire [8:0] geom_region_mask;
+  wire [2:0] geom_line_mask;
+
+  akg_front_geom u_geom (
+      .addr(aw_addr[11:0]),
+      .len(aw_len),
+      .size(aw_size),
+      .burst(aw_burst),
+      .bad(geom_bad),
+      .nops(geom_nops),
+      .end_off(geom_end_off),
+      .size_eff(geom_size),
+      .bytes_mask(geom_bytes_mask),
+      .wrap_small(geom_wrap_small),
+      .region_mask(geom_region_mask),
+      .line_mask(geom_line_mask)
+  );
+
+  // Only the checks and the stepping masks are needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_geom = &{1'b0, geom_nops, geom_end_off, geom_bytes_mask, geom_wrap_small,
+                       geom_line_mask};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire part_bad = ({1'b0, aw_user[1:0]} >= PARTS_LIMIT);
+  wire stash_bad = aw_user[2] && ({1'b0, aw_user[4:3]} >= PARTS_LIMIT);
+  wire aw_bad = geom_bad || part_bad || stash_bad;
+
+  assign aw_pop = aw_valid && trk_valid;
+
+  // Link a new tracker behind the youngest tracker of its ID
+  reg [TRKS-1:0] link_match;
+  always @(*) begin
+    for (i = 0; i < TRKS; i = i + 1) begin
+      link_match[i] = active_reg[i] && tail_reg[i] && (id_reg[i] == aw_id) &&
+          !(b_pick && (b_idx == i[TRK_W-1:0]));
+    end
+  end
+  wire link_any = |link_match;
+
+  // Load the next burst for W
+  wire order_w_avail = (order_w_reg != order_tail_reg);
+  wire [TRK_W-1:0] load_trk = order_reg[order_w_reg[TRK_W-1:0]];
+
+  // Locate the beat
+  wire [4:0] bytes_mask = ~(5'h1f << w_size_reg);
+  wire [4:0] lane_hi = w_addr_reg[4:0] | bytes_mask;
+  reg [31:0] lane_mask;
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      lane_mask[i] = (i[4:0] >= w_addr_reg[4:0]) && (i[4:0] <= lane_hi);
+    end
+  end
+  wire [31:0] beat_strb = w_strb & lane_mask;
+
+  // Consume a beat
+  wire discard = w_discard_reg || w_over_reg;
+  wire slot_valid;
+  wire [SLOT_W-1:0] slot_idx;
+  wire w_take = w_busy_reg && w_valid && (discard || !w_newop_reg || slot_valid);
+  wire beat_end = (w_beat_reg == w_len_reg);
+  wire early = w_last && !beat_end && !w_over_reg;
+  wire late = !w_last && beat_end && !w_over_reg;
+  wire asm_beat = w_take && !discard;
+  wire new_op = asm_beat && w_newop_reg;
+  wire w_done = w_take && w_last;
+  wire w_load = (!w_busy_reg || w_done) && order_w_avail;
+
+  assign w_pop = w_take;
+
+  // Step the beat address
+  // Legal bursts stay inside their 4 KB page, so only the low 12 bits move.
+  wire [11:0] size_bytes = 12'd1 << w_size_reg;
+  wire [11:0] aligned_addr = w_addr_reg[11:0] & ~(size_bytes - 12'd1);
+  wire [11:0] incr_addr = aligned_addr + size_bytes;
+  wire [11:0] wrap_mask = {3'd0, w_region_reg};
+  wire [11:0] next_addr12 = (w_burst_reg == `AKG_BURST_FIXED) ? w_addr_reg[11:0] :
+      ((w_burst_reg == `AKG_BURST_WRAP) ? ((w_addr_reg[11:0] & ~wrap_mask) | (incr_addr & wrap_mask)) :
+       incr_addr);
+  wire next_newop = (next_addr12[11:6] != w_addr_reg[11:6]);
+
+  // Flush the assembly register
+  wire flush = asm_valid_reg && (asm_complete_reg || new_op);
+  wire [1:0] flush_half = {|asm_strb_reg[63:32], |asm_strb_reg[31:0]};
+  wire [1:0] flush_full = {&asm_strb_reg[63:32], &asm_strb_reg[31:0]};
+
+  // Merge the beat into its half-line
+  reg [LINE_BITS-1:0] merged_data;
+  reg [STRB_W-1:0] merged_strb;
+  always @(*) begin
+    merged_data = asm_data_reg;
+    merged_strb = new_op ? {STRB_W{1'b0}} : asm_strb_reg;
+    for (i = 0; i < 32; i = i + 1) begin
+      if (beat_strb[i]) begin
+        if (w_addr_reg[5]) begin
+          merged_data[256+8*i+:8] = w_data[8*i+:8];
+          merged_strb[32+i] = 1'b1;
+        end else begin
+          merged_data[8*i+:8] = w_data[8*i+:8];
+          merged_strb[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write and read the write data buffer
+  wire [LINE_BITS+STRB_W-1:0] wdb_rd_data;
+
+  akg_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(LINE_BITS + STRB_W)
+  ) u_wdb (
+      .clk(clk),
+      .rd_en(dt_wdb_rd_valid),
+      .rd_addr(dt_wdb_rd_slot),
+      .rd_data(wdb_rd_data),
+      .wr_en(flush),
+      .wr_addr(asm_slot_reg),
+      .wr_data({asm_strb_reg, asm_data_reg})
+  );
+
+  assign fe_wdb_rd_data = wdb_rd_data[LINE_BITS-1:0];
+  assign fe_wdb_rd_strb = wdb_rd_data[LINE_BITS+STRB_W-1:LINE_BITS];
+
+  // Release staged ops
+  wire order_rel_avail = (order_rel_reg != order_w_reg);
+  wire [TRK_W-1:0] rel_trk = order_reg[order_rel_reg[TRK_W-1:0]];
+  wire rel_ready = order_rel_avail && wlast_reg[rel_trk] &&
+      !(asm_valid_reg && (asm_trk_reg == rel_trk));
+  wire stg_any = (stg_rd_reg != stg_wr_reg);
+  wire [STG_W-1:0] stg_head = stg_reg[stg_rd_reg[SLOT_W-1:0]];
+  wire [TRK_W-1:0] stg_trk;
+  wire [SLOT_W-1:0] stg_slot;
+  wire [LINE_W-1:0] stg_line;
+  wire [1:0] stg_half;
+  wire [1:0] stg_full;
+  assign {stg_trk, stg_slot, stg_line, stg_half, stg_full} = stg_head;
+  wire stg_match = stg_any && (stg_trk == rel_trk);
+  wire rel_err = err_reg[rel_trk];
+
+  // A malformed burst returns its slots one per cycle, in cycles with no completion.
+  wire drop = rel_ready && rel_err && stg_match && !ret_valid;
+  wire rel_finish = rel_ready && !stg_match && (!rel_err || !err_valid_reg);
+  wire stg_pop = drop || grant;
+
+  assign req_valid = rel_ready && !rel_err && stg_match;
+  assign req_line = stg_line;
+  assign req_part = user_reg[rel_trk][1:0];
+  assign req_alloc_part = user_reg[rel_trk][2] ? user_reg[rel_trk][4:3] : user_reg[rel_trk][1:0];
+  assign req_stash = user_reg[rel_trk][2];
+  assign req_slot = stg_slot;
+  assign req_half = stg_half;
+  assign req_half_full = stg_full;
+
+  // Return write buffer slots
+  wire slot_push = ret_valid || drop;
+  wire [SLOT_W-1:0] slot_push_idx = ret_valid ? ret_slot : stg_slot;
+
+  akg_front_freelist #(
+      .DEPTH(SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_slot_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_valid(slot_valid),
+      .out_idx(slot_idx),
+      .pop(new_op),
+      .push(slot_push),
+      .push_idx(slot_push_idx)
+  );
+
+  wire [TRK_W-1:0] ret_trk = slot_trk_reg[ret_slot];
+
+  // Pick a B response
+  wire [ TRKS-1:0] b_eligible;
+  genvar g;
+  generate
+    for (g = 0; g < TRKS; g = g + 1) begin : g_elig
+      assign b_eligible[g] = active_reg[g] && head_reg[g] && released_reg[g] &&
+          (pend_reg[g] == 7'd0);
+    end
+  endgenerate
+
+  reg [TRK_W-1:0] rr_idx;
+  reg rr_found;
+  reg [TRK_W-1:0] rr_wrap_idx;
+  reg rr_wrap_found;
+  always @(*) begin
+    rr_found = 1'b0;
+    rr_idx = {TRK_W{1'b0}};
+    rr_wrap_found = 1'b0;
+    rr_wrap_idx = {TRK_W{1'b0}};
+    for (i = TRKS - 1; i >= 0; i = i - 1) begin
+      if (b_eligible[i]) begin
+        rr_wrap_found = 1'b1;
+        rr_wrap_idx   = i[TRK_W-1:0];
+        if (i > rr_reg) begin
+          rr_found = 1'b1;
+          rr_idx   = i[TRK_W-1:0];
+        end
+      end
+    end
+  end
+
+  wire b_load = !b_valid_reg || s_axi_bready;
+  assign b_pick = b_load && rr_wrap_found;
+  assign b_idx  = rr_found ? rr_idx : rr_wrap_idx;
+  wire [TRK_W-1:0] b_succ = succ_reg[b_idx];
+  wire b_has_succ = has_succ_reg[b_idx];
+
+  // Update tracker control state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= {TRKS{1'b0}};
+      head_reg <= {TRKS{1'b0}};
+      tail_reg <= {TRKS{1'b0}};
+      has_succ_reg <= {TRKS{1'b0}};
+      err_reg <= {TRKS{1'b0}};
+      wlast_reg <= {TRKS{1'b0}};
+      released_reg <= {TRKS{1'b0}};
+      rr_reg <= {TRK_W{1'b0}};
+      for (i = 0; i < TRKS; i = i + 1) begin
+        pend_reg[i] <= 7'd0;
+        resp_reg[i] <= `AKG_RESP_OKAY;
+      end
+    end else begin
+      // Free on B
+      if (b_pick) begin
+        active_reg[b_idx] <= 1'b0;
+        rr_reg <= b_idx;
+        if (b_has_succ) head_reg[b_succ] <= 1'b1;
+      end
+
+      // Allocate on AW
+      if (aw_pop) begin
+        for (i = 0; i < TRKS; i = i + 1) begin
+          if (link_match[i]) begin
+            tail_reg[i] <= 1'b0;
+            has_succ_reg[i] <= 1'b1;
+          end
+        end
+        active_reg[trk_idx] <= 1'b1;
+        head_reg[trk_idx] <= !link_any;
+        tail_reg[trk_idx] <= 1'b1;
+        has_succ_reg[trk_idx] <= 1'b0;
+        err_reg[trk_idx] <= aw_bad;
+        wlast_reg[trk_idx] <= 1'b0;
+        released_reg[trk_idx] <= 1'b0;
+        resp_reg[trk_idx] <= `AKG_RESP_OKAY;
+      end
+
+      // Record WLAST and length mismatches
+      if (w_take && (early || late)) err_reg[w_trk_reg] <= 1'b1;
+      if (w_done) wlast_reg[w_trk_reg] <= 1'b1;
+
+      // Count line ops and completions
+      for (i = 0; i < TRKS; i = i + 1) begin
+        if (aw_pop && (trk_idx == i[TRK_W-1:0])) pend_reg[i] <= 7'd0;
+        else if (rel_finish && rel_err && (rel_trk == i[TRK_W-1:0])) pend_reg[i] <= 7'd0;
+        else
+          pend_reg[i] <= pend_reg[i]
+              + {6'd0, (flush && (asm_trk_reg == i[TRK_W-1:0]))}
+              - {6'd0, (ret_valid && (ret_trk == i[TRK_W-1:0]))};
+      end
+      if (ret_valid && (ret_resp > resp_reg[ret_trk])) resp_reg[ret_trk] <= ret_resp;
+
+      // Finish release
+      if (rel_finish) begin
+        released_reg[rel_trk] <= 1'b1;
+        if (rel_err) resp_reg[rel_trk] <= `AKG_RESP_SLVERR;
+      end
+    end
+  end
+
+  // Store tracker fields
+  always @(posedge clk) begin
+    if (aw_pop) begin
+      id_reg[trk_idx] <= aw_id;
+      addr_reg[trk_idx] <= aw_addr;
+      len_reg[trk_idx] <= aw_len;
+      size_reg[trk_idx] <= geom_size;
+      burst_reg[trk_idx] <= aw_burst;
+      region_reg[trk_idx] <= geom_region_mask;
+      user_reg[trk_idx] <= aw_user;
+      order_reg[order_tail_reg[TRK_W-1:0]] <= trk_idx;
+      for (i = 0; i < TRKS; i = i + 1) begin
+        if (link_match[i]) succ_reg[i] <= trk_idx;
+      end
+    end
+  end
+
+  // Advance order pointers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_tail_reg <= {(TRK_W + 1) {1'b0}};
+      order_w_reg <= {(TRK_W + 1) {1'b0}};
+      order_rel_reg <= {(TRK_W + 1) {1'b0}};
+    end else begin
+      if (aw_pop) order_tail_reg <= order_tail_reg + 1'b1;
+      if (w_load) order_w_reg <= order_w_reg + 1'b1;
+      if (rel_finish) order_rel_reg <= order_rel_reg + 1'b1;
+    end
+  end
+
+  // Track the W burst
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_busy_reg <= 1'b0;
+    end else begin
+      if (w_load) w_busy_reg <= 1'b1;
+      else if (w_done) w_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_load) begin
+      w_trk_reg <= load_trk;
+      w_addr_reg <= addr_reg[load_trk];
+      w_beat_reg <= 8'd0;
+      w_len_reg <= len_reg[load_trk];
+      w_size_reg <= size_reg[load_trk];
+      w_burst_reg <= burst_reg[load_trk];
+      w_region_reg <= region_reg[load_trk];
+      w_discard_reg <= err_reg[load_trk];
+      w_over_reg <= 1'b0;
+      w_newop_reg <= 1'b1;
+    end else if (w_take) begin
+      w_addr_reg[11:0] <= next_addr12;
+      if (!w_over_reg) w_beat_reg <= w_beat_reg + 8'd1;
+      if (late) w_over_reg <= 1'b1;
+      w_newop_reg <= next_newop;
+    end
+  end
+
+  // Assemble lines
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      asm_valid_reg <= 1'b0;
+      asm_complete_reg <= 1'b0;
+    end else begin
+      if (asm_beat) begin
+        asm_valid_reg <= 1'b1;
+        asm_complete_reg <= beat_end || w_last;
+      end else if (flush) begin
+        asm_valid_reg <= 1'b0;
+        asm_complete_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (asm_beat) begin
+      asm_data_reg <= merged_data;
+      asm_strb_reg <= merged_strb;
+    end
+    if (new_op) begin
+      asm_trk_reg  <= w_trk_reg;
+      asm_slot_reg <= slot_idx;
+      asm_line_reg <= w_addr_reg[ADDR_W-1:6];
+    end
+  end
+
+  // Stage flushed ops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stg_rd_reg <= {(SLOT_W + 1) {1'b0}};
+      stg_wr_reg <= {(SLOT_W + 1) {1'b0}};
+    end else begin
+      if (flush) stg_wr_reg <= stg_wr_reg + 1'b1;
+      if (stg_pop) stg_rd_reg <= stg_rd_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush) begin
+      stg_reg[stg_wr_reg[SLOT_W-1:0]] <= {
+        asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full
+      };
+      slot_trk_reg[asm_slot_reg] <= asm_trk_reg;
+    end
+  end
+
+  // Drive B
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      if (b_pick) b_valid_reg <= 1'b1;
+      else if (s_axi_bready) b_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_pick) begin
+      b_id_reg   <= id_reg[b_idx];
+      b_resp_reg <= resp_reg[b_idx];
+    end
+  end
+
+  assign s_axi_bid = b_id_reg;
+  assign s_axi_bresp = b_resp_reg;
+  assign s_axi_bvalid = b_valid_reg;
+
+  // Hold the error event
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      if (rel_finish && rel_err) err_valid_reg <= 1'b1;
+      else if (err_ready) err_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_finish && rel_err) err_addr_reg <= addr_reg[rel_trk];
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_addr  = err_addr_reg;
+
+endmodule
