@@ -50,7 +50,7 @@ while read -r kind name build seed flags; do
       grep -m 5 -iE 'error|fatal|mismatch|assert' "$log" | sed 's/^/    /'
     fi
   fi
-  grep -E '^MEASURE' "$log" | sed 's/^/  /'
+  grep -E '^(MEASURE|make test:)' "$log" | sed 's/^/  /'
 done <"$list"
 
 echo "known failures: $known_failed (listed in the README's known issues)"

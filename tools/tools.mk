@@ -16,3 +16,5 @@ TEST_RUNNER := tools/run_tests.sh
 check-tools:
 	@command -v $(SIM) >/dev/null || { echo "missing tool: $(SIM)"; exit 1; }
 	@command -v $(SYNTH_TOOL) >/dev/null || { echo "missing tool: $(SYNTH_TOOL)"; exit 1; }
+
+include tools/synth.mk
