@@ -1,0 +1,33 @@
+# Akagera-SLC layout settings
+
+AKG_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= akg_slc
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Sources and build parameters
+# AKG_PARAMS takes the build's NAME=VALUE list, and the RTL defaults are the
+# large build.
+AKG_PARAMS ?=
+export VERILOG_FILES = $(addprefix $(AKG_HOME)/,$(shell sed -e 's/\#.*//' $(AKG_HOME)/rtl/akg_slc.f))
+export VERILOG_INCLUDE_DIRS = $(AKG_HOME)/rtl
+export VERILOG_DEFINES = -D AKG_SRAM_MACROS
+export VERILOG_TOP_PARAMS = $(subst =, ,$(AKG_PARAMS))
+export SDC_FILE = $(AKG_HOME)/syn/akg_slc.sdc
+
+# Platform macros behind the RAM wrappers
+AKG_MACROS = $(sort $(basename $(notdir $(wildcard $(AKG_HOME)/syn/macros/*.v))))
+export ADDITIONAL_LEFS = $(foreach macro,$(AKG_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(AKG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for synthesis, slow and fast corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO = 2 2
