@@ -46,7 +46,7 @@ module akg_front_rsplit #(
   localparam QID_W = `AKG_QID_W;
   localparam ADDR_W = `AKG_ADDR_W;
   localparam PART_W = `AKG_PART_W;
-  localparam [2:0] PARTS_LIMIT = PARTS;
+  localparam [2:0] PARTS_LIMIT = PARTS[2:0];
 
   // Burst in progress, from its second op on
   reg               busy_reg;

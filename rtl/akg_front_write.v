@@ -55,7 +55,7 @@ module akg_front_write #(
   localparam STRB_W = LINE_BITS / 8;
   // Staged op: tracker, slot, line, touched halves, full halves
   localparam STG_W = TRK_W + SLOT_W + LINE_W + 4;
-  localparam [2:0] PARTS_LIMIT = PARTS;
+  localparam [2:0] PARTS_LIMIT = PARTS[2:0];
 
   // Tracker state
   reg [TRKS-1:0] active_reg;

@@ -13,7 +13,7 @@ module akg_secded_dec #(
   localparam HAM_W = CHK_W - 1;
 
   // Return the codeword position of data bit index, skipping powers of two
-  function integer position;
+  function integer data_position;
     input integer index;
     integer p;
     integer count;
@@ -24,7 +24,7 @@ module akg_secded_dec #(
         p = p + 1;
         if ((p & (p - 1)) != 0) count = count + 1;
       end
-      position = p;
+      data_position = p;
     end
   endfunction
 
@@ -51,7 +51,7 @@ module akg_secded_dec #(
   always @* begin
     corrected = data;
     for (i = 0; i < DATA_W; i = i + 1) begin
-      bit_position = position(i);
+      bit_position = data_position(i);
       if (parity_flip && ({{(32 - HAM_W) {1'b0}}, syndrome} == bit_position)) corrected[i] = !data[i];
     end
   end

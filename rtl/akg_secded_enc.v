@@ -10,7 +10,7 @@ module akg_secded_enc #(
   localparam HAM_W = CHK_W - 1;
 
   // Return the codeword position of data bit index, skipping powers of two
-  function integer position;
+  function integer code_position;
     input integer index;
     integer p;
     integer count;
@@ -21,7 +21,7 @@ module akg_secded_enc #(
         p = p + 1;
         if ((p & (p - 1)) != 0) count = count + 1;
       end
-      position = p;
+      code_position = p;
     end
   endfunction
 
@@ -34,7 +34,7 @@ module akg_secded_enc #(
     hamming = {HAM_W{1'b0}};
     for (i = 0; i < DATA_W; i = i + 1) begin
       for (j = 0; j < HAM_W; j = j + 1) begin
-        if (((position(i) >> j) & 1) == 1) hamming[j] = hamming[j] ^ data[i];
+        if (((code_position(i) >> j) & 1) == 1) hamming[j] = hamming[j] ^ data[i];
       end
     end
   end

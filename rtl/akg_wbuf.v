@@ -231,7 +231,7 @@ module akg_wbuf #(
     input [WBUF_W-1:0] last;
     reg [WBUFS-1:0] upper;
     begin
-      upper = vector & ~({WBUFS{1'b1}} >> (WBUFS - 1 - last));
+      upper = vector & ~({WBUFS{1'b1}} >> (WBUFS - 1 - {{(32 - WBUF_W) {1'b0}}, last}));
       rotate_pick = (|upper) ? lowest(upper) : lowest(vector);
     end
   endfunction
