@@ -2,17 +2,17 @@
 `include "akg_defs.vh"
 
 module akg_data #(
-    parameter WAYS = 16,
-    parameter SETS = 2048,
-    parameter MSHRS = 32,
-    parameter WBUFS = 16,
-    parameter SET_W = $clog2(SETS),
-    parameter WAY_W = $clog2(WAYS),
+    parameter WAYS   = 16,
+    parameter SETS   = 2048,
+    parameter MSHRS  = 32,
+    parameter WBUFS  = 16,
+    parameter SET_W  = $clog2(SETS),
+    parameter WAY_W  = $clog2(WAYS),
     parameter MSHR_W = $clog2(MSHRS),
     parameter WBUF_W = $clog2(WBUFS)
 ) (
-    input  wire clk,
-    input  wire rst_n,
+    input wire clk,
+    input wire rst_n,
     output wire dt_ret_valid,
     output wire dt_ret_write,
     output wire [`AKG_SLOT_W-1:0] dt_ret_slot,
@@ -20,26 +20,29 @@ module akg_data #(
     output wire [`AKG_LINE_BITS-1:0] dt_ret_data,
     output wire dt_wdb_rd_valid,
     output wire [`AKG_SLOT_W-1:0] dt_wdb_rd_slot,
-    input  wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
-    input  wire [63:0] fe_wdb_rd_strb,
-    input  wire ms_dt_fill_valid,
-    input  wire [2:0] ms_dt_fill_ntgt,
-    input  wire [3:0] ms_dt_fill_tgt_write,
-    input  wire [4*`AKG_SLOT_W-1:0] ms_dt_fill_tgt_slot,
-    input  wire [1:0] ms_dt_fill_resp,
-    input  wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
-    input  wire tp_dop_valid,
-    input  wire [`AKG_DOP_W-1:0] tp_dop_kind,
-    input  wire [SET_W-1:0] tp_dop_set,
-    input  wire [WAY_W-1:0] tp_dop_way,
-    input  wire [`AKG_SLOT_W-1:0] tp_dop_slot,
-    input  wire tp_dop_write,
-    input  wire [1:0] tp_dop_half,
-    input  wire [1:0] tp_dop_half_full,
-    input  wire [1:0] tp_dop_resp,
-    input  wire [MSHR_W-1:0] tp_dop_mshr,
-    input  wire [WBUF_W-1:0] tp_dop_wbuf,
-    input  wire tp_dop_noalloc,
+    input wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
+    input wire [63:0] fe_wdb_rd_strb,
+    input wire ms_dt_fill_valid,
+    input wire [2:0] ms_dt_fill_ntgt,
+    input wire [3:0] ms_dt_fill_tgt_write,
+    input wire [4*`AKG_SLOT_W-1:0] ms_dt_fill_tgt_slot,
+    input wire [1:0] ms_dt_fill_resp,
+    input wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
+    input wire tp_dop_valid,
+    input wire [`AKG_DOP_W-1:0] tp_dop_kind,
+    input wire [SET_W-1:0] tp_dop_set,
+    input wire [WAY_W-1:0] tp_dop_way,
+    input wire [`AKG_SLOT_W-1:0] tp_dop_slot,
+    input wire tp_dop_write,
+    input wire [1:0] tp_dop_half,
+    input wire [1:0] tp_dop_half_full,
+    input wire [1:0] tp_dop_resp,
+    // The fill descriptor is matched by its fixed delay, so the entry number is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [MSHR_W-1:0] tp_dop_mshr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [WBUF_W-1:0] tp_dop_wbuf,
+    input wire tp_dop_noalloc,
     output wire dt_hold_req,
     output wire dt_init_done,
     output wire dt_wb_valid,
@@ -49,14 +52,626 @@ module akg_data #(
     output wire dt_wb_poison,
     output wire dt_wb_rd_valid,
     output wire [WBUF_W-1:0] dt_wb_rd_idx,
-    input  wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
-    input  wire wb_dt_cmp_valid,
-    input  wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
-    input  wire [1:0] wb_dt_cmp_resp,
+    input wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
+    input wire wb_dt_cmp_valid,
+    input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
+    input wire [1:0] wb_dt_cmp_resp,
     output wire dt_wb_cmp_ready,
     output wire dt_err_valid,
     output wire [`AKG_ERR_W-1:0] dt_err_code,
     output wire [`AKG_ADDR_W-1:0] dt_err_addr
 );
+
+  localparam ROWS = SETS * WAYS;
+  localparam ROW_W = SET_W + WAY_W;
+  localparam ROW_BITS = 288;
+  localparam HALF_BITS = 256;
+  localparam LINE_BYTES = `AKG_LINE_BITS / 8;
+  localparam WQ_DEPTH = 16;
+  localparam WQ_W = 4;
+  localparam WQ_THROTTLE = 8;
+  localparam FILL_DEPTH = 8;
+  localparam FILL_W = 3;
+  localparam FILL_THROTTLE = 3;
+  localparam CREDIT_W = 4;
+  localparam [CREDIT_W-1:0] CREDIT_MAX = {CREDIT_W{1'b1}};
+  localparam ERR_ADDR_PAD_W = `AKG_ADDR_W - ROW_W - 6;
+  localparam [ERR_ADDR_PAD_W-1:0] ERR_ADDR_PAD = {ERR_ADDR_PAD_W{1'b0}};
+
+  // Initialization walk
+  reg [ROW_W-1:0] init_row_reg;
+  reg init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_row_reg  <= {ROW_W{1'b0}};
+      init_done_reg <= 1'b0;
+    end else if (!init_done_reg) begin
+      init_row_reg <= init_row_reg + 1'b1;
+      if (init_row_reg == ROWS[ROW_W-1:0] - 1'b1) init_done_reg <= 1'b1;
+    end
+  end
+
+  assign dt_init_done = init_done_reg;
+
+  // Work queue
+  wire wq_push_valid;
+  wire wq_push_defer;
+  wire wq_push_rewrite;
+  wire wq_push_ready;
+  wire [ROW_W-1:0] wq_push_row;
+  wire [1:0] wq_push_halves;
+  wire [575:0] wq_push_data;
+  wire [WQ_W-1:0] wq_tail_idx;
+  wire [WQ_W:0] wq_count;
+  wire wq_query_write_hit;
+  wire wq_check_hit;
+  wire wq_upd_valid;
+  wire wq_head_valid;
+  wire wq_head_defer;
+  wire wq_head_ready;
+  wire [WQ_W-1:0] wq_head_idx;
+  wire [ROW_W-1:0] wq_head_row;
+  wire [1:0] wq_head_halves;
+  wire [575:0] wq_head_data;
+  wire [`AKG_DOP_W-1:0] wq_head_kind;
+  wire [`AKG_SLOT_W-1:0] wq_head_slot;
+  wire [1:0] wq_head_half;
+  wire [1:0] wq_head_half_full;
+  wire [WBUF_W-1:0] wq_head_wbuf;
+
+  // Fill unit
+  wire fill_wdb_req;
+  wire [`AKG_SLOT_W-1:0] fill_wdb_slot;
+  wire fill_done_valid;
+  wire [WQ_W-1:0] fill_done_idx;
+  wire [575:0] fill_done_data;
+  wire fill_ret_req;
+  wire fill_ret_write;
+  wire [`AKG_SLOT_W-1:0] fill_ret_slot;
+  wire [3:0] fill_ret_resp;
+  wire [`AKG_LINE_BITS-1:0] fill_ret_data;
+  wire [FILL_W:0] fill_count;
+
+  // Decode the op at D0
+  wire ext_valid;
+  wire [ROW_W-1:0] ext_row;
+  wire ext_read;
+  wire ext_write;
+  wire ext_evict;
+  wire ext_fill;
+  wire [1:0] ext_rmw;
+  wire ext_reads_row;
+  wire ext_defer;
+  wire ext_land;
+  wire [1:0] ext_banks;
+
+  assign ext_valid = tp_dop_valid && init_done_reg;
+  assign ext_row = {tp_dop_set, tp_dop_way};
+  assign ext_read = (tp_dop_kind == `AKG_DOP_READ);
+  assign ext_write = (tp_dop_kind == `AKG_DOP_WRITE);
+  assign ext_evict = (tp_dop_kind == `AKG_DOP_EVICT);
+  assign ext_fill = (tp_dop_kind == `AKG_DOP_FILL);
+  assign ext_rmw = tp_dop_half & ~tp_dop_half_full;
+  assign ext_reads_row = ext_read || ext_evict || (ext_write && (ext_rmw != 2'b00));
+  assign ext_banks = (ext_read || ext_evict) ? 2'b11 : (ext_write ? ext_rmw : 2'b00);
+
+  // Defer a row read that would miss an older pending write. The bank read is still made, so the
+  // queue match stays off the RAM enable path.
+  assign ext_defer = ext_valid && ext_reads_row && wq_query_write_hit;
+  assign ext_land = ext_valid && !ext_defer && (ext_write ||
+      (ext_fill && (tp_dop_resp == `AKG_RESP_OKAY) && !tp_dop_noalloc));
+
+  // Reissue a deferred op in a cycle with no new op
+  wire reissue;
+  wire head_write;
+  wire [1:0] head_rmw;
+  wire [1:0] head_banks;
+
+  assign reissue = init_done_reg && !tp_dop_valid && wq_head_valid && wq_head_defer;
+  assign head_write = (wq_head_kind == `AKG_DOP_WRITE);
+  assign head_rmw = wq_head_half & ~wq_head_half_full;
+  assign head_banks = head_write ? head_rmw : 2'b11;
+
+  // Select the issued op
+  wire iss_valid;
+  wire [`AKG_DOP_W-1:0] iss_kind;
+  wire [ROW_W-1:0] iss_row;
+  wire [`AKG_SLOT_W-1:0] iss_slot;
+  wire [1:0] iss_banks;
+  wire [WBUF_W-1:0] iss_wbuf;
+  wire [WQ_W-1:0] iss_land_idx;
+
+  assign iss_valid = (ext_valid && !ext_defer && (tp_dop_kind != `AKG_DOP_RETIRE)) || reissue;
+  assign iss_kind = reissue ? wq_head_kind : tp_dop_kind;
+  assign iss_row = reissue ? wq_head_row : ext_row;
+  assign iss_slot = reissue ? wq_head_slot : tp_dop_slot;
+  assign iss_banks = reissue ? head_banks : ext_banks;
+  assign iss_wbuf = reissue ? wq_head_wbuf : tp_dop_wbuf;
+  assign iss_land_idx = reissue ? wq_head_idx : wq_tail_idx;
+
+  // Bank ports: ops first, then the head's pending write
+  wire [1:0] d0_banks;
+  wire land_go;
+  wire [1:0] bank_en;
+  wire [1:0] bank_we;
+  wire [ROW_W-1:0] bank_addr[0:1];
+  wire [ROW_BITS-1:0] bank_wdata[0:1];
+  wire [ROW_BITS-1:0] bank_rdata[0:1];
+
+  assign d0_banks = ext_valid ? ext_banks : (reissue ? head_banks : 2'b00);
+  assign land_go  = init_done_reg && wq_head_ready && ((wq_head_halves & d0_banks) == 2'b00);
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_bank
+      assign bank_en[g] = !init_done_reg || d0_banks[g] || (land_go && wq_head_halves[g]);
+      assign bank_we[g] = !init_done_reg || (land_go && wq_head_halves[g]);
+      assign bank_addr[g] = !init_done_reg ? init_row_reg : (d0_banks[g] ? iss_row : wq_head_row);
+      assign bank_wdata[g] = init_done_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b0}};
+    end
+  endgenerate
+
+  akg_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(ROW_BITS)
+  ) u_bank0 (
+      .clk  (clk),
+      .en   (bank_en[0]),
+      .we   (bank_we[0]),
+      .addr (bank_addr[0]),
+      .wdata(bank_wdata[0]),
+      .rdata(bank_rdata[0])
+  );
+
+  akg_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(ROW_BITS)
+  ) u_bank1 (
+      .clk  (clk),
+      .en   (bank_en[1]),
+      .we   (bank_we[1]),
+      .addr (bank_addr[1]),
+      .wdata(bank_wdata[1]),
+      .rdata(bank_rdata[1])
+  );
+
+  // Write data buffer and write-back buffer reads
+  wire d0_wdb;
+
+  assign d0_wdb = (ext_valid && (ext_write || (tp_dop_kind == `AKG_DOP_WTHRU))) ||
+      (reissue && head_write);
+  assign dt_wdb_rd_valid = d0_wdb || fill_wdb_req;
+  assign dt_wdb_rd_slot = d0_wdb ? iss_slot : fill_wdb_slot;
+  assign dt_wb_rd_valid = ext_valid && (tp_dop_kind == `AKG_DOP_FWD);
+  assign dt_wb_rd_idx = tp_dop_wbuf;
+
+  // D1 and D2 stages
+  reg d1_valid_reg;
+  reg [`AKG_DOP_W-1:0] d1_kind_reg;
+  reg [ROW_W-1:0] d1_row_reg;
+  reg [`AKG_SLOT_W-1:0] d1_slot_reg;
+  reg d1_write_reg;
+  reg [1:0] d1_resp_reg;
+  reg [1:0] d1_banks_reg;
+  reg [WBUF_W-1:0] d1_wbuf_reg;
+  reg [WQ_W-1:0] d1_land_idx_reg;
+  reg d1_land_reg;
+  reg d2_valid_reg;
+  reg [`AKG_DOP_W-1:0] d2_kind_reg;
+  reg [ROW_W-1:0] d2_row_reg;
+  reg [`AKG_SLOT_W-1:0] d2_slot_reg;
+  reg d2_write_reg;
+  reg [1:0] d2_resp_reg;
+  reg [1:0] d2_banks_reg;
+  reg [WBUF_W-1:0] d2_wbuf_reg;
+  reg [WQ_W-1:0] d2_land_idx_reg;
+  reg d2_land_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d1_valid_reg <= 1'b0;
+      d2_valid_reg <= 1'b0;
+    end else begin
+      d1_valid_reg <= iss_valid;
+      d2_valid_reg <= d1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d1_kind_reg <= iss_kind;
+    d1_row_reg <= iss_row;
+    d1_slot_reg <= iss_slot;
+    d1_write_reg <= tp_dop_write;
+    d1_resp_reg <= tp_dop_resp;
+    d1_banks_reg <= iss_banks;
+    d1_wbuf_reg <= iss_wbuf;
+    d1_land_idx_reg <= iss_land_idx;
+    d1_land_reg <= ext_land;
+    d2_kind_reg <= d1_kind_reg;
+    d2_row_reg <= d1_row_reg;
+    d2_slot_reg <= d1_slot_reg;
+    d2_write_reg <= d1_write_reg;
+    d2_resp_reg <= d1_resp_reg;
+    d2_banks_reg <= d1_banks_reg;
+    d2_wbuf_reg <= d1_wbuf_reg;
+    d2_land_idx_reg <= d1_land_idx_reg;
+    d2_land_reg <= d1_land_reg;
+  end
+
+  // Correct both halves at D2
+  wire [HALF_BITS-1:0] corr_half[0:1];
+  wire [3:0] single_error[0:1];
+  wire [3:0] double_error[0:1];
+
+  akg_data_row_dec u_dec0 (
+      .row(bank_rdata[0]),
+      .data(corr_half[0]),
+      .single_error(single_error[0]),
+      .double_error(double_error[0])
+  );
+
+  akg_data_row_dec u_dec1 (
+      .row(bank_rdata[1]),
+      .data(corr_half[1]),
+      .single_error(single_error[1]),
+      .double_error(double_error[1])
+  );
+
+  wire [`AKG_LINE_BITS-1:0] corr_line;
+  wire d2_read;
+  wire d2_write;
+  wire d2_evict;
+  wire d2_wthru;
+  wire d2_fwd;
+  wire d2_resp;
+  wire [1:0] ue_half;
+  wire [1:0] ce_half;
+  wire ue_any;
+  wire ce_any;
+  wire rmw_fail;
+  wire [1:0] rewrite_halves;
+
+  assign corr_line = {corr_half[1], corr_half[0]};
+  assign d2_read = d2_valid_reg && (d2_kind_reg == `AKG_DOP_READ);
+  assign d2_write = d2_valid_reg && (d2_kind_reg == `AKG_DOP_WRITE);
+  assign d2_evict = d2_valid_reg && (d2_kind_reg == `AKG_DOP_EVICT);
+  assign d2_wthru = d2_valid_reg && (d2_kind_reg == `AKG_DOP_WTHRU);
+  assign d2_fwd = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FWD);
+  assign d2_resp = d2_valid_reg && (d2_kind_reg == `AKG_DOP_RESP);
+  assign ue_half = {|double_error[1], |double_error[0]} & d2_banks_reg & {2{d2_valid_reg}};
+  assign ce_half = {|single_error[1], |single_error[0]} & d2_banks_reg & {2{d2_valid_reg}};
+  assign ue_any = |ue_half;
+  assign ce_any = |ce_half;
+  assign rmw_fail = d2_write && ue_any;
+  assign rewrite_halves = (d2_read || d2_evict) ? (ce_half & ~ue_half) : 2'b00;
+
+  // Return a fill's first target at once when no write data has to be merged. This uses the
+  // return cycle that the fill's own slot leaves free, which the fill unit would reach a cycle late.
+  wire fill_cap;
+  wire [3:0] fill_tgt_valid;
+  wire fill_bypass;
+
+  assign fill_cap = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL) && ms_dt_fill_valid;
+  assign fill_tgt_valid = {
+    ms_dt_fill_ntgt > 3'd3, ms_dt_fill_ntgt > 3'd2, ms_dt_fill_ntgt > 3'd1, ms_dt_fill_ntgt > 3'd0
+  };
+  assign fill_bypass = fill_cap && (ms_dt_fill_ntgt != 3'd0) &&
+      (((ms_dt_fill_tgt_write & fill_tgt_valid) == 4'b0000) ||
+       (ms_dt_fill_resp != `AKG_RESP_OKAY));
+
+  // Return the line or completion of the op at D2. A write completes here, before its row lands,
+  // because every later op to the row is ordered behind the pending write.
+  wire pipe_ret;
+  reg pipe_ret_write;
+  reg [3:0] pipe_ret_resp;
+  wire [`AKG_LINE_BITS-1:0] pipe_ret_data;
+  wire [1:0] read_resp_low;
+  wire [1:0] read_resp_high;
+
+  assign pipe_ret = d2_read || d2_write || d2_fwd || d2_resp || fill_bypass;
+  assign read_resp_low = ue_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
+  assign read_resp_high = ue_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
+  assign pipe_ret_data = d2_fwd ? wb_dt_rd_data : (fill_bypass ? ms_dt_fill_data : corr_line);
+
+  always @* begin
+    pipe_ret_write = 1'b0;
+    pipe_ret_resp  = {`AKG_RESP_OKAY, `AKG_RESP_OKAY};
+    if (d2_read) begin
+      pipe_ret_resp = {read_resp_high, read_resp_low};
+    end else if (d2_write) begin
+      pipe_ret_write = 1'b1;
+      if (rmw_fail) pipe_ret_resp = {`AKG_RESP_SLVERR, `AKG_RESP_SLVERR};
+    end else if (d2_resp) begin
+      pipe_ret_write = d2_write_reg;
+      pipe_ret_resp  = {d2_resp_reg, d2_resp_reg};
+    end else if (fill_bypass) begin
+      pipe_ret_write = ms_dt_fill_tgt_write[0];
+      pipe_ret_resp  = {ms_dt_fill_resp, ms_dt_fill_resp};
+    end
+  end
+
+  // Share the remaining return cycles between fills and write-through completions
+  reg  ret_turn_reg;
+  wire grant_fill;
+  wire grant_cmp;
+
+  assign grant_fill = !pipe_ret && fill_ret_req && (!wb_dt_cmp_valid || !ret_turn_reg);
+  assign grant_cmp = !pipe_ret && wb_dt_cmp_valid && !grant_fill;
+  assign dt_wb_cmp_ready = grant_cmp;
+
+  reg ret_valid_reg;
+  reg ret_write_reg;
+  reg [`AKG_SLOT_W-1:0] ret_slot_reg;
+  reg [3:0] ret_resp_reg;
+  reg [`AKG_LINE_BITS-1:0] ret_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_valid_reg <= 1'b0;
+      ret_turn_reg  <= 1'b0;
+    end else begin
+      ret_valid_reg <= pipe_ret || grant_fill || grant_cmp;
+      if (grant_fill) ret_turn_reg <= 1'b1;
+      else if (grant_cmp) ret_turn_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_ret) begin
+      ret_write_reg <= pipe_ret_write;
+      ret_slot_reg  <= fill_bypass ? ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0] : d2_slot_reg;
+      ret_resp_reg  <= pipe_ret_resp;
+      ret_data_reg  <= pipe_ret_data;
+    end else if (grant_fill) begin
+      ret_write_reg <= fill_ret_write;
+      ret_slot_reg  <= fill_ret_slot;
+      ret_resp_reg  <= fill_ret_resp;
+      ret_data_reg  <= fill_ret_data;
+    end else if (grant_cmp) begin
+      ret_write_reg <= 1'b1;
+      ret_slot_reg  <= wb_dt_cmp_slot;
+      ret_resp_reg  <= {wb_dt_cmp_resp, wb_dt_cmp_resp};
+    end
+  end
+
+  assign dt_ret_valid = ret_valid_reg;
+  assign dt_ret_write = ret_write_reg;
+  assign dt_ret_slot  = ret_slot_reg;
+  assign dt_ret_resp  = ret_resp_reg;
+  assign dt_ret_data  = ret_data_reg;
+
+  // Pass eviction and write-through data to the write-back buffer
+  reg wb_valid_reg;
+  reg [WBUF_W-1:0] wb_idx_reg;
+  reg [`AKG_LINE_BITS-1:0] wb_data_reg;
+  reg [63:0] wb_strb_reg;
+  reg wb_poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) wb_valid_reg <= 1'b0;
+    else wb_valid_reg <= d2_evict || d2_wthru;
+  end
+
+  always @(posedge clk) begin
+    if (d2_evict || d2_wthru) begin
+      wb_idx_reg <= d2_wbuf_reg;
+      wb_data_reg <= d2_evict ? corr_line : fe_wdb_rd_data;
+      wb_strb_reg <= d2_evict ? {64{1'b1}} : fe_wdb_rd_strb;
+      wb_poison_reg <= d2_evict && ue_any;
+    end
+  end
+
+  assign dt_wb_valid = wb_valid_reg;
+  assign dt_wb_idx = wb_idx_reg;
+  assign dt_wb_data = wb_data_reg;
+  assign dt_wb_strb = wb_strb_reg;
+  assign dt_wb_poison = wb_poison_reg;
+
+  // Report array errors
+  reg err_valid_reg;
+  reg [`AKG_ERR_W-1:0] err_code_reg;
+  reg [ROW_W-1:0] err_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) err_valid_reg <= 1'b0;
+    else err_valid_reg <= ue_any || ce_any;
+  end
+
+  always @(posedge clk) begin
+    if (ue_any || ce_any) begin
+      err_code_reg <= ue_any ? `AKG_ERR_DATA_UE : `AKG_ERR_DATA_CE;
+      err_row_reg  <= d2_row_reg;
+    end
+  end
+
+  assign dt_err_valid = err_valid_reg;
+  assign dt_err_code  = err_code_reg;
+  // Report the set above the byte offset and the way above the set
+  assign dt_err_addr  = {ERR_ADDR_PAD, err_row_reg[WAY_W-1:0], err_row_reg[ROW_W-1:WAY_W], 6'd0};
+
+  // Merge write data over the corrected row
+  reg merge_valid_reg;
+  reg merge_rewrite_reg;
+  reg merge_cancel_reg;
+  reg [WQ_W-1:0] merge_idx_reg;
+  reg [ROW_W-1:0] merge_row_reg;
+  reg [1:0] merge_halves_reg;
+  reg [`AKG_LINE_BITS-1:0] merge_data_reg;
+  reg [`AKG_LINE_BITS-1:0] merge_data;
+  integer b;
+
+  always @* begin
+    for (b = 0; b < LINE_BYTES; b = b + 1) begin
+      merge_data[b*8+:8] = (d2_write && fe_wdb_rd_strb[b]) ? fe_wdb_rd_data[b*8+:8] :
+          corr_line[b*8+:8];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) merge_valid_reg <= 1'b0;
+    else merge_valid_reg <= d2_write || (rewrite_halves != 2'b00);
+  end
+
+  always @(posedge clk) begin
+    merge_rewrite_reg <= !d2_write;
+    merge_cancel_reg <= rmw_fail;
+    merge_idx_reg <= d2_land_idx_reg;
+    merge_row_reg <= d2_row_reg;
+    merge_halves_reg <= rewrite_halves;
+    merge_data_reg <= merge_data;
+  end
+
+  // Encode the merged row at D3
+  wire [575:0] merge_row_code;
+  wire rewrite_push;
+
+  akg_data_row_enc u_merge_enc_low (
+      .data(merge_data_reg[255:0]),
+      .row (merge_row_code[287:0])
+  );
+
+  akg_data_row_enc u_merge_enc_high (
+      .data(merge_data_reg[511:256]),
+      .row (merge_row_code[575:288])
+  );
+
+  assign wq_upd_valid = merge_valid_reg && !merge_rewrite_reg;
+
+  // Drop a rewrite that a newer write to the row would undo, or that finds the queue busy
+  wire d0_push;
+
+  assign d0_push = ext_defer || ext_land;
+  assign rewrite_push = merge_valid_reg && merge_rewrite_reg && !d0_push && !wq_check_hit &&
+      (wq_count < WQ_THROTTLE[WQ_W:0]);
+
+  assign wq_push_valid = d0_push || rewrite_push;
+  assign wq_push_defer = d0_push && ext_defer;
+  assign wq_push_rewrite = !d0_push;
+  assign wq_push_ready = !d0_push;
+  assign wq_push_row = d0_push ? ext_row : merge_row_reg;
+  assign wq_push_halves = d0_push ? (ext_fill ? 2'b11 : tp_dop_half) : merge_halves_reg;
+  assign wq_push_data = merge_row_code;
+
+  akg_data_wq #(
+      .DEPTH (WQ_DEPTH),
+      .ROW_W (ROW_W),
+      .WBUF_W(WBUF_W)
+  ) u_wq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(wq_push_valid),
+      .push_defer(wq_push_defer),
+      .push_rewrite(wq_push_rewrite),
+      .push_ready(wq_push_ready),
+      .push_row(wq_push_row),
+      .push_halves(wq_push_halves),
+      .push_kind(tp_dop_kind),
+      .push_slot(tp_dop_slot),
+      .push_half(tp_dop_half),
+      .push_half_full(tp_dop_half_full),
+      .push_wbuf(tp_dop_wbuf),
+      .push_data(wq_push_data),
+      .tail_idx(wq_tail_idx),
+      .count(wq_count),
+      .query_row(ext_row),
+      .query_write_hit(wq_query_write_hit),
+      .check_row(merge_row_reg),
+      .check_hit(wq_check_hit),
+      .upd_valid(wq_upd_valid),
+      .upd_idx(merge_idx_reg),
+      .upd_cancel(merge_cancel_reg),
+      .upd_data(merge_row_code),
+      .fill_valid(fill_done_valid),
+      .fill_idx(fill_done_idx),
+      .fill_data(fill_done_data),
+      .head_valid(wq_head_valid),
+      .head_defer(wq_head_defer),
+      .head_ready(wq_head_ready),
+      .head_idx(wq_head_idx),
+      .head_row(wq_head_row),
+      .head_halves(wq_head_halves),
+      .head_data(wq_head_data),
+      .head_kind(wq_head_kind),
+      .head_slot(wq_head_slot),
+      .head_half(wq_head_half),
+      .head_half_full(wq_head_half_full),
+      .head_wbuf(wq_head_wbuf),
+      .land_go(land_go),
+      .reissue_go(reissue)
+  );
+
+  // Fill merge and returns
+
+  akg_data_fill #(
+      .DEPTH(FILL_DEPTH),
+      .WQ_W (WQ_W)
+  ) u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cap_valid(fill_cap),
+      .cap_land(d2_land_reg),
+      .cap_land_idx(d2_land_idx_reg),
+      .cap_ntgt(ms_dt_fill_ntgt),
+      .cap_tgt_write(ms_dt_fill_tgt_write),
+      .cap_tgt_slot(ms_dt_fill_tgt_slot),
+      .cap_resp(ms_dt_fill_resp),
+      .cap_data(ms_dt_fill_data),
+      .cap_ret_skip(fill_bypass),
+      .wdb_req(fill_wdb_req),
+      .wdb_slot(fill_wdb_slot),
+      .wdb_grant(!d0_wdb),
+      .wdb_data(fe_wdb_rd_data),
+      .wdb_strb(fe_wdb_rd_strb),
+      .done_valid(fill_done_valid),
+      .done_idx(fill_done_idx),
+      .done_data(fill_done_data),
+      .ret_req(fill_ret_req),
+      .ret_write(fill_ret_write),
+      .ret_slot(fill_ret_slot),
+      .ret_resp(fill_ret_resp),
+      .ret_data(fill_ret_data),
+      .ret_grant(grant_fill),
+      .count(fill_count)
+  );
+
+  // Ask the tag pipe for bubbles while queued work is blocked. Each request is counted as a credit
+  // until a free cycle arrives, and the queues are throttled early enough to absorb the ops that
+  // are already in the tag pipe.
+  reg hold_reg;
+  reg [CREDIT_W-1:0] credit_reg;
+  reg [CREDIT_W-1:0] credit_next;
+  wire free_d0;
+  wire blocked;
+  wire [FILL_W:0] fills_pending;
+  wire throttle;
+  wire hold_next;
+
+  assign free_d0 = init_done_reg && !tp_dop_valid;
+  assign blocked = (wq_head_ready && !land_go) || (fill_wdb_req && d0_wdb) ||
+      (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !grant_cmp);
+  assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_valid && ext_fill} +
+      {{FILL_W{1'b0}}, d1_valid_reg && (d1_kind_reg == `AKG_DOP_FILL)} +
+      {{FILL_W{1'b0}}, d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)};
+  assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
+  assign hold_next = init_done_reg && (throttle || (blocked && (credit_reg == {CREDIT_W{1'b0}})));
+
+  always @* begin
+    credit_next = credit_reg;
+    if (free_d0 && (credit_next != {CREDIT_W{1'b0}})) credit_next = credit_next - 1'b1;
+    if (hold_next && (credit_next != CREDIT_MAX)) credit_next = credit_next + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg   <= 1'b0;
+      credit_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      hold_reg   <= hold_next;
+      credit_reg <= credit_next;
+    end
+  end
+
+  assign dt_hold_req = hold_reg;
 
 endmodule

@@ -1,0 +1,35 @@
+// Data array checker binding
+bind akg_data akg_data_chk #(
+    .ROW_W(ROW_W),
+    .WQ_W(WQ_W),
+    .WQ_DEPTH(WQ_DEPTH),
+    .FILL_W(FILL_W),
+    .FILL_DEPTH(FILL_DEPTH)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tp_dop_valid(tp_dop_valid),
+    .tp_dop_kind(tp_dop_kind),
+    .tp_dop_resp(tp_dop_resp),
+    .ms_dt_fill_valid(ms_dt_fill_valid),
+    .ms_dt_fill_resp(ms_dt_fill_resp),
+    .dt_init_done(dt_init_done),
+    .wb_dt_cmp_valid(wb_dt_cmp_valid),
+    .wb_dt_cmp_slot(wb_dt_cmp_slot),
+    .wb_dt_cmp_resp(wb_dt_cmp_resp),
+    .dt_wb_cmp_ready(dt_wb_cmp_ready),
+    .dt_ret_valid(dt_ret_valid),
+    .dt_hold_req(dt_hold_req),
+    .bank_en(bank_en),
+    .bank_we(bank_we),
+    .wq_push_valid(wq_push_valid),
+    .wq_push_rewrite(wq_push_rewrite),
+    .wq_tail_idx(wq_tail_idx),
+    .wq_count(wq_count),
+    .land_go(land_go),
+    .wq_head_ready(wq_head_ready),
+    .wq_head_idx(wq_head_idx),
+    .wq_head_row(wq_head_row),
+    .fill_cap(fill_cap),
+    .fill_count(fill_count)
+);

@@ -1,0 +1,113 @@
+// Data array checker
+`include "akg_defs.vh"
+
+module akg_data_chk #(
+    parameter ROW_W = 15,
+    parameter WQ_W = 4,
+    parameter WQ_DEPTH = 16,
+    parameter FILL_W = 2,
+    parameter FILL_DEPTH = 4,
+    parameter LAND_BOUND = 96
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire tp_dop_valid,
+    input wire [`AKG_DOP_W-1:0] tp_dop_kind,
+    input wire [1:0] tp_dop_resp,
+    input wire ms_dt_fill_valid,
+    input wire [1:0] ms_dt_fill_resp,
+    input wire dt_init_done,
+    input wire wb_dt_cmp_valid,
+    input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
+    input wire [1:0] wb_dt_cmp_resp,
+    input wire dt_wb_cmp_ready,
+    input wire dt_ret_valid,
+    input wire dt_hold_req,
+    input wire [1:0] bank_en,
+    input wire [1:0] bank_we,
+    input wire wq_push_valid,
+    input wire wq_push_rewrite,
+    input wire [WQ_W-1:0] wq_tail_idx,
+    input wire [WQ_W:0] wq_count,
+    input wire land_go,
+    input wire wq_head_ready,
+    input wire [WQ_W-1:0] wq_head_idx,
+    input wire [ROW_W-1:0] wq_head_row,
+    input wire fill_cap,
+    input wire [FILL_W:0] fill_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Initialization
+  a_no_op_before_init :
+  assert property (tp_dop_valid |-> dt_init_done);
+  a_init_done_stays :
+  assert property (dt_init_done |=> dt_init_done);
+
+  // Fill descriptor two cycles after the fill op
+  a_fill_desc_timing :
+  assert property (ms_dt_fill_valid == $past(tp_dop_valid && (tp_dop_kind == `AKG_DOP_FILL), 2));
+  a_fill_desc_resp :
+  assert property (ms_dt_fill_valid |-> ms_dt_fill_resp == $past(tp_dop_resp, 2));
+
+  // Write-through completion handshake
+  a_cmp_ready_with_valid :
+  assert property (dt_wb_cmp_ready |-> wb_dt_cmp_valid);
+  a_cmp_held :
+  assert property (wb_dt_cmp_valid && !dt_wb_cmp_ready |=> wb_dt_cmp_valid && $stable(
+      wb_dt_cmp_slot
+  ) && $stable(
+      wb_dt_cmp_resp
+  ));
+
+  // Queues never overflow
+  a_wq_no_overflow :
+  assert property (wq_push_valid |-> wq_count < WQ_DEPTH);
+  a_fill_no_overflow :
+  assert property (fill_cap |-> fill_count < FILL_DEPTH);
+
+  // Bank writes only with the port enabled
+  a_bank_we_en :
+  assert property ((bank_we & ~bank_en) == 2'b00);
+
+  // Outputs known out of reset
+  a_known :
+  assert property (!$isunknown({dt_ret_valid, dt_hold_req, dt_init_done}));
+
+  // A ready pending write lands within a bound
+  int unsigned wait_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || !wq_head_ready || land_go) wait_cycles <= 0;
+    else wait_cycles <= wait_cycles + 1;
+  end
+
+  a_land_bound :
+  assert property (wait_cycles < LAND_BOUND);
+
+  // Row writes land in commit order
+  longint unsigned cycle;
+  longint unsigned entry_seq[WQ_DEPTH];
+  longint unsigned last_land[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      last_land.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (wq_push_valid) entry_seq[wq_tail_idx] <= wq_push_rewrite ? cycle - 3 : cycle;
+      if (land_go) begin
+        if (last_land.exists(int'(wq_head_row)))
+          a_land_order :
+          assert (entry_seq[wq_head_idx] > last_land[int'(wq_head_row)])
+          else $error("row %0d written out of commit order", wq_head_row);
+        last_land[int'(wq_head_row)] = entry_seq[wq_head_idx];
+      end
+    end
+  end
+
+endmodule

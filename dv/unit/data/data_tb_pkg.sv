@@ -1,0 +1,867 @@
+// Data array unit test environment
+`include "akg_defs.vh"
+
+package data_tb_pkg;
+
+  localparam int SET_W = 3;
+  localparam int WAY_W = 2;
+  localparam int ROW_W = SET_W + WAY_W;
+  localparam int ROWS = 1 << ROW_W;
+  localparam int WBUFS = 4;
+  localparam int SLOTS = 64;
+  localparam int WRITE_SLOTS = 56;
+  localparam int HOLD_DELAY = 5;
+  localparam int QUIET = 400;
+
+  localparam int READ = 0;
+  localparam int WRITE = 1;
+  localparam int EVICT = 2;
+  localparam int WTHRU = 3;
+  localparam int FWD = 4;
+  localparam int FILL = 5;
+  localparam int RESP = 6;
+
+  typedef bit [511:0] line_t;
+
+  // Directed op description
+  typedef struct {
+    int kind;
+    int row;
+    int half;
+    int full;
+    int resp;
+    bit write;
+    bit noalloc;
+    int ntgt;
+    int nwr;
+    int latency;
+  } spec_t;
+
+  typedef struct {
+    longint due;
+    int ntgt;
+    bit [3:0] tgt_write;
+    bit [23:0] tgt_slot;
+    bit [1:0] resp;
+    line_t data;
+  } fill_t;
+
+  // Check bits computed from the code definition, independent of the RTL encoder
+  function automatic bit [71:0] encode_word(bit [63:0] data);
+    bit [6:0] ham;
+    int pos;
+    ham = '0;
+    pos = 2;
+    for (int i = 0; i < 64; i++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      for (int j = 0; j < 7; j++) if (((pos >> j) & 1) == 1) ham[j] ^= data[i];
+    end
+    return {^{data, ham}, ham, data};
+  endfunction
+
+  function automatic line_t random_line();
+    line_t value;
+    for (int i = 0; i < 16; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic spec_t make_spec(int kind, int row, int half = 3, int full = 3);
+    spec_t s;
+    s.kind = kind;
+    s.row = row;
+    s.half = half;
+    s.full = full;
+    s.resp = 0;
+    s.write = 0;
+    s.noalloc = 0;
+    s.ntgt = 1;
+    s.nwr = 0;
+    s.latency = 0;
+    return s;
+  endfunction
+
+  class data_env;
+    virtual data_if vif;
+    longint cycle;
+    int passed;
+    int failed;
+
+    // Reference model of the array
+    line_t mem[ROWS];
+    int flips[ROWS][8];
+    longint last_touch[ROWS];
+    int cleared_level[ROWS][8];
+    longint cleared_at[ROWS][8];
+
+    // Front buffers and expectations
+    line_t wdb_data[SLOTS];
+    bit [63:0] wdb_strb[SLOTS];
+    bit rd_busy[SLOTS];
+    bit wr_busy[SLOTS];
+    line_t exp_rd_data[SLOTS];
+    bit [3:0] exp_rd_resp[SLOTS];
+    bit [1:0] exp_rd_chk[SLOTS];
+    longint rd_issue[SLOTS];
+    int rd_latency[SLOTS];
+    bit exp_wr[SLOTS];
+    bit [1:0] exp_wr_resp[SLOTS];
+    longint wr_issue[SLOTS];
+    int wr_bound;
+    int worst_write;
+
+    // Write-back buffer stub
+    line_t wbuf_line[WBUFS];
+    int fwd_pending[WBUFS];
+    bit wb_busy[WBUFS];
+    line_t wb_exp_data[WBUFS];
+    bit [63:0] wb_exp_strb[WBUFS];
+    bit wb_exp_poison[WBUFS];
+    bit [1:0] wb_exp_chk[WBUFS];
+    int wb_exp_slot[WBUFS];
+    bit cmp_enable;
+    bit cmp_valid;
+    int cmp_slot;
+    bit [1:0] cmp_resp;
+
+    // Read port stubs, keyed by request cycle
+    int wdb_req[longint];
+    int wbuf_req[longint];
+    fill_t fill_q[$];
+
+    // Tag pipe stub
+    int owed;
+    int bubble_due[longint];
+    bit write_bubbles;
+    bit random_ops;
+    int idle_percent;
+    bit flips_enable;
+    spec_t op_q[$];
+    int hot_rows[4];
+
+    // Injected bit flips for the testbench top
+    int flip_row[$];
+    int flip_bank[$];
+    int flip_bit[$];
+    int ce_events;
+    int ue_events;
+
+    function new(virtual data_if vif);
+      this.vif = vif;
+      cycle = 0;
+      passed = 0;
+      failed = 0;
+      owed = 0;
+      write_bubbles = 1;
+      random_ops = 0;
+      idle_percent = 10;
+      flips_enable = 0;
+      cmp_enable = 0;
+      cmp_valid = 0;
+      wr_bound = 1000;
+      worst_write = 0;
+      for (int r = 0; r < ROWS; r++) begin
+        mem[r] = '0;
+        last_touch[r] = 0;
+        for (int w = 0; w < 8; w++) begin
+          flips[r][w] = 0;
+          cleared_level[r][w] = 0;
+          cleared_at[r][w] = 0;
+        end
+      end
+      for (int i = 0; i < WBUFS; i++) begin
+        wbuf_line[i] = random_line();
+        fwd_pending[i] = 0;
+        wb_busy[i] = 0;
+      end
+      for (int i = 0; i < 4; i++) hot_rows[i] = i;
+    endfunction
+
+    // Count the failure and go on, so the summary line still comes; the top ends with $fatal
+    function void fail(string msg);
+      failed++;
+      $display("ERROR: cycle %0d: %s", cycle, msg);
+    endfunction
+
+    // Reset values of the driven inputs
+    function void drive_idle();
+      vif.tp_dop_valid = 0;
+      vif.tp_dop_kind = 0;
+      vif.tp_dop_set = 0;
+      vif.tp_dop_way = 0;
+      vif.tp_dop_slot = 0;
+      vif.tp_dop_write = 0;
+      vif.tp_dop_half = 0;
+      vif.tp_dop_half_full = 0;
+      vif.tp_dop_resp = 0;
+      vif.tp_dop_mshr = 0;
+      vif.tp_dop_wbuf = 0;
+      vif.tp_dop_noalloc = 0;
+      vif.ms_dt_fill_valid = 0;
+      vif.ms_dt_fill_ntgt = 0;
+      vif.ms_dt_fill_tgt_write = 0;
+      vif.ms_dt_fill_tgt_slot = 0;
+      vif.ms_dt_fill_resp = 0;
+      vif.ms_dt_fill_data = '0;
+      vif.fe_wdb_rd_data = '0;
+      vif.fe_wdb_rd_strb = '0;
+      vif.wb_dt_rd_data = '0;
+      vif.wb_dt_cmp_valid = 0;
+      vif.wb_dt_cmp_slot = 0;
+      vif.wb_dt_cmp_resp = 0;
+    endfunction
+
+    function bit half_ue(int row, int h);
+      for (int w = 0; w < 4; w++) if (flips[row][h*4+w] == 2) return 1;
+      return 0;
+    endfunction
+
+    // Keep the cleared level for a while, because the error event follows the commit and a
+    // deferred read-modify-write reads the row well after it
+    function void clear_half(int row, int h);
+      for (int w = 0; w < 4; w++) begin
+        if (flips[row][h*4+w] != 0) begin
+          cleared_level[row][h*4+w] = flips[row][h*4+w];
+          cleared_at[row][h*4+w] = cycle;
+        end
+        flips[row][h*4+w] = 0;
+      end
+    endfunction
+
+    function int free_read_slot();
+      int start = $urandom_range(SLOTS - 1);
+      for (int i = 0; i < SLOTS; i++) if (!rd_busy[(start+i)%SLOTS]) return (start + i) % SLOTS;
+      return -1;
+    endfunction
+
+    function int free_write_slot();
+      int start = $urandom_range(WRITE_SLOTS - 1);
+      for (int i = 0; i < WRITE_SLOTS; i++)
+      if (!wr_busy[(start+i)%WRITE_SLOTS]) return (start + i) % WRITE_SLOTS;
+      return -1;
+    endfunction
+
+    function int free_wbuf();
+      int start = $urandom_range(WBUFS - 1);
+      for (int i = 0; i < WBUFS; i++) if (!wb_busy[(start+i)%WBUFS]) return (start + i) % WBUFS;
+      return -1;
+    endfunction
+
+    function int count_free_write();
+      int n = 0;
+      for (int i = 0; i < WRITE_SLOTS; i++) if (!wr_busy[i]) n++;
+      return n;
+    endfunction
+
+    function int count_free_read();
+      int n = 0;
+      for (int i = 0; i < SLOTS; i++) if (!rd_busy[i]) n++;
+      return n;
+    endfunction
+
+    function bit [31:0] partial_strobes();
+      bit [31:0] s = $urandom;
+      if (s == '1) s[$urandom_range(31)] = 0;
+      if (s == '0) s[$urandom_range(31)] = 1;
+      return s;
+    endfunction
+
+    function void set_read_expect(int slot, line_t data, bit [3:0] resp, bit [1:0] chk,
+                                  int latency);
+      rd_busy[slot] = 1;
+      exp_rd_data[slot] = data;
+      exp_rd_resp[slot] = resp;
+      exp_rd_chk[slot] = chk;
+      rd_issue[slot] = cycle;
+      rd_latency[slot] = latency;
+    endfunction
+
+    function void set_write_expect(int slot, bit [1:0] resp);
+      wr_busy[slot] = 1;
+      exp_wr[slot] = 1;
+      exp_wr_resp[slot] = resp;
+      wr_issue[slot] = cycle;
+    endfunction
+
+    function void drive_op(int kind, int row, int slot);
+      vif.tp_dop_valid = 1;
+      vif.tp_dop_kind = kind[2:0];
+      vif.tp_dop_set = row[ROW_W-1:WAY_W];
+      vif.tp_dop_way = row[WAY_W-1:0];
+      vif.tp_dop_slot = slot[5:0];
+      vif.tp_dop_mshr = $urandom;
+      vif.tp_dop_wbuf = $urandom;
+      vif.tp_dop_write = $urandom;
+      vif.tp_dop_half = $urandom;
+      vif.tp_dop_half_full = $urandom;
+      vif.tp_dop_resp = 0;
+      vif.tp_dop_noalloc = 0;
+    endfunction
+
+    // Apply one op to the model and drive it; returns 0 if a resource is busy
+    function bit issue(spec_t s);
+      int slot;
+      int idx;
+      bit [1:0] ue;
+      case (s.kind)
+        READ: begin
+          slot = free_read_slot();
+          if (slot < 0) return 0;
+          ue = {half_ue(s.row, 1), half_ue(s.row, 0)};
+          set_read_expect(slot, mem[s.row], {ue[1] ? 2'b10 : 2'b00, ue[0] ? 2'b10 : 2'b00}, ~ue,
+                          s.latency);
+          drive_op(READ, s.row, slot);
+          last_touch[s.row] = cycle;
+        end
+        WRITE: begin
+          line_t data;
+          bit [63:0] strb;
+          bit [1:0] rmw;
+          bit fail_rmw;
+          slot = free_write_slot();
+          if (slot < 0) return 0;
+          data = random_line();
+          strb = '0;
+          for (int h = 0; h < 2; h++)
+          if (s.half[h]) strb[h*32+:32] = s.full[h] ? 32'hffff_ffff : partial_strobes();
+          wdb_data[slot] = data;
+          wdb_strb[slot] = strb;
+          rmw = s.half[1:0] & ~s.full[1:0];
+          fail_rmw = (rmw[0] && half_ue(s.row, 0)) || (rmw[1] && half_ue(s.row, 1));
+          if (!fail_rmw) begin
+            for (int b = 0; b < 64; b++) if (strb[b]) mem[s.row][b*8+:8] = data[b*8+:8];
+            for (int h = 0; h < 2; h++) if (s.half[h]) clear_half(s.row, h);
+          end
+          set_write_expect(slot, fail_rmw ? 2'b10 : 2'b00);
+          drive_op(WRITE, s.row, slot);
+          vif.tp_dop_half = s.half[1:0];
+          vif.tp_dop_half_full = s.half[1:0] & s.full[1:0];
+          last_touch[s.row] = cycle;
+          if (write_bubbles) owed++;
+        end
+        EVICT: begin
+          idx = free_wbuf();
+          if (idx < 0) return 0;
+          ue = {half_ue(s.row, 1), half_ue(s.row, 0)};
+          wb_busy[idx] = 1;
+          wb_exp_data[idx] = mem[s.row];
+          wb_exp_strb[idx] = '1;
+          wb_exp_poison[idx] = |ue;
+          wb_exp_chk[idx] = ~ue;
+          wb_exp_slot[idx] = -1;
+          drive_op(EVICT, s.row, $urandom);
+          vif.tp_dop_wbuf   = idx[1:0];
+          last_touch[s.row] = cycle;
+        end
+        WTHRU: begin
+          slot = free_write_slot();
+          idx  = free_wbuf();
+          if (slot < 0 || idx < 0) return 0;
+          wdb_data[slot] = random_line();
+          wdb_strb[slot] = {$urandom, $urandom};
+          wr_busy[slot] = 1;
+          wb_busy[idx] = 1;
+          wb_exp_data[idx] = wdb_data[slot];
+          wb_exp_strb[idx] = wdb_strb[slot];
+          wb_exp_poison[idx] = 0;
+          wb_exp_chk[idx] = 2'b11;
+          wb_exp_slot[idx] = slot;
+          drive_op(WTHRU, $urandom_range(ROWS - 1), slot);
+          vif.tp_dop_wbuf = idx[1:0];
+        end
+        FWD: begin
+          slot = free_read_slot();
+          if (slot < 0) return 0;
+          idx = $urandom_range(WBUFS - 1);
+          fwd_pending[idx]++;
+          set_read_expect(slot, wbuf_line[idx], 4'b0000, 2'b11, 0);
+          drive_op(FWD, $urandom_range(ROWS - 1), slot);
+          vif.tp_dop_wbuf = idx[1:0];
+        end
+        RESP: begin
+          slot = s.write ? free_write_slot() : free_read_slot();
+          if (slot < 0) return 0;
+          if (s.write) set_write_expect(slot, s.resp[1:0]);
+          else set_read_expect(slot, '0, {s.resp[1:0], s.resp[1:0]}, 2'b00, 0);
+          drive_op(RESP, $urandom_range(ROWS - 1), slot);
+          vif.tp_dop_write = s.write;
+          vif.tp_dop_resp  = s.resp[1:0];
+        end
+        FILL: begin
+          fill_t f;
+          line_t line;
+          int slots[4];
+          if (count_free_write() < s.nwr || count_free_read() < s.ntgt - s.nwr) return 0;
+          line = random_line();
+          f.due = cycle + 2;
+          f.ntgt = s.ntgt;
+          f.tgt_write = 0;
+          f.tgt_slot = $urandom;
+          f.resp = s.resp[1:0];
+          f.data = line;
+          for (int t = 0; t < s.ntgt; t++) begin
+            if (t < s.nwr) begin
+              slots[t] = free_write_slot();
+              wr_busy[slots[t]] = 1;
+              wdb_data[slots[t]] = random_line();
+              wdb_strb[slots[t]] = {$urandom, $urandom};
+              f.tgt_write[t] = 1;
+              if (s.resp == 0)
+                for (int b = 0; b < 64; b++)
+                if (wdb_strb[slots[t]][b]) line[b*8+:8] = wdb_data[slots[t]][b*8+:8];
+            end else begin
+              slots[t] = free_read_slot();
+              rd_busy[slots[t]] = 1;
+            end
+            f.tgt_slot[t*6+:6] = slots[t][5:0];
+          end
+          for (int t = 0; t < s.ntgt; t++) begin
+            if (t < s.nwr) set_write_expect(slots[t], s.resp[1:0]);
+            else
+              set_read_expect(slots[t], line, {s.resp[1:0], s.resp[1:0]},
+                              (s.resp == 0) ? 2'b11 : 2'b00, 0);
+          end
+          if (s.resp == 0 && !s.noalloc) begin
+            mem[s.row] = line;
+            for (int h = 0; h < 2; h++) clear_half(s.row, h);
+          end
+          fill_q.push_back(f);
+          drive_op(FILL, s.row, $urandom);
+          vif.tp_dop_resp = s.resp[1:0];
+          vif.tp_dop_noalloc = s.noalloc;
+          last_touch[s.row] = cycle;
+          if (s.ntgt > 1) owed += s.ntgt - 1;
+        end
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    function spec_t random_spec();
+      spec_t s;
+      int pick = $urandom_range(99);
+      int row = ($urandom_range(99) < 70) ? hot_rows[$urandom_range(3)] : $urandom_range(ROWS - 1);
+      s = make_spec(READ, row);
+      if (pick < 35) s.kind = READ;
+      else if (pick < 60) s.kind = WRITE;
+      else if (pick < 68) s.kind = EVICT;
+      else if (pick < 74) s.kind = WTHRU;
+      else if (pick < 80) s.kind = FWD;
+      else if (pick < 92) s.kind = FILL;
+      else s.kind = RESP;
+      s.half  = $urandom_range(1, 3);
+      s.full  = $urandom_range(3);
+      s.resp  = $urandom_range(3);
+      s.write = $urandom;
+      if (s.kind == FILL) begin
+        pick = $urandom_range(99);
+        s.ntgt = (pick < 5) ? 0 : (pick < 50) ? 1 : $urandom_range(2, 4);
+        s.nwr = $urandom_range(s.ntgt);
+        s.resp = ($urandom_range(99) < 85) ? 0 : $urandom_range(2, 3);
+        s.noalloc = ($urandom_range(99) < 10);
+      end
+      return s;
+    endfunction
+
+    // Check registered outputs of the current cycle
+    function void check_outputs();
+      int s;
+      bit ok;
+      if (vif.dt_ret_valid) begin
+        s = vif.dt_ret_slot;
+        if (vif.dt_ret_write) begin
+          if (!exp_wr[s]) fail($sformatf("unexpected write completion for slot %0d", s));
+          else begin
+            if (vif.dt_ret_resp[1:0] != exp_wr_resp[s])
+              fail($sformatf(
+                   "slot %0d write resp %0d, expected %0d", s, vif.dt_ret_resp[1:0], exp_wr_resp[s]
+                   ));
+            else passed++;
+            if (cycle - wr_issue[s] > worst_write) worst_write = cycle - wr_issue[s];
+            if (cycle - wr_issue[s] > wr_bound)
+              fail($sformatf("slot %0d write completed after %0d cycles", s, cycle - wr_issue[s]));
+            exp_wr[s]  = 0;
+            wr_busy[s] = 0;
+          end
+        end else begin
+          if (!rd_busy[s]) fail($sformatf("unexpected read return for slot %0d", s));
+          else begin
+            ok = (vif.dt_ret_resp == exp_rd_resp[s]);
+            for (int h = 0; h < 2; h++)
+            if (exp_rd_chk[s][h] && vif.dt_ret_data[h*256+:256] != exp_rd_data[s][h*256+:256])
+              ok = 0;
+            if (!ok)
+              fail($sformatf(
+                   "slot %0d read data or resp wrong (resp %h, expected %h)",
+                   s,
+                   vif.dt_ret_resp,
+                   exp_rd_resp[s]
+                   ));
+            else passed++;
+            if (rd_latency[s] > 0 && cycle - rd_issue[s] != rd_latency[s])
+              fail($sformatf(
+                   "slot %0d read returned after %0d cycles, expected %0d",
+                   s,
+                   cycle - rd_issue[s],
+                   rd_latency[s]
+                   ));
+            rd_busy[s] = 0;
+          end
+        end
+      end
+
+      if (vif.dt_wb_valid) begin
+        s = vif.dt_wb_idx;
+        if (!wb_busy[s]) fail($sformatf("unexpected write-back data for entry %0d", s));
+        else begin
+          ok = (vif.dt_wb_strb == wb_exp_strb[s]) && (vif.dt_wb_poison == wb_exp_poison[s]);
+          for (int h = 0; h < 2; h++)
+          if (wb_exp_chk[s][h] && vif.dt_wb_data[h*256+:256] != wb_exp_data[s][h*256+:256]) ok = 0;
+          if (!ok) fail($sformatf("write-back entry %0d payload wrong", s));
+          else passed++;
+          wb_busy[s] = 0;
+          if (wb_exp_slot[s] >= 0) wr_busy[wb_exp_slot[s]] = 0;
+        end
+      end
+
+      if (vif.dt_err_valid) begin
+        int row = {vif.dt_err_addr[6+:SET_W], vif.dt_err_addr[6+SET_W+:WAY_W]};
+        int want = (vif.dt_err_code == `AKG_ERR_DATA_UE) ? 2 : 1;
+        bit found = 0;
+        for (int w = 0; w < 8; w++)
+        if (flips[row][w] == want || (cleared_level[row][w] == want && cycle - cleared_at[row][w] < QUIET / 2))
+          found = 1;
+        if (vif.dt_err_code != `AKG_ERR_DATA_UE && vif.dt_err_code != `AKG_ERR_DATA_CE)
+          fail($sformatf("error code %0d", vif.dt_err_code));
+        else if (!found || vif.dt_err_addr[`AKG_ADDR_W-1:ROW_W+6] != 0 || vif.dt_err_addr[5:0] != 0)
+          fail($sformatf("error code %0d names row %0d without such a flip", vif.dt_err_code, row));
+        if (want == 2) ue_events++;
+        else ce_events++;
+      end
+
+      if (vif.dt_hold_req) bubble_due[cycle+HOLD_DELAY]++;
+    endfunction
+
+    // Inject a flip into a quiet row
+    function void maybe_flip();
+      int row = $urandom_range(ROWS - 1);
+      int word = $urandom_range(7);
+      int first;
+      int second;
+      if (cycle - last_touch[row] < QUIET || flips[row][word] != 0) return;
+      first = $urandom_range(71);
+      flip_row.push_back(row);
+      flip_bank.push_back(word / 4);
+      flip_bit.push_back((word % 4) * 72 + first);
+      flips[row][word] = 1;
+      if ($urandom_range(99) < 40) begin
+        second = (first + $urandom_range(1, 71)) % 72;
+        flip_row.push_back(row);
+        flip_bank.push_back(word / 4);
+        flip_bit.push_back((word % 4) * 72 + second);
+        flips[row][word] = 2;
+      end
+    endfunction
+
+    function void inject(int row, int word, int nbits);
+      int first = $urandom_range(71);
+      for (int i = 0; i < nbits; i++) begin
+        flip_row.push_back(row);
+        flip_bank.push_back(word / 4);
+        flip_bit.push_back((word % 4) * 72 + (first + i * 7) % 72);
+      end
+      flips[row][word] = nbits;
+    endfunction
+
+    // Drive the inputs of the current cycle
+    function void drive_inputs();
+      spec_t s;
+      vif.tp_dop_valid = 0;
+
+      if (wdb_req.exists(cycle - 2)) begin
+        vif.fe_wdb_rd_data = wdb_data[wdb_req[cycle-2]];
+        vif.fe_wdb_rd_strb = wdb_strb[wdb_req[cycle-2]];
+        wdb_req.delete(cycle - 2);
+      end else begin
+        vif.fe_wdb_rd_data = random_line();
+        vif.fe_wdb_rd_strb = {$urandom, $urandom};
+      end
+
+      if (wbuf_req.exists(cycle - 2)) begin
+        vif.wb_dt_rd_data = wbuf_line[wbuf_req[cycle-2]];
+        fwd_pending[wbuf_req[cycle-2]]--;
+        wbuf_req.delete(cycle - 2);
+      end else vif.wb_dt_rd_data = random_line();
+
+      if (fill_q.size() > 0 && fill_q[0].due == cycle) begin
+        fill_t f = fill_q.pop_front();
+        vif.ms_dt_fill_valid = 1;
+        vif.ms_dt_fill_ntgt = f.ntgt[2:0];
+        vif.ms_dt_fill_tgt_write = f.tgt_write;
+        vif.ms_dt_fill_tgt_slot = f.tgt_slot;
+        vif.ms_dt_fill_resp = f.resp;
+        vif.ms_dt_fill_data = f.data;
+      end else begin
+        vif.ms_dt_fill_valid = 0;
+        vif.ms_dt_fill_data  = random_line();
+      end
+
+      // Change a write-back entry that no forward is reading
+      begin
+        int idx = $urandom_range(WBUFS - 1);
+        if (fwd_pending[idx] == 0 && $urandom_range(99) < 5) wbuf_line[idx] = random_line();
+      end
+
+      // Write-through completions
+      if (!cmp_valid && cmp_enable && $urandom_range(99) < 5) begin
+        int slot = WRITE_SLOTS + $urandom_range(SLOTS - WRITE_SLOTS - 1);
+        if (!wr_busy[slot]) begin
+          cmp_valid = 1;
+          cmp_slot = slot;
+          cmp_resp = $urandom;
+          wr_busy[slot] = 1;
+        end
+      end
+      vif.wb_dt_cmp_valid = cmp_valid;
+      vif.wb_dt_cmp_slot  = cmp_slot[5:0];
+      vif.wb_dt_cmp_resp  = cmp_resp;
+
+      // Tag pipe: owed bubbles first, then directed or random ops
+      if (bubble_due.exists(cycle)) begin
+        owed += bubble_due[cycle];
+        bubble_due.delete(cycle);
+      end
+      if (!vif.dt_init_done) return;
+      if (owed > 0) owed--;
+      else if (op_q.size() > 0) begin
+        if (issue(op_q[0])) void'(op_q.pop_front());
+      end else if (random_ops && $urandom_range(99) >= idle_percent) begin
+        s = random_spec();
+        void'(issue(s));
+      end
+
+      if (flips_enable && $urandom_range(99) < 2) maybe_flip();
+      if (random_ops && cycle % 700 == 0)
+        for (int i = 0; i < 4; i++) hot_rows[i] = $urandom_range(ROWS - 1);
+    endfunction
+
+    // Sample the outputs that answer this cycle's inputs
+    function void sample_comb();
+      if (vif.dt_wdb_rd_valid) begin
+        if (!wr_busy[vif.dt_wdb_rd_slot])
+          fail($sformatf("write data read of idle slot %0d", vif.dt_wdb_rd_slot));
+        wdb_req[cycle] = vif.dt_wdb_rd_slot;
+      end
+      if (vif.dt_wb_rd_valid) wbuf_req[cycle] = vif.dt_wb_rd_idx;
+      if (cmp_valid && vif.dt_wb_cmp_ready) begin
+        exp_wr[cmp_slot] = 1;
+        exp_wr_resp[cmp_slot] = cmp_resp;
+        wr_issue[cmp_slot] = cycle;
+        cmp_valid = 0;
+      end
+    endfunction
+
+    task step();
+      @(posedge vif.clk);
+      #1;
+      cycle++;
+      check_outputs();
+      drive_inputs();
+      #1;
+      sample_comb();
+    endtask
+
+    function bit outstanding();
+      if (op_q.size() > 0 || fill_q.size() > 0 || cmp_valid) return 1;
+      for (int i = 0; i < SLOTS; i++) if (rd_busy[i] || wr_busy[i]) return 1;
+      for (int i = 0; i < WBUFS; i++) if (wb_busy[i]) return 1;
+      return 0;
+    endfunction
+
+    // Stop new work and wait until everything has returned
+    task drain(string name, int limit = 2000);
+      bit saved_random = random_ops;
+      bit saved_cmp = cmp_enable;
+      int n = 0;
+      random_ops = 0;
+      cmp_enable = 0;
+      while (outstanding() && n < limit) begin
+        step();
+        n++;
+      end
+      if (outstanding()) fail($sformatf("%s: work still outstanding after %0d cycles", name, n));
+      repeat (60) step();
+      random_ops = saved_random;
+      cmp_enable = saved_cmp;
+      $display("[%0d] %s done: %0d passed, %0d failed", cycle, name, passed, failed);
+    endtask
+
+    task run_ops(string name, spec_t ops[$]);
+      foreach (ops[i]) op_q.push_back(ops[i]);
+      drain(name);
+    endtask
+
+    // Directed and random tests
+    task test_latency();
+      spec_t ops[$];
+      spec_t s;
+      ops.push_back(make_spec(WRITE, 3, 3, 3));
+      run_ops("latency setup", ops);
+      ops.delete();
+      s = make_spec(READ, 3);
+      s.latency = 3;
+      ops.push_back(s);
+      run_ops("idle read hit returns in D3", ops);
+    endtask
+
+    task test_write_order();
+      spec_t ops[$];
+      for (int bubbles = 0; bubbles < 2; bubbles++) begin
+        write_bubbles = bubbles;
+        ops.delete();
+        ops.push_back(make_spec(WRITE, 5, 1, 0));
+        ops.push_back(make_spec(WRITE, 5, 1, 1));
+        ops.push_back(make_spec(READ, 5));
+        ops.push_back(make_spec(WRITE, 6, 3, 3));
+        ops.push_back(make_spec(WRITE, 6, 2, 0));
+        ops.push_back(make_spec(READ, 6));
+        ops.push_back(make_spec(WRITE, 7, 2, 0));
+        ops.push_back(make_spec(WRITE, 7, 3, 3));
+        ops.push_back(make_spec(WRITE, 7, 1, 0));
+        ops.push_back(make_spec(EVICT, 7));
+        ops.push_back(make_spec(READ, 7));
+        run_ops($sformatf("partial then full write, full then partial (write bubbles %0d)", bubbles
+                ), ops);
+      end
+      write_bubbles = 1;
+    endtask
+
+    task test_starvation();
+      spec_t ops[$];
+      int saved = wr_bound;
+      wr_bound = 40;
+      for (int i = 0; i < 60; i++) ops.push_back(make_spec(READ, 16 + i % 8));
+      ops.push_back(make_spec(WRITE, 17, 1, 0));
+      for (int i = 0; i < 200; i++) ops.push_back(make_spec(READ, (i % 5 == 0) ? 17 : 16 + i % 8));
+      ops.push_back(make_spec(WRITE, 18, 2, 0));
+      ops.push_back(make_spec(WRITE, 19, 3, 1));
+      for (int i = 0; i < 100; i++) ops.push_back(make_spec(READ, 18 + i % 2));
+      run_ops("partial write inside back-to-back read hits", ops);
+      wr_bound = saved;
+    endtask
+
+    task test_errors();
+      spec_t ops[$];
+      int ce_before;
+      int ue_before;
+      ops.push_back(make_spec(WRITE, 9, 3, 3));
+      ops.push_back(make_spec(WRITE, 10, 3, 3));
+      ops.push_back(make_spec(WRITE, 11, 3, 3));
+      run_ops("error setup", ops);
+
+      ce_before = ce_events;
+      inject(9, 1, 1);
+      inject(9, 6, 1);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(READ, 9));
+      ops.push_back(make_spec(READ, 9));
+      run_ops("single-bit errors corrected", ops);
+      if (ce_events == ce_before) fail("no corrected-error event");
+
+      ue_before = ue_events;
+      inject(10, 6, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(READ, 10));
+      ops.push_back(make_spec(WRITE, 10, 2, 0));
+      ops.push_back(make_spec(WRITE, 10, 1, 0));
+      ops.push_back(make_spec(READ, 10));
+      ops.push_back(make_spec(EVICT, 10));
+      run_ops("double-bit error gives SLVERR and poison", ops);
+      if (ue_events == ue_before) fail("no uncorrectable-error event");
+
+      ops.delete();
+      ops.push_back(make_spec(WRITE, 10, 2, 2));
+      ops.push_back(make_spec(READ, 10));
+      run_ops("full write clears an uncorrectable half", ops);
+
+      inject(11, 2, 1);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(WRITE, 11, 1, 0));
+      ops.push_back(make_spec(READ, 11));
+      run_ops("read-modify-write over a corrected word", ops);
+    endtask
+
+    task test_fill();
+      spec_t ops[$];
+      spec_t s;
+      for (int i = 0; i < 10; i++) ops.push_back(make_spec(READ, 20 + i % 4));
+      s = make_spec(FILL, 12);
+      s.ntgt = 4;
+      s.nwr = 2;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 12));
+      for (int i = 0; i < 10; i++) ops.push_back(make_spec(READ, 20 + i % 4));
+      s.row = 13;
+      s.nwr = 4;
+      ops.push_back(s);
+      ops.push_back(make_spec(WRITE, 13, 1, 0));
+      ops.push_back(make_spec(READ, 13));
+      s.row  = 14;
+      s.nwr  = 1;
+      s.ntgt = 3;
+      s.resp = 2;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 14));
+      s.row  = 15;
+      s.resp = 3;
+      ops.push_back(s);
+      s.row = 15;
+      s.resp = 0;
+      s.noalloc = 1;
+      s.nwr = 0;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 15));
+      s.noalloc = 0;
+      s.ntgt = 0;
+      s.row = 16;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 16));
+      for (int i = 0; i < 6; i++) begin
+        s.row  = 24 + i;
+        s.ntgt = 1;
+        ops.push_back(s);
+      end
+      for (int i = 0; i < 6; i++) ops.push_back(make_spec(READ, 24 + i));
+      run_ops("fills with merged targets and error responses", ops);
+    endtask
+
+    task test_random(int cycles);
+      random_ops   = 1;
+      cmp_enable   = 1;
+      flips_enable = 1;
+      for (int i = 0; i < cycles; i++) begin
+        step();
+        if (i % 5000 == 4999)
+          $display(
+              "[%0d] random: %0d cycles, %0d passed, %0d failed, %0d CE, %0d UE, worst write %0d",
+              cycle,
+              i + 1,
+              passed,
+              failed,
+              ce_events,
+              ue_events,
+              worst_write
+          );
+      end
+      flips_enable = 0;
+      drain("random traffic");
+      random_ops = 0;
+      cmp_enable = 0;
+    endtask
+
+  endclass
+
+endpackage

@@ -1,0 +1,177 @@
+// Data array unit testbench
+`include "akg_defs.vh"
+
+module tb_data;
+  import data_tb_pkg::*;
+
+  localparam int WAYS = 1 << WAY_W;
+  localparam int SETS = 1 << SET_W;
+  localparam int MSHRS = 4;
+  localparam longint MAX_CYCLES = 200000;
+
+  logic clk = 0;
+  always #5 clk = !clk;
+
+  data_if #(
+      .SET_W (SET_W),
+      .WAY_W (WAY_W),
+      .MSHR_W(2),
+      .WBUF_W(2)
+  ) vif (
+      .clk(clk)
+  );
+
+  akg_data #(
+      .WAYS (WAYS),
+      .SETS (SETS),
+      .MSHRS(MSHRS),
+      .WBUFS(WBUFS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(vif.rst_n),
+      .dt_ret_valid(vif.dt_ret_valid),
+      .dt_ret_write(vif.dt_ret_write),
+      .dt_ret_slot(vif.dt_ret_slot),
+      .dt_ret_resp(vif.dt_ret_resp),
+      .dt_ret_data(vif.dt_ret_data),
+      .dt_wdb_rd_valid(vif.dt_wdb_rd_valid),
+      .dt_wdb_rd_slot(vif.dt_wdb_rd_slot),
+      .fe_wdb_rd_data(vif.fe_wdb_rd_data),
+      .fe_wdb_rd_strb(vif.fe_wdb_rd_strb),
+      .ms_dt_fill_valid(vif.ms_dt_fill_valid),
+      .ms_dt_fill_ntgt(vif.ms_dt_fill_ntgt),
+      .ms_dt_fill_tgt_write(vif.ms_dt_fill_tgt_write),
+      .ms_dt_fill_tgt_slot(vif.ms_dt_fill_tgt_slot),
+      .ms_dt_fill_resp(vif.ms_dt_fill_resp),
+      .ms_dt_fill_data(vif.ms_dt_fill_data),
+      .tp_dop_valid(vif.tp_dop_valid),
+      .tp_dop_kind(vif.tp_dop_kind),
+      .tp_dop_set(vif.tp_dop_set),
+      .tp_dop_way(vif.tp_dop_way),
+      .tp_dop_slot(vif.tp_dop_slot),
+      .tp_dop_write(vif.tp_dop_write),
+      .tp_dop_half(vif.tp_dop_half),
+      .tp_dop_half_full(vif.tp_dop_half_full),
+      .tp_dop_resp(vif.tp_dop_resp),
+      .tp_dop_mshr(vif.tp_dop_mshr),
+      .tp_dop_wbuf(vif.tp_dop_wbuf),
+      .tp_dop_noalloc(vif.tp_dop_noalloc),
+      .dt_hold_req(vif.dt_hold_req),
+      .dt_init_done(vif.dt_init_done),
+      .dt_wb_valid(vif.dt_wb_valid),
+      .dt_wb_idx(vif.dt_wb_idx),
+      .dt_wb_data(vif.dt_wb_data),
+      .dt_wb_strb(vif.dt_wb_strb),
+      .dt_wb_poison(vif.dt_wb_poison),
+      .dt_wb_rd_valid(vif.dt_wb_rd_valid),
+      .dt_wb_rd_idx(vif.dt_wb_rd_idx),
+      .wb_dt_rd_data(vif.wb_dt_rd_data),
+      .wb_dt_cmp_valid(vif.wb_dt_cmp_valid),
+      .wb_dt_cmp_slot(vif.wb_dt_cmp_slot),
+      .wb_dt_cmp_resp(vif.wb_dt_cmp_resp),
+      .dt_wb_cmp_ready(vif.dt_wb_cmp_ready),
+      .dt_err_valid(vif.dt_err_valid),
+      .dt_err_code(vif.dt_err_code),
+      .dt_err_addr(vif.dt_err_addr)
+  );
+
+  data_env env;
+
+  // Apply queued bit flips to the bank models
+  always @(negedge clk) begin
+    int row;
+    int bank;
+    int index;
+    if (env != null) begin
+      while (env.flip_row.size() > 0) begin
+        row   = env.flip_row.pop_front();
+        bank  = env.flip_bank.pop_front();
+        index = env.flip_bit.pop_front();
+        if (bank == 0) u_dut.u_bank0.flip_bit(row, index);
+        else u_dut.u_bank1.flip_bit(row, index);
+      end
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", MAX_CYCLES);
+  end
+
+  function automatic bit [287:0] bank_row(int bank, int row);
+    return (bank == 0) ? u_dut.u_bank0.peek(row) : u_dut.u_bank1.peek(row);
+  endfunction
+
+  // Compare every stored word with the model
+  function automatic int check_array(string name);
+    int errors = 0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int b = 0; b < 2; b++) begin
+        bit [287:0] stored = bank_row(b, r);
+        for (int w = 0; w < 4; w++) begin
+          bit [71:0] expect_code = encode_word(env.mem[r][b*256+w*64+:64]);
+          int distance = $countones(stored[w*72+:72] ^ expect_code);
+          int flipped = env.flips[r][b*4+w];
+          if ((flipped == 0 && distance != 0) || (flipped == 1 && distance > 1) ||
+              (flipped == 2 && distance != 2)) begin
+            errors++;
+            if (errors < 5)
+              $error(
+                  "%s: row %0d bank %0d word %0d differs in %0d bits, %0d injected",
+                  name,
+                  r,
+                  b,
+                  w,
+                  distance,
+                  flipped
+              );
+          end
+        end
+      end
+    end
+    return errors;
+  endfunction
+
+  initial begin
+    int init_cycles;
+    int errors;
+    env = new(vif);
+    vif.rst_n = 0;
+    env.drive_idle();
+    repeat (5) @(posedge clk);
+    #1 vif.rst_n = 1;
+
+    // Initialization walk
+    init_cycles = 0;
+    while (!vif.dt_init_done) begin
+      @(posedge clk);
+      #1 init_cycles++;
+    end
+    $display("[init] walk took %0d cycles for %0d rows", init_cycles, ROWS);
+    errors = check_array("after initialization");
+    if (init_cycles != ROWS) begin
+      $error("initialization took %0d cycles", init_cycles);
+      errors++;
+    end
+    env.failed += errors;
+    if (errors == 0) env.passed++;
+
+    env.test_latency();
+    env.test_write_order();
+    env.test_starvation();
+    env.test_errors();
+    env.test_fill();
+    env.test_random(60000);
+
+    errors = check_array("after random traffic");
+    env.failed += errors;
+    if (errors == 0) env.passed++;
+    $display("%0d CE events, %0d UE events, worst write completion %0d cycles", env.ce_events,
+             env.ue_events, env.worst_write);
+    $display("%0d passed, %0d failed", env.passed, env.failed);
+    if (env.failed != 0) $fatal(1, "tb_data failed");
+    $finish;
+  end
+
+endmodule
