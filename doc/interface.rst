@@ -97,7 +97,7 @@ signal                    width  notes
 ``m_axi_rdata``           256
 ``m_axi_rresp``           2
 ``m_axi_rlast``           1
-``m_axi_rready``          1      high outside reset
+``m_axi_rready``          1      high outside reset (see Reset and initialization)
 ``m_axi_awid``            6      write-back entry number
 ``m_axi_awaddr``          40     line aligned
 ``m_axi_awlen``           8      always 1 (two beats)
@@ -113,7 +113,7 @@ signal                    width  notes
 ``m_axi_wlast``           1
 ``m_axi_bid``             6
 ``m_axi_bresp``           2
-``m_axi_bready``          1      high outside reset
+``m_axi_bready``          1      high outside reset (see Reset and initialization)
 ========================  =====  ====================================================================
 
 The memory controller may answer reads and writes in any order across IDs. It is expected to
@@ -229,8 +229,11 @@ written through to memory.
 Reset and initialization
 ------------------------
 
-While ``rst_n`` is low every VALID and READY output of ``s_axi`` and ``m_axi`` is low and
-``s_apb_pready`` is low. No transaction survives a reset, and the memory controller and the
+Reset is synchronous: the slice's registers take their reset values at the first rising edge of
+``clk`` at which ``rst_n`` is low, so outputs are undefined before that edge. From that edge until
+``rst_n`` is sampled high, every VALID and READY output of ``s_axi`` and ``m_axi`` is low and
+``s_apb_pready`` is low. ``m_axi_rready`` and ``m_axi_bready`` rise in the cycle after the first
+edge at which ``rst_n`` is sampled high and stay high until the next reset. No transaction survives a reset, and the memory controller and the
 agents are reset with the slice. After reset the slice writes every tag invalid, every
 replacement state to way order and every data row to zero with valid check bits.
 ARREADY, AWREADY and WREADY stay low until that walk ends (the initialization walk in the builds

@@ -94,6 +94,8 @@ module akg_regs #(
     endcase
   end
 
+  reg ready_reg;
+
   // Register the response in the setup phase
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -120,9 +122,15 @@ module akg_regs #(
     end
   endgenerate
 
-  assign s_apb_pready = 1'b1;
+  // Hold PREADY low while the block is in reset
+  always @(posedge clk) begin
+    if (!rst_n) ready_reg <= 1'b0;
+    else ready_reg <= 1'b1;
+  end
+
+  assign s_apb_pready = ready_reg;
   assign s_apb_prdata = prdata_reg;
-  assign s_apb_pslverr = access && pslverr_reg;
+  assign s_apb_pslverr = access && ready_reg && pslverr_reg;
   assign irq = 1'b0;
 
   // The error log and the counters that take these inputs are not part of

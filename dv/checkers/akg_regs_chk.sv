@@ -32,7 +32,11 @@ module akg_regs_chk #(
 
   // No wait states, errors only in an access phase
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_apb_pready);
+
+  // No transfer completes while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) (!rst_n && !$past(rst_n)) |-> !s_apb_pready);
 
   a_err_access :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access);
