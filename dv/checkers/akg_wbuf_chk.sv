@@ -122,11 +122,23 @@ module akg_wbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dt_wb_valid |-> valid_reg[dt_wb_idx] && !arrived_reg[dt_wb_idx]);
 
-  // Forward only from an arrived eviction
+  reg [WBUFS-1:0] readable_reg;
+
+  // Track eviction data that stays readable until the entry is allocated again
+  always @(posedge clk) begin
+    if (!rst_n) readable_reg <= {WBUFS{1'b0}};
+    else begin
+      if (dt_wb_valid && !wthru_reg[dt_wb_idx]) readable_reg[dt_wb_idx] <= 1'b1;
+      if (tp_wb_alloc_valid) readable_reg[tp_wb_alloc_idx] <= 1'b0;
+    end
+  end
+
+  // Forward only from eviction data not yet replaced
+  // The tag pipe may forward from an entry whose B arrived after the lookup, because the
+  // freed entry keeps its data until it is allocated again.
   a_fwd_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_wb_rd_valid |-> valid_reg[dt_wb_rd_idx] && arrived_reg[dt_wb_rd_idx] &&
-      !wthru_reg[dt_wb_rd_idx]);
+      dt_wb_rd_valid |-> readable_reg[dt_wb_rd_idx]);
 
   // Answer B only for an unfinished write
   a_b_entry :
