@@ -2,7 +2,7 @@ Registers
 =========
 
 The slice has one APB4 register port (``s_apb``) with a 12-bit byte address and 32-bit data. Every
-transfer completes without wait states: PREADY is always high and a read returns the value the
+transfer completes without wait states: PREADY is high outside reset and a read returns the value the
 register held in the setup phase. The two low address bits are ignored, so you access every
 register as a whole word. PSTRB is honoured per byte lane, and a lane whose strobe is low keeps its
 old value. PPROT is not checked.
