@@ -86,8 +86,11 @@ module akg_front #(
   localparam PART_W = `AKG_PART_W;
   localparam RD_BURSTS = 64;
   localparam WR_BURSTS = 32;
-  localparam AR_W = SID_W + ADDR_W + 8 + 3 + 2 + 2;
-  localparam AW_W = SID_W + ADDR_W + 8 + 3 + 2 + 5;
+  // Address channels carry their burst geometry, computed before the skid registers
+  localparam AR_GEOM_W = 1 + 7 + 6 + 3 + 5 + 1 + 6 + 3;
+  localparam AW_GEOM_W = 1 + 3 + 9;
+  localparam AR_W = SID_W + ADDR_W + 8 + 2 + 2 + AR_GEOM_W;
+  localparam AW_W = SID_W + ADDR_W + 8 + 2 + 5 + AW_GEOM_W;
   localparam W_W = BEAT_W + 32 + 1;
 
   // Accept and ignore lock, cache, protection and QoS
@@ -124,6 +127,63 @@ module akg_front #(
     end
   end
 
+  // Size bursts at the ports
+  // The geometry is computed before the skid registers so that the first op of a burst
+  // leaves the skid register with its checks and counts already known.
+  wire ar_in_bad;
+  wire [6:0] ar_in_extra_ops;
+  wire [5:0] ar_in_end_off;
+  wire [2:0] ar_in_size;
+  wire [4:0] ar_in_bytes_mask;
+  wire ar_in_wrap_small;
+  wire [8:0] ar_in_region_mask;
+  wire [2:0] ar_in_line_mask;
+
+  akg_front_geom u_ar_geom (
+      .addr(s_axi_araddr[11:0]),
+      .len(s_axi_arlen),
+      .size(s_axi_arsize),
+      .burst(s_axi_arburst),
+      .bad(ar_in_bad),
+      .extra_ops(ar_in_extra_ops),
+      .end_off(ar_in_end_off),
+      .size_eff(ar_in_size),
+      .bytes_mask(ar_in_bytes_mask),
+      .wrap_small(ar_in_wrap_small),
+      .region_mask(ar_in_region_mask),
+      .line_mask(ar_in_line_mask)
+  );
+
+  wire aw_in_bad;
+  wire [2:0] aw_in_size;
+  wire [8:0] aw_in_region_mask;
+
+  // Writes step their beats from the stored size and region only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [6:0] aw_in_extra_ops;
+  wire [5:0] aw_in_end_off;
+  wire [4:0] aw_in_bytes_mask;
+  wire aw_in_wrap_small;
+  wire [2:0] aw_in_line_mask;
+  wire unused_aw_geom = &{1'b0, aw_in_extra_ops, aw_in_end_off, aw_in_bytes_mask, aw_in_wrap_small,
+                          aw_in_line_mask, ar_in_region_mask[8:6]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  akg_front_geom u_aw_geom (
+      .addr(s_axi_awaddr[11:0]),
+      .len(s_axi_awlen),
+      .size(s_axi_awsize),
+      .burst(s_axi_awburst),
+      .bad(aw_in_bad),
+      .extra_ops(aw_in_extra_ops),
+      .end_off(aw_in_end_off),
+      .size_eff(aw_in_size),
+      .bytes_mask(aw_in_bytes_mask),
+      .wrap_small(aw_in_wrap_small),
+      .region_mask(aw_in_region_mask),
+      .line_mask(aw_in_line_mask)
+  );
+
   // Register AR, AW and W
   // W opens only for bursts whose AW has been accepted.
   wire ar_valid;
@@ -143,7 +203,21 @@ module akg_front #(
       .rst_n(rst_n),
       .in_enable(init_done && (rd_count_next < RD_BURSTS)),
       .in_valid(s_axi_arvalid),
-      .in_data({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_aruser}),
+      .in_data({
+        s_axi_arid,
+        s_axi_araddr,
+        s_axi_arlen,
+        s_axi_arburst,
+        s_axi_aruser,
+        ar_in_bad,
+        ar_in_extra_ops,
+        ar_in_end_off,
+        ar_in_size,
+        ar_in_bytes_mask,
+        ar_in_wrap_small,
+        ar_in_region_mask[5:0],
+        ar_in_line_mask
+      }),
       .in_ready(s_axi_arready),
       .out_valid(ar_valid),
       .out_data(ar_data),
@@ -157,7 +231,16 @@ module akg_front #(
       .rst_n(rst_n),
       .in_enable(init_done && (wr_count_next < WR_BURSTS)),
       .in_valid(s_axi_awvalid),
-      .in_data({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awuser}),
+      .in_data({
+        s_axi_awid,
+        s_axi_awaddr,
+        s_axi_awlen,
+        s_axi_awburst,
+        s_axi_awuser,
+        aw_in_bad,
+        aw_in_size,
+        aw_in_region_mask
+      }),
       .in_ready(s_axi_awready),
       .out_valid(aw_valid),
       .out_data(aw_data),
@@ -181,18 +264,30 @@ module akg_front #(
   wire [SID_W-1:0] ar_id;
   wire [ADDR_W-1:0] ar_addr;
   wire [7:0] ar_len;
-  wire [2:0] ar_size;
   wire [1:0] ar_burst;
   wire [1:0] ar_user;
-  assign {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_user} = ar_data;
+  wire ar_geom_bad;
+  wire [6:0] ar_geom_extra_ops;
+  wire [5:0] ar_geom_end_off;
+  wire [2:0] ar_geom_size;
+  wire [4:0] ar_geom_bytes_mask;
+  wire ar_geom_wrap_small;
+  wire [5:0] ar_geom_region_mask;
+  wire [2:0] ar_geom_line_mask;
+  assign {ar_id, ar_addr, ar_len, ar_burst, ar_user, ar_geom_bad, ar_geom_extra_ops,
+          ar_geom_end_off, ar_geom_size, ar_geom_bytes_mask, ar_geom_wrap_small,
+          ar_geom_region_mask, ar_geom_line_mask} = ar_data;
 
   wire [SID_W-1:0] aw_id;
   wire [ADDR_W-1:0] aw_addr;
   wire [7:0] aw_len;
-  wire [2:0] aw_size;
   wire [1:0] aw_burst;
   wire [4:0] aw_user;
-  assign {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_user} = aw_data;
+  wire aw_geom_bad;
+  wire [2:0] aw_geom_size;
+  wire [8:0] aw_geom_region_mask;
+  assign {aw_id, aw_addr, aw_len, aw_burst, aw_user, aw_geom_bad, aw_geom_size,
+          aw_geom_region_mask} = aw_data;
 
   wire [BEAT_W-1:0] w_beat;
   wire [31:0] w_strb;
@@ -225,6 +320,8 @@ module akg_front #(
   wire rd_err_valid;
   wire [ADDR_W-1:0] rd_err_addr;
   wire rd_err_ready;
+  wire rs_revisit_valid;
+  wire [LINE_W-1:0] rs_revisit_line;
 
   akg_front_rsplit #(
       .PARTS(PARTS)
@@ -235,9 +332,16 @@ module akg_front #(
       .ar_id(ar_id),
       .ar_addr(ar_addr),
       .ar_len(ar_len),
-      .ar_size(ar_size),
       .ar_burst(ar_burst),
       .ar_user(ar_user),
+      .ar_geom_bad(ar_geom_bad),
+      .ar_geom_extra_ops(ar_geom_extra_ops),
+      .ar_geom_end_off(ar_geom_end_off),
+      .ar_geom_size(ar_geom_size),
+      .ar_geom_bytes_mask(ar_geom_bytes_mask),
+      .ar_geom_wrap_small(ar_geom_wrap_small),
+      .ar_geom_region_mask(ar_geom_region_mask),
+      .ar_geom_line_mask(ar_geom_line_mask),
       .ar_pop(ar_pop),
       .slot_valid(rdb_slot_valid),
       .slot_idx(rdb_slot),
@@ -260,6 +364,8 @@ module akg_front #(
       .sd_fix_beats(sd_fix_beats),
       .kill_valid(kill_valid),
       .kill_qid(kill_qid),
+      .revisit_valid(rs_revisit_valid),
+      .revisit_line(rs_revisit_line),
       .err_valid(rd_err_valid),
       .err_addr(rd_err_addr),
       .err_ready(rd_err_ready)
@@ -288,9 +394,11 @@ module akg_front #(
       .aw_id(aw_id),
       .aw_addr(aw_addr),
       .aw_len(aw_len),
-      .aw_size(aw_size),
       .aw_burst(aw_burst),
       .aw_user(aw_user),
+      .aw_geom_bad(aw_geom_bad),
+      .aw_geom_size(aw_geom_size),
+      .aw_geom_region_mask(aw_geom_region_mask),
       .aw_pop(aw_pop),
       .w_valid(w_valid),
       .w_data(w_beat),
@@ -323,11 +431,13 @@ module akg_front #(
   );
 
   // Share the issue queue between reads and writes
-  // Take turns when both ask, so a long read burst cannot hold writes back.
+  // Take turns when both ask, so a long read burst cannot hold writes back. A write to the first
+  // line of a WRAP read that comes back to that line waits for the read's last op.
   reg prefer_write_reg;
+  wire ws_hold = rs_revisit_valid && (ws_line == rs_revisit_line);
 
-  assign rs_grant = enq_ready && rs_req && (!ws_req || !prefer_write_reg);
-  assign ws_grant = enq_ready && ws_req && (!rs_req || prefer_write_reg);
+  assign rs_grant = enq_ready && rs_req && (!ws_req || !prefer_write_reg || ws_hold);
+  assign ws_grant = enq_ready && ws_req && !ws_hold && (!rs_req || prefer_write_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -16,10 +16,21 @@ module akg_front_freelist #(
   reg [IDX_W-1:0] rd_ptr_reg;
   reg [IDX_W-1:0] wr_ptr_reg;
   reg [IDX_W:0] count_reg;
+  reg valid_reg;
+  reg [IDX_W-1:0] head_reg;
   integer i;
 
-  assign out_valid = (count_reg != {(IDX_W + 1) {1'b0}});
-  assign out_idx   = entry_reg[rd_ptr_reg];
+  wire take = pop && valid_reg;
+  wire [IDX_W-1:0] rd_ptr_inc = rd_ptr_reg + 1'b1;
+  wire [IDX_W:0] count_next = count_reg + {{IDX_W{1'b0}}, push} - {{IDX_W{1'b0}}, take};
+
+  // Hold the next index in a register
+  // The head is read ahead from the entry behind it, so the user sees no RAM-style mux.
+  wire [IDX_W-1:0] head_next = (take && (count_reg != {{IDX_W{1'b0}}, 1'b1})) ?
+      entry_reg[rd_ptr_inc] : ((take || !valid_reg) ? push_idx : head_reg);
+
+  assign out_valid = valid_reg;
+  assign out_idx   = head_reg;
 
   // Fill with every index at reset
   always @(posedge clk) begin
@@ -28,13 +39,17 @@ module akg_front_freelist #(
       rd_ptr_reg <= {IDX_W{1'b0}};
       wr_ptr_reg <= {IDX_W{1'b0}};
       count_reg  <= DEPTH[IDX_W:0];
+      valid_reg  <= 1'b1;
+      head_reg   <= {IDX_W{1'b0}};
     end else begin
       if (push) begin
         entry_reg[wr_ptr_reg] <= push_idx;
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end
-      if (pop && out_valid) rd_ptr_reg <= rd_ptr_reg + 1'b1;
-      count_reg <= count_reg + {{IDX_W{1'b0}}, push} - {{IDX_W{1'b0}}, (pop && out_valid)};
+      if (take) rd_ptr_reg <= rd_ptr_inc;
+      count_reg <= count_next;
+      valid_reg <= (count_next != {(IDX_W + 1) {1'b0}});
+      head_reg  <= head_next;
     end
   end
 

@@ -5,7 +5,7 @@ module akg_front_geom (
     input  wire [ 2:0] size,
     input  wire [ 1:0] burst,
     output wire        bad,
-    output wire [ 6:0] nops,
+    output wire [ 6:0] extra_ops,
     output wire [ 5:0] end_off,
     output wire [ 2:0] size_eff,
     output wire [ 4:0] bytes_mask,
@@ -30,11 +30,12 @@ module akg_front_geom (
   assign bytes_mask = ~(5'h1f << size_eff);
 
   // Find the last byte of the burst
-  // The last byte is (addr | bytes_mask) + (len << size), which needs no separate decrement.
+  // The last byte is (addr | bytes_mask) + (len << size), which needs no separate decrement. Its
+  // low six bits and their carry are summed apart from the line bits.
   wire [13:0] len_bytes = {6'd0, len} << size_eff;
-  wire [13:0] end_addr = {2'b00, addr | {7'd0, bytes_mask}} + len_bytes;
-  wire        cross_4k = (end_addr[13:12] != 2'b00);
-  assign end_off = end_addr[5:0];
+  wire [6:0] low_sum = {1'b0, addr[5:0] | {1'b0, bytes_mask}} + {1'b0, len_bytes[5:0]};
+  wire cross_4k = (({2'b00, addr[11:6]} + len_bytes[13:6] + {7'd0, low_sum[6]}) >= 8'd64);
+  assign end_off = low_sum[5:0];
 
   // Size the wrap region
   assign region_mask = len_bytes[8:0] | {4'd0, bytes_mask};
@@ -43,11 +44,12 @@ module akg_front_geom (
   wire wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
   wire wrap_aligned = ((addr[4:0] & bytes_mask) == 5'd0);
 
-  // Count line ops
-  wire [6:0] incr_nops = {1'b0, end_addr[11:6]} - {1'b0, addr[11:6]} + 7'd1;
-  wire [6:0] wrap_nops = wrap_small ? 7'd1 :
-      ({4'd0, line_mask} + 7'd1 + {6'd0, (addr[5:0] != 6'd0)});
-  assign nops = is_incr ? incr_nops : (is_wrap ? wrap_nops : 7'd1);
+  // Count line ops after the first
+  // An INCR burst that stays in its page adds one line per 64 bytes of length, plus one when the
+  // low bytes carry, so the count comes from the shifted length without the end address.
+  wire [6:0] incr_extra = {1'b0, len_bytes[11:6]} + {6'd0, low_sum[6]};
+  wire [6:0] wrap_extra = wrap_small ? 7'd0 : ({4'd0, line_mask} + {6'd0, (addr[5:0] != 6'd0)});
+  assign extra_ops = is_incr ? incr_extra : (is_wrap ? wrap_extra : 7'd0);
 
   // Flag malformed bursts
   assign bad = !size_ok

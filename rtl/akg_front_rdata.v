@@ -42,6 +42,12 @@ module akg_front_rdata (
   localparam LQ_W = 2;
   // Descriptor: id, offset, size, step mask, beats - 1, last, error, response
   localparam DESC_W = SID_W + 6 + 3 + 6 + 8 + 1 + 1 + 4;
+  localparam P_RESP = 0;
+  localparam P_ERR = 4;
+  localparam P_LAST = 5;
+  localparam P_BEATS = 6;
+  localparam P_OFF = 23;
+  localparam P_ID = 29;
 
   // Slot state
   reg [SLOTS-1:0] valid_reg;
@@ -58,12 +64,18 @@ module akg_front_rdata (
   reg [SLOTS-1:0] last_reg;
   reg [SLOTS-1:0] err_reg;
   reg [3:0] resp_reg[0:SLOTS-1];
-  reg [SLOT_W-1:0] rr_reg;
+  reg [SLOTS-1:0] rr_mask_reg;
+  reg ram_head_valid_reg;
+  reg [SLOT_W-1:0] ram_head_reg;
+  reg next_head_valid_reg;
+  reg [SLOT_W-1:0] next_head_reg;
+  reg free_push_reg;
+  reg [SLOT_W-1:0] free_idx_reg;
 
   // Read pipeline and line queue
   reg ram1_valid_reg;
   reg ram2_valid_reg;
-  reg [DESC_W-1:0] ram1_desc_reg;
+  reg [SLOT_W-1:0] ram1_idx_reg;
   reg [DESC_W-1:0] ram2_desc_reg;
   reg [LINE_BITS-1:0] lq_data_reg[0:LQ_DEPTH-1];
   reg [DESC_W-1:0] lq_desc_reg[0:LQ_DEPTH-1];
@@ -80,10 +92,43 @@ module akg_front_rdata (
 
   integer i;
 
-  // Allocate slots
-  wire free_push;
-  wire [SLOT_W-1:0] free_idx;
+  // Advance a descriptor by one beat
+  function [DESC_W-1:0] step_desc;
+    input [DESC_W-1:0] desc;
+    reg [SID_W-1:0] id;
+    reg [5:0] off;
+    reg [2:0] size;
+    reg [5:0] mask;
+    reg [7:0] beats;
+    reg last;
+    reg err;
+    reg [3:0] resp;
+    reg [5:0] size_bytes;
+    reg [5:0] aligned_off;
+    reg [5:0] next_off;
+    begin
+      {id, off, size, mask, beats, last, err, resp} = desc;
+      size_bytes = 6'd1 << size;
+      aligned_off = off & ~(size_bytes - 6'd1);
+      next_off = (off & ~mask) | ((aligned_off + size_bytes) & mask);
+      step_desc = {id, next_off, size, mask, beats - 8'd1, last, err, resp};
+    end
+  endfunction
 
+  // Take the half-line that holds the beat
+  function [BEAT_W-1:0] beat_data;
+    input [DESC_W-1:0] desc;
+    input [LINE_BITS-1:0] line;
+    reg error;
+    reg upper_half;
+    begin
+      error = desc[P_ERR];
+      upper_half = desc[P_OFF+5];
+      beat_data = error ? {BEAT_W{1'b0}} : (upper_half ? line[LINE_BITS-1:BEAT_W] : line[BEAT_W-1:0]);
+    end
+  endfunction
+
+  // Allocate slots
   akg_front_freelist #(
       .DEPTH(SLOTS),
       .IDX_W(SLOT_W)
@@ -93,62 +138,70 @@ module akg_front_rdata (
       .out_valid(slot_valid),
       .out_idx(slot_idx),
       .pop(slot_pop),
-      .push(free_push),
-      .push_idx(free_idx)
+      .push(free_push_reg),
+      .push_idx(free_idx_reg)
   );
 
 
   // Pick a drainable slot
-  // A slot drains once its line is back and every older slot of its ID has been picked.
-  wire [SLOTS-1:0] eligible = valid_reg & ready_reg & head_reg;
+  // A slot drains once its line is back and every older slot of its ID has been picked. The
+  // successor of a picked slot becomes head through next_head_reg one cycle later, and counts
+  // as head already in that cycle.
+  reg [SLOTS-1:0] next_head_mask;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      next_head_mask[i] = (ram_head_valid_reg && (ram_head_reg == i[SLOT_W-1:0])) ||
+          (next_head_valid_reg && (next_head_reg == i[SLOT_W-1:0]));
+    end
+  end
+  wire [SLOTS-1:0] head_now = head_reg | next_head_mask;
+  wire [SLOTS-1:0] drain_head = valid_reg & head_now;
+  wire [SLOTS-1:0] eligible = drain_head & ready_reg;
+  wire [SLOTS-1:0] upper = eligible & rr_mask_reg;
   wire [LQ_W+1:0] in_flight = {1'b0, lq_count_reg} + {{LQ_W{1'b0}}, ram1_valid_reg}
       + {{LQ_W{1'b0}}, ram2_valid_reg};
   wire credit = (in_flight < LQ_DEPTH);
 
+  // Take the lowest eligible slot above the last pick, else the lowest one
   reg [SLOT_W-1:0] rr_idx;
-  reg rr_found;
-  reg rr_wrap_found;
   reg [SLOT_W-1:0] rr_wrap_idx;
   always @(*) begin
-    rr_found = 1'b0;
     rr_idx = {SLOT_W{1'b0}};
-    rr_wrap_found = 1'b0;
     rr_wrap_idx = {SLOT_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (eligible[i]) begin
-        rr_wrap_found = 1'b1;
-        rr_wrap_idx   = i[SLOT_W-1:0];
-        if (i > rr_reg) begin
-          rr_found = 1'b1;
-          rr_idx   = i[SLOT_W-1:0];
-        end
-      end
+      if (upper[i]) rr_idx = i[SLOT_W-1:0];
+      if (eligible[i]) rr_wrap_idx = i[SLOT_W-1:0];
     end
   end
 
   // Bypass a returning line that is already at the head of its ID
   // Only with no buffer read in flight, because those are older in R order.
-  wire bypass = ret_valid && valid_reg[ret_slot] && head_reg[ret_slot] && credit &&
-      !ram1_valid_reg && !ram2_valid_reg;
-  wire ram_pick = !bypass && credit && rr_wrap_found;
-  wire [SLOT_W-1:0] ram_idx = rr_found ? rr_idx : rr_wrap_idx;
+  wire bypass = ret_valid && drain_head[ret_slot] && credit && !ram1_valid_reg && !ram2_valid_reg;
+  wire ram_pick = !bypass && credit && (|eligible);
+  wire [SLOT_W-1:0] ram_idx = (|upper) ? rr_idx : rr_wrap_idx;
   wire pick = bypass || ram_pick;
   wire [SLOT_W-1:0] pick_idx = bypass ? ret_slot : ram_idx;
-
-  assign free_push = pick;
-  assign free_idx  = pick_idx;
 
   // Link each new slot behind the youngest slot of its ID
   reg [SLOTS-1:0] link_match;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_wr_id) &&
-          !(pick && (pick_idx == i[SLOT_W-1:0]));
+      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_wr_id);
     end
   end
   wire link_any = |link_match;
-  wire [SLOT_W-1:0] pick_succ = succ_reg[pick_idx];
-  wire pick_has_succ = has_succ_reg[pick_idx];
+
+  // Find the next head of the picked slot's ID
+  // The successor of a buffer read goes straight to ram_head_reg, to keep the pick loop short.
+  // Every other next head (of a bypass, or a new slot linked behind a tail that is picked in the
+  // same cycle) goes through next_head_reg, which keeps the pick off the link logic.
+  wire ram_has_succ = has_succ_reg[ram_idx];
+  wire bypass_has_succ = has_succ_reg[ret_slot];
+  wire bypass_link = sd_wr_valid && link_match[ret_slot];
+  wire ram_link = sd_wr_valid && link_match[ram_idx];
+  wire ram_next = ram_pick && ram_has_succ;
+  wire other_next = bypass ? (bypass_has_succ || bypass_link) : (ram_pick && ram_link);
+  wire [SLOT_W-1:0] other_succ = (bypass && bypass_has_succ) ? succ_reg[ret_slot] : sd_wr_slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -157,13 +210,20 @@ module akg_front_rdata (
       head_reg <= {SLOTS{1'b0}};
       tail_reg <= {SLOTS{1'b0}};
       has_succ_reg <= {SLOTS{1'b0}};
-      rr_reg <= {SLOT_W{1'b0}};
+      rr_mask_reg <= {SLOTS{1'b1}};
+      ram_head_valid_reg <= 1'b0;
+      next_head_valid_reg <= 1'b0;
+      free_push_reg <= 1'b0;
     end else begin
-      if (pick) begin
-        valid_reg[pick_idx] <= 1'b0;
-        if (pick_has_succ) head_reg[pick_succ] <= 1'b1;
+      ram_head_valid_reg  <= ram_next;
+      next_head_valid_reg <= other_next;
+      if (ram_head_valid_reg) head_reg[ram_head_reg] <= 1'b1;
+      free_push_reg <= pick;
+      if (next_head_valid_reg) head_reg[next_head_reg] <= 1'b1;
+      if (pick) valid_reg[pick_idx] <= 1'b0;
+      if (ram_pick) begin
+        for (i = 0; i < SLOTS; i = i + 1) rr_mask_reg[i] <= (i[SLOT_W-1:0] > ram_idx);
       end
-      if (ram_pick) rr_reg <= ram_idx;
       if (ret_valid) ready_reg[ret_slot] <= 1'b1;
       if (killed_valid) ready_reg[killed_slot] <= 1'b1;
       if (sd_wr_valid) begin
@@ -180,6 +240,12 @@ module akg_front_rdata (
         has_succ_reg[sd_wr_slot] <= 1'b0;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    ram_head_reg  <= succ_reg[ram_idx];
+    next_head_reg <= other_succ;
+    free_idx_reg  <= pick_idx;
   end
 
   // Store descriptors
@@ -205,15 +271,17 @@ module akg_front_rdata (
   end
 
   // Look up descriptors
-  wire [DESC_W-1:0] pick_desc = {
-    id_reg[ram_idx],
-    off_reg[ram_idx],
-    size_reg[ram_idx],
-    mask_reg[ram_idx],
-    beats_reg[ram_idx],
-    last_reg[ram_idx],
-    err_reg[ram_idx],
-    resp_reg[ram_idx]
+  // A buffer read looks up its descriptor one cycle after the pick. The slot is not reallocated
+  // before then, because its free-list push is registered.
+  wire [DESC_W-1:0] ram1_desc = {
+    id_reg[ram1_idx_reg],
+    off_reg[ram1_idx_reg],
+    size_reg[ram1_idx_reg],
+    mask_reg[ram1_idx_reg],
+    beats_reg[ram1_idx_reg],
+    last_reg[ram1_idx_reg],
+    err_reg[ram1_idx_reg],
+    resp_reg[ram1_idx_reg]
   };
   wire [DESC_W-1:0] bypass_desc = {
     id_reg[ret_slot],
@@ -253,38 +321,47 @@ module akg_front_rdata (
   end
 
   always @(posedge clk) begin
-    ram1_desc_reg <= pick_desc;
-    ram2_desc_reg <= ram1_desc_reg;
+    ram1_idx_reg  <= ram_idx;
+    ram2_desc_reg <= ram1_desc;
   end
 
   // Select the line that supplies the next beat
+  // Every candidate is stepped and sliced on its own, and the late bypass decision picks among
+  // the results.
   wire in_valid = ram2_valid_reg || bypass;
   wire [DESC_W-1:0] in_desc = bypass ? bypass_desc : ram2_desc_reg;
-  wire [LINE_BITS-1:0] in_data = bypass ? ret_data : ram_rd_data;
+  wire [LINE_BITS-1:0] in_data = ram2_valid_reg ? ram_rd_data : ret_data;
+
+  // Write the returning line into the free queue entry ahead of the bypass decision
+  // The entry at the write pointer is free whenever a line can arrive, because reads and
+  // bypasses take a credit, so a line that is not pushed leaves no trace.
+  wire in_data_write = ram2_valid_reg || (ret_valid && credit && !ram1_valid_reg);
 
   wire lq_empty = (lq_count_reg == {(LQ_W + 1) {1'b0}});
   wire src_valid = !lq_empty || in_valid;
-  wire [DESC_W-1:0] src_desc = lq_empty ? in_desc : lq_desc_reg[lq_rd_reg];
-  wire [LINE_BITS-1:0] src_data = lq_empty ? in_data : lq_data_reg[lq_rd_reg];
+  wire src_bypass = lq_empty && bypass;
+  wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc_reg : lq_desc_reg[lq_rd_reg];
+  wire [LINE_BITS-1:0] held_data = lq_empty ? ram_rd_data : lq_data_reg[lq_rd_reg];
 
-  wire [SID_W-1:0] src_id;
-  wire [5:0] src_off;
-  wire [2:0] src_size;
-  wire [5:0] src_mask;
-  wire [7:0] src_beats;
-  wire src_last;
-  wire src_err;
-  wire [3:0] src_resp;
-  assign {src_id, src_off, src_size, src_mask, src_beats, src_last, src_err, src_resp} = src_desc;
+  wire [DESC_W-1:0] held_stepped = step_desc(held_desc);
+  wire [DESC_W-1:0] bypass_stepped = step_desc(bypass_desc);
+  wire [DESC_W-1:0] stepped_desc = src_bypass ? bypass_stepped : held_stepped;
+  wire [DESC_W-1:0] src_desc = src_bypass ? bypass_desc : held_desc;
 
-  // Step the beat offset
-  wire [5:0] size_bytes = 6'd1 << src_size;
-  wire [5:0] aligned_off = src_off & ~(size_bytes - 6'd1);
-  wire [5:0] next_off = (src_off & ~src_mask) | ((aligned_off + size_bytes) & src_mask);
+  wire [SID_W-1:0] src_id = src_desc[P_ID+:SID_W];
+  wire src_upper = src_desc[P_OFF+5];
+  wire [7:0] src_beats = src_desc[P_BEATS+:8];
+  wire src_last = src_desc[P_LAST];
+  wire src_err = src_desc[P_ERR];
+  wire [3:0] src_resp = src_desc[P_RESP+:4];
   wire src_done = (src_beats == 8'd0);
-  wire [DESC_W-1:0] stepped_desc = {
-    src_id, next_off, src_size, src_mask, src_beats - 8'd1, src_last, src_err, src_resp
-  };
+
+  // Slice the beat
+  // Error beats carry zero data.
+  wire [BEAT_W-1:0] held_beat = beat_data(held_desc, held_data);
+  wire [BEAT_W-1:0] bypass_beat = beat_data(bypass_desc, ret_data);
+  wire [BEAT_W-1:0] src_beat = src_bypass ? bypass_beat : held_beat;
+  wire [1:0] src_beat_resp = src_err ? `AKG_RESP_SLVERR : (src_upper ? src_resp[3:2] : src_resp[1:0]);
 
   // Emit a beat
   wire out_load = !r_valid_reg || s_axi_rready;
@@ -308,10 +385,8 @@ module akg_front_rdata (
 
   always @(posedge clk) begin
     if (lq_step) lq_desc_reg[lq_rd_reg] <= stepped_desc;
-    if (lq_push) begin
-      lq_desc_reg[lq_wr_reg] <= push_desc;
-      lq_data_reg[lq_wr_reg] <= in_data;
-    end
+    if (in_data_write) lq_desc_reg[lq_wr_reg] <= push_desc;
+    if (in_data_write) lq_data_reg[lq_wr_reg] <= in_data;
   end
 
   always @(posedge clk) begin
@@ -323,13 +398,12 @@ module akg_front_rdata (
     end
   end
 
-  // Error beats carry zero data
+  // Load the beat registers whenever R can move, since a cycle without a beat leaves RVALID low
   always @(posedge clk) begin
-    if (emit) begin
-      r_id_reg <= src_id;
-      r_data_reg <= src_err ? {BEAT_W{1'b0}} :
-          (src_off[5] ? src_data[LINE_BITS-1:BEAT_W] : src_data[BEAT_W-1:0]);
-      r_resp_reg <= src_err ? `AKG_RESP_SLVERR : (src_off[5] ? src_resp[3:2] : src_resp[1:0]);
+    if (out_load) begin
+      r_id_reg   <= src_id;
+      r_data_reg <= src_beat;
+      r_resp_reg <= src_beat_resp;
       r_last_reg <= src_last && src_done;
     end
   end

@@ -10,9 +10,16 @@ module akg_front_rsplit #(
     input  wire [ `AKG_SID_W-1:0] ar_id,
     input  wire [`AKG_ADDR_W-1:0] ar_addr,
     input  wire [            7:0] ar_len,
-    input  wire [            2:0] ar_size,
     input  wire [            1:0] ar_burst,
     input  wire [            1:0] ar_user,
+    input  wire                   ar_geom_bad,
+    input  wire [            6:0] ar_geom_extra_ops,
+    input  wire [            5:0] ar_geom_end_off,
+    input  wire [            2:0] ar_geom_size,
+    input  wire [            4:0] ar_geom_bytes_mask,
+    input  wire                   ar_geom_wrap_small,
+    input  wire [            5:0] ar_geom_region_mask,
+    input  wire [            2:0] ar_geom_line_mask,
     output wire                   ar_pop,
     input  wire                   slot_valid,
     input  wire [`AKG_SLOT_W-1:0] slot_idx,
@@ -35,6 +42,8 @@ module akg_front_rsplit #(
     output wire [            7:0] sd_fix_beats,
     output wire                   kill_valid,
     output wire [ `AKG_QID_W-1:0] kill_qid,
+    output wire                   revisit_valid,
+    output wire [`AKG_LINE_W-1:0] revisit_line,
     output wire                   err_valid,
     output wire [`AKG_ADDR_W-1:0] err_addr,
     input  wire                   err_ready
@@ -63,6 +72,8 @@ module akg_front_rsplit #(
   reg  [       2:0] line_mask_reg;
   reg  [ SID_W-1:0] id_reg;
   reg  [PART_W-1:0] part_reg;
+  reg               revisit_reg;
+  reg  [LINE_W-1:0] revisit_line_reg;
 
   // Check result of the latest first op
   reg               check_valid_reg;
@@ -72,63 +83,33 @@ module akg_front_rsplit #(
   reg               err_valid_reg;
   reg  [ADDR_W-1:0] err_addr_reg;
 
-  // Check the burst at the head of AR
-  wire              geom_bad;
-  wire [       6:0] geom_nops;
-  wire [       5:0] geom_end_off;
-  wire [       2:0] geom_size;
-  wire [       4:0] geom_bytes_mask;
-  wire              geom_wrap_small;
-  wire [       8:0] geom_region_mask;
-  wire [       2:0] geom_line_mask;
-
-  akg_front_geom u_geom (
-      .addr(ar_addr[11:0]),
-      .len(ar_len),
-      .size(ar_size),
-      .burst(ar_burst),
-      .bad(geom_bad),
-      .nops(geom_nops),
-      .end_off(geom_end_off),
-      .size_eff(geom_size),
-      .bytes_mask(geom_bytes_mask),
-      .wrap_small(geom_wrap_small),
-      .region_mask(geom_region_mask),
-      .line_mask(geom_line_mask)
-  );
-
-  // The line mask carries the upper region bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_region = &{1'b0, geom_region_mask[8:6]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire part_bad = ({1'b0, ar_user} >= PARTS_LIMIT);
-  wire check_bad = geom_bad || part_bad;
+  wire              part_bad = ({1'b0, ar_user} >= PARTS_LIMIT);
+  wire              check_bad = ar_geom_bad || part_bad;
 
   // Select the op source
-  wire first = !busy_reg;
+  wire              first = !busy_reg;
   wire [LINE_W-1:0] cur_line = first ? ar_addr[ADDR_W-1:6] : line_reg;
-  wire [5:0] cur_start = first ? ar_addr[5:0] : start_reg;
-  wire [5:0] cur_end = first ? geom_end_off : end_reg;
-  wire [2:0] cur_size = first ? geom_size : size_reg;
-  wire [4:0] cur_bytes_mask = first ? geom_bytes_mask : bytes_mask_reg;
-  wire [7:0] cur_len = first ? ar_len : len_reg;
-  wire [1:0] cur_burst = first ? ar_burst : burst_reg;
-  wire cur_wrap_small = first ? geom_wrap_small : wrap_small_reg;
-  wire [5:0] cur_region_mask = first ? geom_region_mask[5:0] : region_mask_reg;
-  wire [2:0] cur_line_mask = first ? geom_line_mask : line_mask_reg;
-  wire [SID_W-1:0] cur_id = first ? ar_id : id_reg;
+  wire [       5:0] cur_start = first ? ar_addr[5:0] : start_reg;
+  wire [       5:0] cur_end = first ? ar_geom_end_off : end_reg;
+  wire [       2:0] cur_size = first ? ar_geom_size : size_reg;
+  wire [       4:0] cur_bytes_mask = first ? ar_geom_bytes_mask : bytes_mask_reg;
+  wire [       7:0] cur_len = first ? ar_len : len_reg;
+  wire [       1:0] cur_burst = first ? ar_burst : burst_reg;
+  wire              cur_wrap_small = first ? ar_geom_wrap_small : wrap_small_reg;
+  wire [       5:0] cur_region_mask = first ? ar_geom_region_mask : region_mask_reg;
+  wire [       2:0] cur_line_mask = first ? ar_geom_line_mask : line_mask_reg;
+  wire [ SID_W-1:0] cur_id = first ? ar_id : id_reg;
   wire [PART_W-1:0] cur_part = first ? (part_bad ? {PART_W{1'b0}} : ar_user) : part_reg;
-  wire cur_last = first ? (geom_nops == 7'd1) : (left_reg == 7'd1);
+  wire              cur_last = first ? (ar_geom_extra_ops == 7'd0) : (left_reg == 7'd1);
 
-  wire is_incr = (cur_burst == `AKG_BURST_INCR);
-  wire is_wrap = (cur_burst == `AKG_BURST_WRAP);
-  wire is_fixed = !is_incr && !is_wrap;
-  wire one_line = is_fixed || (is_wrap && cur_wrap_small);
+  wire              is_incr = (cur_burst == `AKG_BURST_INCR);
+  wire              is_wrap = (cur_burst == `AKG_BURST_WRAP);
+  wire              is_fixed = !is_incr && !is_wrap;
+  wire              one_line = is_fixed || (is_wrap && cur_wrap_small);
 
   // Bound the bytes of this op within its line
-  reg [5:0] lo;
-  reg [5:0] hi;
+  reg  [       5:0] lo;
+  reg  [       5:0] hi;
   always @(*) begin
     if (is_fixed) begin
       lo = cur_start;
@@ -183,15 +164,23 @@ module akg_front_rsplit #(
   assign err_valid = err_valid_reg;
   assign err_addr = err_addr_reg;
 
+  // Flag a WRAP burst that reads its first line again in its last op
+  // A write to that line must not issue between the two ops, or the read would return one part of
+  // the line from before the write and the other from after it.
+  assign revisit_valid = busy_reg && revisit_reg;
+  assign revisit_line = revisit_line_reg;
+
   // Advance the burst
   // A malformed burst stops after its first op.
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
+      revisit_reg <= 1'b0;
       check_valid_reg <= 1'b0;
       err_valid_reg <= 1'b0;
     end else begin
       if (grant) busy_reg <= first ? (!cur_last && !check_bad) : !cur_last;
+      if (grant && first) revisit_reg <= is_wrap && !one_line && (cur_start != 6'd0);
       check_valid_reg <= grant && first && check_bad;
       if (grant && first && check_bad) err_valid_reg <= 1'b1;
       else if (err_ready) err_valid_reg <= 1'b0;
@@ -202,7 +191,7 @@ module akg_front_rsplit #(
   always @(posedge clk) begin
     if (grant) begin
       line_reg <= next_line;
-      left_reg <= first ? (geom_nops - 7'd1) : (left_reg - 7'd1);
+      left_reg <= first ? ar_geom_extra_ops : (left_reg - 7'd1);
     end
     if (grant && first) begin
       start_reg <= cur_start;
@@ -216,6 +205,7 @@ module akg_front_rsplit #(
       line_mask_reg <= cur_line_mask;
       id_reg <= cur_id;
       part_reg <= cur_part;
+      revisit_line_reg <= cur_line;
       check_qid_reg <= grant_qid;
       check_slot_reg <= slot_idx;
       check_len_reg <= ar_len;

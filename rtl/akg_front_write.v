@@ -10,9 +10,11 @@ module akg_front_write #(
     input  wire [    `AKG_SID_W-1:0] aw_id,
     input  wire [   `AKG_ADDR_W-1:0] aw_addr,
     input  wire [               7:0] aw_len,
-    input  wire [               2:0] aw_size,
     input  wire [               1:0] aw_burst,
     input  wire [               4:0] aw_user,
+    input  wire                      aw_geom_bad,
+    input  wire [               2:0] aw_geom_size,
+    input  wire [               8:0] aw_geom_region_mask,
     output wire                      aw_pop,
     input  wire                      w_valid,
     input  wire [   `AKG_BEAT_W-1:0] w_data,
@@ -53,8 +55,11 @@ module akg_front_write #(
   localparam LINE_W = `AKG_LINE_W;
   localparam LINE_BITS = `AKG_LINE_BITS;
   localparam STRB_W = LINE_BITS / 8;
+  localparam PART_W = `AKG_PART_W;
   // Staged op: tracker, slot, line, touched halves, full halves
   localparam STG_W = TRK_W + SLOT_W + LINE_W + 4;
+  // Released op: line, partition, allocating partition, stash, slot, halves
+  localparam OP_W = LINE_W + 2 * PART_W + 1 + SLOT_W + 4;
   localparam [2:0] PARTS_LIMIT = PARTS[2:0];
 
   // Tracker state
@@ -65,6 +70,7 @@ module akg_front_write #(
   reg [TRKS-1:0] err_reg;
   reg [TRKS-1:0] wlast_reg;
   reg [TRKS-1:0] released_reg;
+  reg [TRKS-1:0] pend_zero_reg;
   reg [TRK_W-1:0] succ_reg[0:TRKS-1];
   reg [6:0] pend_reg[0:TRKS-1];
   reg [1:0] resp_reg[0:TRKS-1];
@@ -75,7 +81,7 @@ module akg_front_write #(
   reg [1:0] burst_reg[0:TRKS-1];
   reg [8:0] region_reg[0:TRKS-1];
   reg [4:0] user_reg[0:TRKS-1];
-  reg [TRK_W-1:0] rr_reg;
+  reg [TRKS-1:0] rr_mask_reg;
 
   // Acceptance order of trackers
   reg [TRK_W-1:0] order_reg[0:TRKS-1];
@@ -115,6 +121,13 @@ module akg_front_write #(
   reg b_valid_reg;
   reg [SID_W-1:0] b_id_reg;
   reg [1:0] b_resp_reg;
+  reg b_free_valid_reg;
+  reg [TRK_W-1:0] b_free_idx_reg;
+
+  // Completion taken from the return port
+  reg cmp_valid_reg;
+  reg [TRK_W-1:0] cmp_trk_reg;
+  reg [1:0] cmp_resp_reg;
   reg err_valid_reg;
   reg [ADDR_W-1:0] err_addr_reg;
 
@@ -139,40 +152,9 @@ module akg_front_write #(
       .push_idx(b_idx)
   );
 
-  // Check the burst at the head of AW
-  wire geom_bad;
-  wire [6:0] geom_nops;
-  wire [5:0] geom_end_off;
-  wire [2:0] geom_size;
-  wire [4:0] geom_bytes_mask;
-  wire geom_wrap_small;
-  wire [8:0] geom_region_mask;
-  wire [2:0] geom_line_mask;
-
-  akg_front_geom u_geom (
-      .addr(aw_addr[11:0]),
-      .len(aw_len),
-      .size(aw_size),
-      .burst(aw_burst),
-      .bad(geom_bad),
-      .nops(geom_nops),
-      .end_off(geom_end_off),
-      .size_eff(geom_size),
-      .bytes_mask(geom_bytes_mask),
-      .wrap_small(geom_wrap_small),
-      .region_mask(geom_region_mask),
-      .line_mask(geom_line_mask)
-  );
-
-  // Only the checks and the stepping masks are needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_geom = &{1'b0, geom_nops, geom_end_off, geom_bytes_mask, geom_wrap_small,
-                       geom_line_mask};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   wire part_bad = ({1'b0, aw_user[1:0]} >= PARTS_LIMIT);
   wire stash_bad = aw_user[2] && ({1'b0, aw_user[4:3]} >= PARTS_LIMIT);
-  wire aw_bad = geom_bad || part_bad || stash_bad;
+  wire aw_bad = aw_geom_bad || part_bad || stash_bad;
 
   assign aw_pop = aw_valid && trk_valid;
 
@@ -180,8 +162,7 @@ module akg_front_write #(
   reg [TRKS-1:0] link_match;
   always @(*) begin
     for (i = 0; i < TRKS; i = i + 1) begin
-      link_match[i] = active_reg[i] && tail_reg[i] && (id_reg[i] == aw_id) &&
-          !(b_pick && (b_idx == i[TRK_W-1:0]));
+      link_match[i] = active_reg[i] && tail_reg[i] && (id_reg[i] == aw_id);
     end
   end
   wire link_any = |link_match;
@@ -287,22 +268,48 @@ module akg_front_write #(
   wire rel_err = err_reg[rel_trk];
 
   // A malformed burst returns its slots one per cycle, in cycles with no completion.
+  wire op_ready;
+  wire op_push = rel_ready && !rel_err && stg_match;
   wire drop = rel_ready && rel_err && stg_match && !ret_valid;
   wire rel_finish = rel_ready && !stg_match && (!rel_err || !err_valid_reg);
-  wire stg_pop = drop || grant;
+  wire stg_pop = drop || (op_push && op_ready);
+  wire [4:0] rel_user = user_reg[rel_trk];
+  wire [PART_W-1:0] rel_alloc_part = rel_user[2] ? rel_user[4:3] : rel_user[1:0];
 
-  assign req_valid = rel_ready && !rel_err && stg_match;
-  assign req_line = stg_line;
-  assign req_part = user_reg[rel_trk][1:0];
-  assign req_alloc_part = user_reg[rel_trk][2] ? user_reg[rel_trk][4:3] : user_reg[rel_trk][1:0];
-  assign req_stash = user_reg[rel_trk][2];
-  assign req_slot = stg_slot;
-  assign req_half = stg_half;
-  assign req_half_full = stg_full;
+  // Register released ops
+  // The extra cycle on writes keeps the tracker lookups off the issue path into the tag pipeline.
+  akg_front_skid #(
+      .WIDTH(OP_W)
+  ) u_op_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_enable(1'b1),
+      .in_valid(op_push),
+      .in_data({
+        stg_line, rel_user[1:0], rel_alloc_part, rel_user[2], stg_slot, stg_half, stg_full
+      }),
+      .in_ready(op_ready),
+      .out_valid(req_valid),
+      .out_data({req_line, req_part, req_alloc_part, req_stash, req_slot, req_half, req_half_full}),
+      .out_ready(grant)
+  );
 
   // Return write buffer slots
-  wire slot_push = ret_valid || drop;
-  wire [SLOT_W-1:0] slot_push_idx = ret_valid ? ret_slot : stg_slot;
+  // Free slots one cycle after completion or drop
+  reg slot_push_reg;
+  reg [SLOT_W-1:0] slot_push_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_push_reg <= 1'b0;
+    end else begin
+      slot_push_reg <= ret_valid || drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_push_idx_reg <= ret_valid ? ret_slot : stg_slot;
+  end
 
   akg_front_freelist #(
       .DEPTH(SLOTS),
@@ -313,48 +320,61 @@ module akg_front_write #(
       .out_valid(slot_valid),
       .out_idx(slot_idx),
       .pop(new_op),
-      .push(slot_push),
-      .push_idx(slot_push_idx)
+      .push(slot_push_reg),
+      .push_idx(slot_push_idx_reg)
   );
 
-  wire [TRK_W-1:0] ret_trk = slot_trk_reg[ret_slot];
+  // Register completions before counting them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_valid_reg <= 1'b0;
+    end else begin
+      cmp_valid_reg <= ret_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cmp_trk_reg  <= slot_trk_reg[ret_slot];
+    cmp_resp_reg <= ret_resp;
+  end
 
   // Pick a B response
-  wire [ TRKS-1:0] b_eligible;
-  genvar g;
-  generate
-    for (g = 0; g < TRKS; g = g + 1) begin : g_elig
-      assign b_eligible[g] = active_reg[g] && head_reg[g] && released_reg[g] &&
-          (pend_reg[g] == 7'd0);
-    end
-  endgenerate
+  // The lowest eligible tracker above the last pick wins, else the lowest one.
+  wire [ TRKS-1:0] b_eligible = active_reg & head_reg & released_reg & pend_zero_reg;
+  wire [ TRKS-1:0] b_upper = b_eligible & rr_mask_reg;
 
-  reg [TRK_W-1:0] rr_idx;
-  reg rr_found;
-  reg [TRK_W-1:0] rr_wrap_idx;
-  reg rr_wrap_found;
+  reg  [TRK_W-1:0] rr_idx;
+  reg  [TRK_W-1:0] rr_wrap_idx;
   always @(*) begin
-    rr_found = 1'b0;
     rr_idx = {TRK_W{1'b0}};
-    rr_wrap_found = 1'b0;
     rr_wrap_idx = {TRK_W{1'b0}};
     for (i = TRKS - 1; i >= 0; i = i - 1) begin
-      if (b_eligible[i]) begin
-        rr_wrap_found = 1'b1;
-        rr_wrap_idx   = i[TRK_W-1:0];
-        if (i > rr_reg) begin
-          rr_found = 1'b1;
-          rr_idx   = i[TRK_W-1:0];
-        end
-      end
+      if (b_upper[i]) rr_idx = i[TRK_W-1:0];
+      if (b_eligible[i]) rr_wrap_idx = i[TRK_W-1:0];
     end
   end
 
   wire b_load = !b_valid_reg || s_axi_bready;
-  assign b_pick = b_load && rr_wrap_found;
-  assign b_idx  = rr_found ? rr_idx : rr_wrap_idx;
-  wire [TRK_W-1:0] b_succ = succ_reg[b_idx];
-  wire b_has_succ = has_succ_reg[b_idx];
+  assign b_pick = b_load && (|b_eligible);
+  assign b_idx  = (|b_upper) ? rr_idx : rr_wrap_idx;
+
+  // Hand the ID head to the successor one cycle after the pick
+  // A tracker linked behind the picked one in the pick cycle is found here too.
+  wire [TRK_W-1:0] b_succ = succ_reg[b_free_idx_reg];
+  wire b_has_succ = b_free_valid_reg && has_succ_reg[b_free_idx_reg];
+
+  // Count line ops and completions
+  reg [6:0] pend_next[0:TRKS-1];
+  always @(*) begin
+    for (i = 0; i < TRKS; i = i + 1) begin
+      if (aw_pop && (trk_idx == i[TRK_W-1:0])) pend_next[i] = 7'd0;
+      else if (rel_finish && rel_err && (rel_trk == i[TRK_W-1:0])) pend_next[i] = 7'd0;
+      else
+        pend_next[i] = pend_reg[i]
+            + {6'd0, (flush && (asm_trk_reg == i[TRK_W-1:0]))}
+            - {6'd0, (cmp_valid_reg && (cmp_trk_reg == i[TRK_W-1:0]))};
+    end
+  end
 
   // Update tracker control state
   always @(posedge clk) begin
@@ -366,18 +386,21 @@ module akg_front_write #(
       err_reg <= {TRKS{1'b0}};
       wlast_reg <= {TRKS{1'b0}};
       released_reg <= {TRKS{1'b0}};
-      rr_reg <= {TRK_W{1'b0}};
+      pend_zero_reg <= {TRKS{1'b1}};
+      rr_mask_reg <= {TRKS{1'b1}};
+      b_free_valid_reg <= 1'b0;
       for (i = 0; i < TRKS; i = i + 1) begin
         pend_reg[i] <= 7'd0;
         resp_reg[i] <= `AKG_RESP_OKAY;
       end
     end else begin
       // Free on B
+      b_free_valid_reg <= b_pick;
       if (b_pick) begin
         active_reg[b_idx] <= 1'b0;
-        rr_reg <= b_idx;
-        if (b_has_succ) head_reg[b_succ] <= 1'b1;
+        for (i = 0; i < TRKS; i = i + 1) rr_mask_reg[i] <= (i[TRK_W-1:0] > b_idx);
       end
+      if (b_has_succ) head_reg[b_succ] <= 1'b1;
 
       // Allocate on AW
       if (aw_pop) begin
@@ -401,16 +424,13 @@ module akg_front_write #(
       if (w_take && (early || late)) err_reg[w_trk_reg] <= 1'b1;
       if (w_done) wlast_reg[w_trk_reg] <= 1'b1;
 
-      // Count line ops and completions
+      // Store the counts
       for (i = 0; i < TRKS; i = i + 1) begin
-        if (aw_pop && (trk_idx == i[TRK_W-1:0])) pend_reg[i] <= 7'd0;
-        else if (rel_finish && rel_err && (rel_trk == i[TRK_W-1:0])) pend_reg[i] <= 7'd0;
-        else
-          pend_reg[i] <= pend_reg[i]
-              + {6'd0, (flush && (asm_trk_reg == i[TRK_W-1:0]))}
-              - {6'd0, (ret_valid && (ret_trk == i[TRK_W-1:0]))};
+        pend_reg[i] <= pend_next[i];
+        pend_zero_reg[i] <= (pend_next[i] == 7'd0);
       end
-      if (ret_valid && (ret_resp > resp_reg[ret_trk])) resp_reg[ret_trk] <= ret_resp;
+      if (cmp_valid_reg && (cmp_resp_reg > resp_reg[cmp_trk_reg]))
+        resp_reg[cmp_trk_reg] <= cmp_resp_reg;
 
       // Finish release
       if (rel_finish) begin
@@ -426,9 +446,9 @@ module akg_front_write #(
       id_reg[trk_idx] <= aw_id;
       addr_reg[trk_idx] <= aw_addr;
       len_reg[trk_idx] <= aw_len;
-      size_reg[trk_idx] <= geom_size;
+      size_reg[trk_idx] <= aw_geom_size;
       burst_reg[trk_idx] <= aw_burst;
-      region_reg[trk_idx] <= geom_region_mask;
+      region_reg[trk_idx] <= aw_geom_region_mask;
       user_reg[trk_idx] <= aw_user;
       order_reg[order_tail_reg[TRK_W-1:0]] <= trk_idx;
       for (i = 0; i < TRKS; i = i + 1) begin
@@ -539,6 +559,7 @@ module akg_front_write #(
   end
 
   always @(posedge clk) begin
+    b_free_idx_reg <= b_idx;
     if (b_pick) begin
       b_id_reg   <= id_reg[b_idx];
       b_resp_reg <= resp_reg[b_idx];
