@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Simulator test runner
 # Usage: run_tests.sh LIST OUTDIR
-# LIST lines: kind name build seed [flags]; kind is unit or top; flags may hold random-init.
+# LIST lines: [kind] name build seed [flags]; kind is unit or top (top when left out);
+# flags may hold random-init.
 set -u
 list=$1
 out=$2
@@ -20,6 +21,13 @@ unknown_failed=0
 # Run each listed test
 while read -r kind name build seed flags; do
   [[ -z "${kind:-}" || "$kind" == \#* ]] && continue
+  if [[ "$kind" != unit && "$kind" != top ]]; then
+    flags="${seed:-}"
+    seed=$build
+    build=$name
+    name=$kind
+    kind=top
+  fi
   tag="${kind}_${name}_${build}_${seed}"
   log="$out/$tag.log"
   case "$kind" in
