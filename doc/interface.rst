@@ -139,8 +139,8 @@ Accepted bursts
 
 The slice takes INCR, WRAP and FIXED bursts of every size from 1 to 32 bytes, narrow and
 unaligned. It accepts up to 64 read bursts and 32 write bursts at a time and lowers ARREADY or
-AWREADY while its trackers are full. WREADY stays low until the AW of the burst that the beat
-belongs to has been accepted, so W beats never run ahead of their address. A write burst can hold
+AWREADY while its trackers are full. WREADY is never high before the cycle in which the AW of
+the burst that the beat belongs to is accepted, so W beats never run ahead of their address. A write burst can hold
 up to 64 lines, which is the largest legal burst.
 
 Each read beat returns the whole aligned 32-byte half-line that holds its address, so a narrow
@@ -189,24 +189,32 @@ write of several lines                                  the highest code among i
 ======================================================  =============================================
 
 A write completes, and its B is sent, when its data is in the cache or, for a partition that has
-no group to allocate in, when memory has answered the write-through. Exclusive access is not
+no group to allocate in, when memory has answered the write-through. A write-back of an evicted
+line that memory answers with an error is sent once more; if that fails too, the line's data is
+lost and the loss is logged (the failed-line table that answers later reads of such a line with
+SLVERR is not built in this release). Exclusive access is not
 supported: AxLOCK is ignored and the answer is OKAY, never EXOKAY.
 
 Where requests meet
 -------------------
 
-The slice orders requests per line. Line operations issue in the order in which reads were
-accepted and writes completed their data (WLAST), and a line's operations take effect in that
-order.
+The slice orders requests per line. It splits every burst into line operations: each holds the
+beats of the burst that fall in one 64-byte line and follow each other in the burst. A FIXED
+burst is one line operation. A WRAP burst that starts in the middle of a line and spans more
+than one line visits its start line twice, first with its opening beats and again after the
+wrap with its closing beats, so that line gets two line operations. Line operations issue in the
+order in which reads were accepted and writes completed their data (WLAST), and a line's
+operations take effect in that order. Each line operation takes effect at once, but a burst as a
+whole is not atomic.
 
 =====================================================  ===================================================
 requests                                               outcome
 =====================================================  ===================================================
 read issued after the B of a write to the same bytes   returns the write's data
 two reads, or two writes, with the same ID             take effect in request order
-read and write outstanding together, any IDs           order is free; for each line the read returns the
-                                                       bytes of that line either wholly before or wholly
-                                                       after the write's change to that line
+read and write outstanding together, any IDs           order is free; each line operation of the read
+                                                       returns the bytes of its line either wholly before
+                                                       or wholly after the write's change to that line
 two writes with different IDs outstanding together,    order is free per line; the line ends with the
 to the same bytes                                      bytes of whichever took effect last
 malformed request among others                         has no effect on them
