@@ -1,0 +1,12 @@
+// Testbench classes
+
+package akg_dv_pkg;
+  `include "akg_report.svh"
+  `include "akg_axi_burst.svh"
+  `include "akg_axi_driver.svh"
+  `include "akg_axi_monitor.svh"
+  `include "akg_mem_model.svh"
+  `include "akg_scoreboard.svh"
+  `include "akg_apb_agent.svh"
+  `include "akg_env.svh"
+endpackage

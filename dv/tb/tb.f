@@ -1,0 +1,23 @@
++incdir+rtl
+-y rtl
++libext+.v
+-f rtl/akg_slc.f
+dv/checkers/akg_apb_port_chk.sv
+dv/checkers/akg_axi_port_chk.sv
+dv/checkers/akg_data_bind.sv
+dv/checkers/akg_data_chk.sv
+dv/checkers/akg_front_bind.sv
+dv/checkers/akg_front_chk.sv
+dv/checkers/akg_mshr_bind.sv
+dv/checkers/akg_mshr_chk.sv
+dv/checkers/akg_regs_bind.sv
+dv/checkers/akg_regs_chk.sv
+dv/checkers/akg_repl_bind.sv
+dv/checkers/akg_repl_chk.sv
+dv/checkers/akg_slc_port_bind.sv
+dv/checkers/akg_tagpipe_bind.sv
+dv/checkers/akg_tagpipe_chk.sv
+dv/checkers/akg_wbuf_bind.sv
+dv/checkers/akg_wbuf_chk.sv
+-f dv/tb/env.f
+dv/tb/akg_tb.sv

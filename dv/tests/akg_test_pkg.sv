@@ -1,0 +1,7 @@
+// Test classes
+
+package akg_test_pkg;
+  import akg_dv_pkg::*;
+  `include "akg_test_base.svh"
+  `include "akg_tests.svh"
+endpackage
