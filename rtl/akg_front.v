@@ -433,7 +433,7 @@ module akg_front #(
   // Share the issue queue between reads and writes
   // Take turns when both ask, so a long read burst cannot hold writes back. A write to the first
   // line of a WRAP read that comes back to that line waits for the read's last op.
-  reg prefer_write_reg;
+  reg  prefer_write_reg;
   wire ws_hold = rs_revisit_valid && (ws_line == rs_revisit_line);
 
   assign rs_grant = enq_ready && rs_req && (!ws_req || !prefer_write_reg || ws_hold);

@@ -632,6 +632,9 @@ module tb_front;
         0 : (($urandom_range(0, 3) == 0) ? $urandom_range(0, ret_delay_max) : 0);
   endfunction
 
+  // Lines whose read burst has issued its first op and will read the line again in its last op
+  bit revisit_open[bit [33:0]];
+
   // Check and execute a committed op
   function automatic void commit_op(stage_t s);
     Op op;
@@ -645,6 +648,10 @@ module tb_front;
       b  = rd_bursts_of_op.pop_front();
       check(s.line == op.line, $sformatf("read op line %h, expected %h", s.line, op.line));
       check(s.killed == b.bad, $sformatf("read op kill %0d, malformed %0d", s.killed, b.bad));
+      if (!b.bad && b.ops.size() > 1 && b.ops[0].line == b.ops[$].line) begin
+        if (op == b.ops[0]) revisit_open[op.line] = 1;
+        else if (op == b.ops[$]) revisit_open.delete(op.line);
+      end
       if (!b.bad) begin
         ret_t r;
         check(s.half == op.half, $sformatf("read op half %b, expected %b", s.half, op.half));
@@ -667,6 +674,8 @@ module tb_front;
       end
       op = wr_ops.pop_front();
       check(s.line == op.line, $sformatf("write op line %h, expected %h", s.line, op.line));
+      check(!revisit_open.exists(s.line), $sformatf(
+            "write op to line %h between the two read ops of one burst on that line", s.line));
       check(s.half == op.half, $sformatf("write op half %b, expected %b", s.half, op.half));
       check(s.half_full == {&op.strb[63:32], &op.strb[31:0]}, "write op half_full");
       w.write = 1;
@@ -1004,6 +1013,52 @@ module tb_front;
     test_random(300, 7);
   endtask
 
+  // A WRAP read that starts mid-line reads its first line in its first and last ops. Send a
+  // write to that line a few cycles after the AR, so that its op is ready while the read splits.
+  task automatic test_revisit(bit stress);
+    if (stress) set_stress();
+    else set_ideal();
+    for (int n = 0; n < 48; n++) begin
+      automatic Burst r = new;
+      automatic Burst w = new;
+      r.id = 8'h40;
+      r.size = 5;
+      r.kind = `AKG_BURST_WRAP;
+      r.len = (n % 3 == 0) ? 3 : ((n % 3 == 1) ? 7 : 15);
+      r.addr = 40'h00_0003_0000 + n * 1024 + 32;
+      r.wlast_at = r.len;
+      split(r);
+      check(r.ops[0].line == r.ops[$].line, "revisit read comes back to its first line");
+
+      // Write the bytes the line already holds, so the read data stays predictable
+      w.write = 1;
+      w.id = 8'h50;
+      w.size = 5;
+      w.kind = `AKG_BURST_INCR;
+      w.len = 0;
+      w.addr = {r.addr[39:6], 6'd0} + (n % 2) * 32;
+      w.wlast_at = 0;
+      begin
+        bit [255:0] d;
+        for (int i = 0; i < 32; i++) d[i*8+:8] = ref_rd(w.addr + i);
+        w.wd.push_back(d);
+        w.ws.push_back(32'hffff_ffff);
+      end
+      split(w);
+
+      // Queue both directly, since send() keeps reads and writes of one line apart
+      mark(r, 1);
+      mark(w, 1);
+      outstanding += 2;
+      ar_q.push_back(r);
+      repeat (n % 8) @(posedge clk);
+      aw_q.push_back(w);
+      w_q.push_back(w);
+      while (outstanding > 0) @(posedge clk);
+    end
+    drain(stress ? "revisit under stress" : "revisit");
+  endtask
+
   // Read hit bandwidth with random IDs
   task automatic test_bandwidth();
     real rate;
@@ -1044,6 +1099,9 @@ module tb_front;
     test_random(600, 3);
     $display("[%0d] random traffic, many IDs", cyc);
     test_random(600, 255);
+    $display("[%0d] write to the first line of a WRAP read", cyc);
+    test_revisit(0);
+    test_revisit(1);
     $display("[%0d] reset in mid-traffic", cyc);
     test_reset();
     $display("[%0d] bandwidth", cyc);
