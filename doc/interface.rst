@@ -202,10 +202,12 @@ The slice orders requests per line. It splits every burst into line operations: 
 beats of the burst that fall in one 64-byte line and follow each other in the burst. A FIXED
 burst is one line operation. A WRAP burst that starts in the middle of a line and spans more
 than one line visits its start line twice, first with its opening beats and again after the
-wrap with its closing beats, so that line gets two line operations. Line operations issue in the
-order in which reads were accepted and writes completed their data (WLAST), and a line's
-operations take effect in that order. Each line operation takes effect at once, but a burst as a
-whole is not atomic.
+wrap with its closing beats, so that line gets two line operations. The line operations of reads issue
+in the order in which the reads were accepted, those of writes in the order in which the writes
+completed their data (WLAST), and a line's operations take effect in the order they issue.
+Between a read and a write that are outstanding together the order is free, because a read
+reaches the tag lookup one cycle after its AR handshake and a write only a few cycles after its
+WLAST. Each line operation takes effect at once, but a burst as a whole is not atomic.
 
 =====================================================  ===================================================
 requests                                               outcome
