@@ -49,6 +49,24 @@ read data buffer               front     1R1W        64 x 512               64 x
 write data buffer              front     1R1W        64 x 576               64 x 576
 =============================  ========  ==========  =====================  ====================
 
+The testbench reaches the behavioral models through these instance paths below ``akg_slc``:
+
+=============================  ====================================================
+RAM                            instance
+=============================  ====================================================
+tag RAM of way w               ``u_tagpipe.u_array.g_way[w].u_ram``
+replacement state              ``u_repl.u_state_ram``
+data bank 0 and bank 1         ``u_data.u_bank0``, ``u_data.u_bank1``
+MSHR line buffer halves        ``u_mshr.u_buffer_low``, ``u_mshr.u_buffer_high``
+write-back data and strobes    ``u_wbuf.u_data_ram``, ``u_wbuf.u_strb_ram``
+read data buffer               ``u_front.u_rdata.u_rdb``
+write data buffer              ``u_front.u_write.u_wdb``
+=============================  ====================================================
+
+A data bank row is addressed as ``set * WAYS + way``. The read data buffer and the write data
+buffer are addressed by slot, and the write data buffer holds the data in bits 511:0 and the byte
+strobes above them.
+
 Error codes
 -----------
 
@@ -88,6 +106,10 @@ grant is counted.
 
 Front ops and replay
 --------------------
+
+A WRAP read that starts in the middle of a line and spans more than one line visits its start
+line twice. The front holds back a write to that line until the read's last op has issued, so
+both visits see the same state of the line, which is more than the interface promises.
 
 The front offers one op at a time on ``fe_op_*`` and holds it until ``tp_op_ready``. Ops are
 offered in issue queue order. Exactly one ``tp_cmt_valid`` report is made for every front op that
