@@ -58,13 +58,9 @@ module akg_apb_port_chk #(
   end
 
   // Reset: no transfer is taken
-  reg reset_held_reg;
-
-  // Note the reset level at the previous edge, because reset is synchronous
-  always @(posedge clk) reset_held_reg <= !rst_n;
-
+  // Reset is synchronous, so PREADY is defined from the second edge with rst_n low
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_held_reg === 1'b1 |-> !s_apb_pready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_apb_pready);
 
   // Every access phase completes at once
   a_no_wait :

@@ -366,20 +366,11 @@ module akg_axi_port_chk #(
     end
   end
 
-  reg reset_held_reg;
-  reg run_held_reg;
-
-  // Note the reset level at the previous edge
-  // Reset is synchronous, so outputs are defined only from the first edge that saw rst_n low,
-  // and registered outputs follow rst_n high one edge later.
-  always @(posedge clk) begin
-    reset_held_reg <= !rst_n;
-    run_held_reg   <= rst_n;
-  end
-
+  // Reset is synchronous: outputs are defined from the second edge with rst_n low, and
+  // registered outputs follow rst_n high one edge after release.
   // Reset: every VALID and READY output low
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_held_reg === 1'b1 |->
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
       !s_axi_awready && !s_axi_wready && !s_axi_bvalid && !s_axi_arready && !s_axi_rvalid &&
       !m_axi_arvalid && !m_axi_rready && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
   else
@@ -511,7 +502,7 @@ module akg_axi_port_chk #(
 
   // Manager: response channels always open
   a_m_ready :
-  assert property (@(posedge clk) rst_n && run_held_reg === 1'b1 |-> m_axi_rready && m_axi_bready);
+  assert property (@(posedge clk) rst_n ##1 rst_n |-> m_axi_rready && m_axi_bready);
 
   // Progress: the oldest request completes within the bound once memory has answered
   // The age saturates past the bound so that a hang is reported once

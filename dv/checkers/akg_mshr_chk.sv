@@ -106,9 +106,7 @@ module akg_mshr_chk #(
 
   // Keep valids low through reset
   a_reset_quiet :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) |-> !ms_fill_valid && !ms_fetch_valid && !ms_dt_fill_valid && !ms_free_valid);
+  assert property (@(posedge clk) !rst_n ##1 1'b1 |-> !ms_fill_valid && !ms_fetch_valid && !ms_dt_fill_valid && !ms_free_valid);
 
   c_merge_on_grant :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -32,18 +32,18 @@ module akg_regs_chk #(
 
   // No wait states, errors only in an access phase
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n ##1 rst_n |-> s_apb_pready);
 
   // No transfer completes while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) (!rst_n && !$past(rst_n)) |-> !s_apb_pready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_apb_pready);
 
   a_err_access :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access);
 
   // Masks reset to every group and change only on a write
   a_mask_reset :
-  assert property (@(posedge clk) $past(!rst_n) && rst_n |-> rg_gmask == {PARTS * GROUPS{1'b1}});
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> rg_gmask == {PARTS * GROUPS{1'b1}});
 
   a_mask_write_only :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

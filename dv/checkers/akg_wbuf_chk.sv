@@ -101,9 +101,7 @@ module akg_wbuf_chk #(
 
   // Keep valids and readies low through reset
   a_reset_quiet :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
+  assert property (@(posedge clk) !rst_n ##1 1'b1 |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
       !wb_fetch_ready && !wb_ms_r_valid && !wb_free_valid && !wb_dt_cmp_valid && !wb_err_valid);
 
   // Allocate only the advertised free entry
