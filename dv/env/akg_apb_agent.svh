@@ -4,6 +4,10 @@ class akg_apb_driver;
   virtual akg_apb_if vif;
   int unsigned timeout = 1000;
 
+  // Cycles of the last transfer's setup phase and of its PREADY
+  longint unsigned setup_cycle;
+  longint unsigned done_cycle;
+
   function new(virtual akg_apb_if vif);
     this.vif = vif;
   endfunction
@@ -38,6 +42,7 @@ class akg_apb_driver;
     vif.drv_cb.pprot <= 0;
     vif.drv_cb.psel <= 1;
     vif.drv_cb.penable <= 0;
+    setup_cycle = vif.drv_cb.cycle + 1;
     @(vif.drv_cb);
     vif.drv_cb.penable <= 1;
     waited = 0;
@@ -46,6 +51,7 @@ class akg_apb_driver;
       waited++;
     end while (!vif.drv_cb.pready && waited < timeout);
     if (!vif.drv_cb.pready) akg_report::fail($sformatf("APB transfer to %03h got no PREADY in %0d cycles", addr, timeout));
+    done_cycle = vif.drv_cb.cycle;
     rdata = vif.drv_cb.prdata;
     slverr = vif.drv_cb.pslverr;
     vif.drv_cb.psel <= 0;
@@ -79,14 +85,20 @@ class akg_apb_monitor;
   local task sample_loop();
     bit was_setup;
     bit reset_reported;
+    logic was_reset;
     akg_apb_transfer t;
     forever begin
       @(vif.mon_cb);
-      if (!vif.mon_cb.rst_n) begin
-        if (vif.mon_cb.pready !== 1'b0 && !reset_reported) begin
-          akg_report::fail("s_apb_pready not low while rst_n is low");
+
+      // Check PREADY from the first edge that saw rst_n low until an edge samples it high
+      if (was_reset === 1'b1) begin
+        if (vif.mon_cb.pready !== 1'b0) begin
+          if (!reset_reported) akg_report::fail($sformatf("s_apb_pready not low in reset (cycle %0d)", vif.mon_cb.cycle));
           reset_reported = 1;
         end
+      end
+      was_reset = !vif.mon_cb.rst_n;
+      if (!vif.mon_cb.rst_n) begin
         was_setup = 0;
         continue;
       end

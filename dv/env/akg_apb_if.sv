@@ -18,14 +18,17 @@ interface akg_apb_if (
   logic pslverr;
   logic irq;
 
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
   clocking drv_cb @(posedge clk);
     default input #1step output #1;
     output paddr, psel, penable, pwrite, pwdata, pstrb, pprot;
-    input pready, prdata, pslverr;
+    input pready, prdata, pslverr, cycle;
   endclocking
 
   clocking mon_cb @(posedge clk);
     default input #1step;
-    input paddr, psel, penable, pwrite, pwdata, pstrb, pprot, pready, prdata, pslverr, irq, rst_n;
+    input paddr, psel, penable, pwrite, pwdata, pstrb, pprot, pready, prdata, pslverr, irq, rst_n, cycle;
   endclocking
 endinterface

@@ -42,6 +42,8 @@ class akg_axi_burst;
   longint unsigned beat_cycle[$];
   bit [1:0] bresp;
 
+  longint unsigned present_cycle;
+  longint unsigned data_present_cycle;
   longint unsigned addr_cycle;
   longint unsigned data_cycle;
   longint unsigned done_cycle;

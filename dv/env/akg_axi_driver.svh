@@ -126,6 +126,7 @@ class akg_axi_driver;
         vif.drv_cb.arqos <= 0;
         vif.drv_cb.aruser <= current.user[1:0];
         vif.drv_cb.arvalid <= 1;
+        current.present_cycle = vif.drv_cb.cycle + 1;
       end else if (current == null) begin
         vif.drv_cb.arvalid <= 0;
       end
@@ -161,6 +162,7 @@ class akg_axi_driver;
         vif.drv_cb.awqos <= 0;
         vif.drv_cb.awuser <= current.user;
         vif.drv_cb.awvalid <= 1;
+        current.present_cycle = vif.drv_cb.cycle + 1;
       end else if (current == null) begin
         vif.drv_cb.awvalid <= 0;
       end
@@ -198,6 +200,7 @@ class akg_axi_driver;
         vif.drv_cb.wstrb <= current.wstrb[beat];
         vif.drv_cb.wlast <= current.wlast[beat];
         vif.drv_cb.wvalid <= 1;
+        if (beat == 0) current.data_present_cycle = vif.drv_cb.cycle + 1;
         driving = 1;
       end else if (!driving) begin
         vif.drv_cb.wvalid <= 0;

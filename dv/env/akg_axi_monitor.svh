@@ -56,16 +56,22 @@ class akg_axi_monitor;
   local task sample_loop();
     longint unsigned now;
     bit reset_reported;
+    logic was_reset;
     forever begin
       @(vif.mon_cb);
       now = vif.mon_cb.cycle;
-      if (!vif.mon_cb.rst_n) begin
+
+      // Reset is synchronous, so the outputs are known low only once an edge has seen rst_n low,
+      // and they stay low through the cycle that ends at the first edge that samples it high
+      if (was_reset === 1'b1) begin
         if ({vif.mon_cb.arready, vif.mon_cb.awready, vif.mon_cb.wready, vif.mon_cb.rvalid, vif.mon_cb.bvalid} !== 5'b0) begin
-          if (!reset_reported) akg_report::fail("s_axi READY or VALID output high while rst_n is low");
+          if (!reset_reported)
+            akg_report::fail($sformatf("s_axi READY or VALID output not low in reset (cycle %0d)", now));
           reset_reported = 1;
         end
-        continue;
       end
+      was_reset = !vif.mon_cb.rst_n;
+      if (!vif.mon_cb.rst_n) continue;
       reset_reported = 0;
       sample_ar(now);
       sample_aw(now);

@@ -2,6 +2,7 @@
 
 package akg_dv_pkg;
   `include "akg_report.svh"
+  `include "akg_slc_regs.svh"
   `include "akg_axi_burst.svh"
   `include "akg_axi_driver.svh"
   `include "akg_axi_monitor.svh"

@@ -18,6 +18,12 @@ class akg_env;
 
   longint unsigned init_cycles;
 
+  // Cycle count sampled at the first edge that sees rst_n high after the last reset
+  longint unsigned release_cycle;
+
+  // Initialization walk of the build, in cycles after reset
+  longint unsigned init_walk;
+
   function new(virtual akg_sys_if sys, virtual akg_s_axi_if s_vif, virtual akg_m_axi_if m_vif,
                virtual akg_apb_if apb_vif, int unsigned ways, int unsigned sets, int unsigned mshrs,
                int unsigned wbufs, int unsigned parts);
@@ -28,6 +34,7 @@ class akg_env;
     this.mshrs = mshrs;
     this.wbufs = wbufs;
     this.parts = parts;
+    init_walk = ways == 16 ? 32768 : 8192;
     axi = new(s_vif);
     monitor = new(s_vif);
     mem = new(m_vif);
@@ -60,6 +67,7 @@ class akg_env;
     repeat (cycles) @(sys.cb);
     scoreboard.resync();
     sys.cb.rst_n <= 1;
+    release_cycle = sys.cb.cycle + 1;
     axi.hold = 0;
   endtask
 

@@ -18,6 +18,7 @@ typedef struct {
   longint unsigned cycle;
   bit [1:0] resp;
   bit [63:0] strb;
+  bit [511:0] data;
 } akg_mem_event_t;
 
 class akg_mem_model;
@@ -45,7 +46,8 @@ class akg_mem_model;
   bit [1:0] r_error_line[bit [33:0]];
   bit [1:0] b_error_line[bit [33:0]];
 
-  // Events for the scoreboard
+  // Events for the scoreboard and the tests
+  akg_mem_event_t fetches[$];
   akg_mem_event_t fetch_errors[$];
   akg_mem_event_t write_errors[$];
   akg_mem_event_t writes[$];
@@ -137,6 +139,7 @@ class akg_mem_model;
     longint unsigned now;
     bit reset_reported;
     bit ready_reported;
+    logic was_reset;
     vif.arready = 0;
     vif.awready = 0;
     vif.wready = 0;
@@ -145,17 +148,24 @@ class akg_mem_model;
     forever begin
       @(vif.mem_cb);
       now = vif.mem_cb.cycle;
-      if (!vif.mem_cb.rst_n) begin
+
+      // Outputs are undefined before the first edge that sees rst_n low, low from that edge
+      // through the cycle that ends at the release edge, and RREADY and BREADY are high after it
+      if (was_reset === 1'b1) begin
         if ({vif.mem_cb.arvalid, vif.mem_cb.awvalid, vif.mem_cb.wvalid, vif.mem_cb.rready, vif.mem_cb.bready} !== 5'b0) begin
-          if (!reset_reported) akg_report::fail("m_axi VALID or READY output high while rst_n is low");
+          if (!reset_reported) akg_report::fail($sformatf("m_axi VALID or READY output not low in reset (cycle %0d)", now));
           reset_reported = 1;
         end
+      end else if (was_reset === 1'b0 && vif.mem_cb.rst_n) begin
+        if ({vif.mem_cb.rready, vif.mem_cb.bready} !== 2'b11 && !ready_reported) begin
+          akg_report::fail($sformatf("m_axi RREADY or BREADY low outside reset (cycle %0d)", now));
+          ready_reported = 1;
+        end
+      end
+      was_reset = !vif.mem_cb.rst_n;
+      if (!vif.mem_cb.rst_n) begin
         reset_state();
         continue;
-      end
-      if ({vif.mem_cb.rready, vif.mem_cb.bready} !== 2'b11 && !ready_reported) begin
-        akg_report::fail("m_axi RREADY or BREADY low outside reset");
-        ready_reported = 1;
       end
       reset_reported = 0;
       take_ar(now);
@@ -198,6 +208,7 @@ class akg_mem_model;
     op.start_cycle = now;
     op.due = now + latency();
     read_queue.push_back(op);
+    fetches.push_back('{op.line, now, op.resp, '0, '0});
   endfunction
 
   local function void take_aw(longint unsigned now);
@@ -280,7 +291,7 @@ class akg_mem_model;
     akg_mem_op next;
     if (r_valid && vif.mem_cb.rready) begin
       if (r_current.count == 0 && r_current.resp != RESP_OKAY)
-        fetch_errors.push_back('{r_current.line, now, r_current.resp, '1});
+        fetch_errors.push_back('{r_current.line, now, r_current.resp, '1, '0});
       r_current.count++;
       r_valid = 0;
       if (r_current.count == r_current.beats) begin
@@ -338,13 +349,13 @@ class akg_mem_model;
     bit [511:0] value;
     writes_done++;
     if (op.resp != RESP_OKAY) begin
-      write_errors.push_back('{op.line, now, op.resp, op.strb});
+      write_errors.push_back('{op.line, now, op.resp, op.strb, op.data});
       return;
     end
     value = peek(op.line);
     for (int k = 0; k < 64; k++) if (op.strb[k]) value[k*8+:8] = op.data[k*8+:8];
     image[op.line] = value;
     poison[op.line] = op.poison;
-    writes.push_back('{op.line, now, op.resp, op.strb});
+    writes.push_back('{op.line, now, op.resp, op.strb, op.data});
   endfunction
 endclass

@@ -28,6 +28,10 @@ class akg_scoreboard extends akg_axi_listener;
   akg_axi_burst writes_open[$];
 
   int unsigned write_error_seen = 0;
+  int unsigned write_seen = 0;
+
+  // Lines whose last write-back memory refused once, so a second refusal loses the data
+  bit evict_refused[bit [33:0]];
   int unsigned reads_checked = 0;
   int unsigned writes_checked = 0;
   int unsigned beats_checked = 0;
@@ -57,6 +61,8 @@ class akg_scoreboard extends akg_axi_listener;
       image[line] = lines;
     end
     write_error_seen = mem.write_errors.size();
+    write_seen = mem.writes.size();
+    evict_refused.delete();
   endfunction
 
   virtual function void read_accepted(akg_axi_burst b);
@@ -90,6 +96,12 @@ class akg_scoreboard extends akg_axi_listener;
   endfunction
 
   virtual function void write_done(akg_axi_burst b);
+    bit [1:0] known;
+    bit [1:0] code;
+    bit [3:0] allowed;
+    bit [3:0] others;
+    bit exact;
+    string text;
     remove(writes_open, b);
     writes_checked++;
     b.resolved = 1;
@@ -98,19 +110,76 @@ class akg_scoreboard extends akg_axi_listener;
       else akg_report::fail($sformatf("BRESP %0d, expected SLVERR for malformed %s", b.bresp, b.describe()));
       return;
     end
-    if (b.bresp == RESP_OKAY) begin
-      b.applied = 1;
+
+    // Take the highest code among the lines, and offer every code a line of unknown code may add
+    known = RESP_OKAY;
+    others = 4'b0001;
+    foreach (b.line_list[i]) begin
+      line_code(b, b.line_list[i], code, exact, others);
+      if (exact && code > known) known = code;
+    end
+    allowed = 0;
+    for (int c = 0; c < 4; c++) if (others[c]) allowed[c > known ? c : known] = 1;
+    if (b.bresp != RESP_OKAY) b.uncertain = 1;
+    else b.applied = 1;
+    if (allowed[b.bresp]) begin
       akg_report::pass();
       return;
     end
-    b.uncertain = 1;
-    foreach (b.line_list[i]) begin
-      if (memory_error(b.line_list[i], b.addr_cycle, b.done_cycle, b.bresp)) begin
-        akg_report::pass();
-        return;
+    text = "";
+    for (int c = 0; c < 4; c++) if (allowed[c]) text = {text, text == "" ? "" : " or ", $sformatf("%0d", c)};
+    akg_report::fail($sformatf("BRESP %0d, expected %s for %s (%0d lines)", b.bresp, text, b.describe(),
+                               b.line_list.size()));
+  endfunction
+
+  // Give the code of one line of a write where memory events tie it down, else the codes it may take.
+  // A write-through carries the writer's own strobes and bytes, which ties it to the write. A fetch
+  // error or a refused eviction on the line may or may not be the write's own, so its code is only offered.
+  local function void line_code(akg_axi_burst b, bit [33:0] line, output bit [1:0] code, output bit exact,
+                                ref bit [3:0] others);
+    bit errors;
+    bit through;
+    code = RESP_OKAY;
+    exact = 1;
+
+    // Take the highest code of the line's write-throughs, as a WRAP write may make two
+    through = 0;
+    foreach (mem.writes[i]) if (write_through_of(b, line, mem.writes[i])) through = 1;
+    foreach (mem.write_errors[i]) begin
+      if (write_through_of(b, line, mem.write_errors[i])) begin
+        through = 1;
+        if (mem.write_errors[i].resp > code) code = mem.write_errors[i].resp;
       end
     end
-    akg_report::fail($sformatf("BRESP %0d, expected OKAY for %s (no memory error on its lines)", b.bresp, b.describe()));
+    if (through) return;
+    errors = 0;
+    foreach (mem.fetch_errors[i]) begin
+      if (mem.fetch_errors[i].line == line && mem.fetch_errors[i].cycle >= b.addr_cycle &&
+          mem.fetch_errors[i].cycle <= b.done_cycle) begin
+        others[mem.fetch_errors[i].resp] = 1;
+        errors = 1;
+      end
+    end
+    foreach (mem.write_errors[i]) begin
+      if (mem.write_errors[i].line == line && mem.write_errors[i].cycle >= b.addr_cycle &&
+          mem.write_errors[i].cycle <= b.done_cycle) begin
+        others[mem.write_errors[i].resp] = 1;
+        errors = 1;
+      end
+    end
+    if (errors) exact = 0;
+  endfunction
+
+  // A partial write of the line inside the write's lifetime that carries only the write's bytes
+  local function bit write_through_of(akg_axi_burst b, bit [33:0] line, akg_mem_event_t event_);
+    if (event_.line != line || event_.cycle < b.addr_cycle || event_.cycle > b.done_cycle) return 0;
+    if (event_.strb == '1 || event_.strb == '0) return 0;
+    for (int k = 0; k < 64; k++) begin
+      if (!event_.strb[k]) continue;
+      if (!b.wbyte.exists({line, 6'(k)})) return 0;
+      if (b.wbyte[{line, 6'(k)}] != event_.data[k*8+:8]) return 0;
+    end
+    return 1;
   endfunction
 
   virtual function void tick(longint unsigned cycle);
@@ -143,14 +212,11 @@ class akg_scoreboard extends akg_axi_listener;
     end
   endfunction
 
-  function bit memory_error(bit [33:0] line, longint unsigned from, longint unsigned to, bit [1:0] resp);
+  // Only a fetch error reaches a reader, since a lost write-back is not reported on later reads
+  function bit fetch_error(bit [33:0] line, longint unsigned from, longint unsigned to, bit [1:0] resp);
     foreach (mem.fetch_errors[i])
       if (mem.fetch_errors[i].line == line && mem.fetch_errors[i].cycle >= from && mem.fetch_errors[i].cycle <= to &&
           mem.fetch_errors[i].resp == resp)
-        return 1;
-    foreach (mem.write_errors[i])
-      if (mem.write_errors[i].line == line && mem.write_errors[i].cycle >= from && mem.write_errors[i].cycle <= to &&
-          mem.write_errors[i].resp == resp)
         return 1;
     return 0;
   endfunction
@@ -171,6 +237,35 @@ class akg_scoreboard extends akg_axi_listener;
   local function akg_line_t apply(akg_line_t value, akg_axi_burst w, bit [33:0] line);
     for (int k = 0; k < 64; k++) begin
       if (w.wbyte.exists({line, 6'(k)})) begin
+        value.data[k*8+:8] = w.wbyte[{line, 6'(k)}];
+        value.unknown[k] = 0;
+      end
+    end
+    return value;
+  endfunction
+
+  // Return the bytes of a WRAP write's opening line operation on its start line, when the write
+  // comes back to that line after the wrap, or zero
+  local function bit [63:0] opening_bytes(akg_axi_burst w, bit [33:0] line);
+    bit [63:0] mask;
+    bit [39:0] a;
+    int unsigned low;
+    int unsigned high;
+    int unsigned i;
+    if (w.burst != BURST_WRAP || w.addr[39:6] != line || w.beat_addr(w.len) >> 6 != line) return 0;
+    mask = 0;
+    for (i = 0; i < w.beats() && w.beat_addr(i) >> 6 == line; i++) begin
+      a = w.beat_addr(i);
+      w.lanes(i, low, high);
+      for (int unsigned k = low; k <= high; k++) if (w.wstrb[i][k]) mask[{a[5], 5'(k)}] = 1;
+    end
+    if (i == w.beats()) return 0;
+    return mask;
+  endfunction
+
+  local function akg_line_t apply_opening(akg_line_t value, akg_axi_burst w, bit [33:0] line, bit [63:0] mask);
+    for (int k = 0; k < 64; k++) begin
+      if (mask[k] && w.wbyte.exists({line, 6'(k)})) begin
         value.data[k*8+:8] = w.wbyte[{line, 6'(k)}];
         value.unknown[k] = 0;
       end
@@ -219,13 +314,17 @@ class akg_scoreboard extends akg_axi_listener;
     limit_images(list);
   endfunction
 
-  // Add the images in which an optional write did or did not take effect
+  // Add the images in which an optional write did or did not take effect. A WRAP write that
+  // visits its start line twice may also be seen between its two operations on that line.
   local function void maybe_effect(ref akg_line_t list[$], input akg_axi_burst w, bit [33:0] line,
                                    ref akg_axi_burst partners[$]);
     akg_line_t result[$];
     akg_line_t value;
+    bit [63:0] opening;
     result = list;
+    opening = opening_bytes(w, line);
     foreach (list[i]) begin
+      if (opening != 0) add_image(result, apply_opening(list[i], w, line, opening));
       value = apply(list[i], w, line);
       add_image(result, value);
       foreach (partners[p]) begin
@@ -237,18 +336,45 @@ class akg_scoreboard extends akg_axi_listener;
     limit_images(list);
   endfunction
 
-  // Mark bytes that a failed memory write left undefined
+  // Follow write-backs in the order memory answered them. A refused eviction is sent once more,
+  // and only a second refusal loses the line, whose bytes are then unknown.
   local function void take_write_errors();
     akg_mem_event_t event_;
-    while (write_error_seen < mem.write_errors.size()) begin
-      event_ = mem.write_errors[write_error_seen++];
-      if (!image.exists(event_.line)) begin
-        image[event_.line] = new();
-        image[event_.line].images.push_back('{akg_initial_line(event_.line), 64'd0});
+    bit refused;
+    forever begin
+      if (write_error_seen < mem.write_errors.size() &&
+          (write_seen >= mem.writes.size() || mem.write_errors[write_error_seen].cycle <= mem.writes[write_seen].cycle)) begin
+        event_ = mem.write_errors[write_error_seen++];
+        refused = 1;
+      end else if (write_seen < mem.writes.size()) begin
+        event_ = mem.writes[write_seen++];
+        refused = 0;
+      end else break;
+
+      // A partial write is a write-through, which memory leaves unchanged when it refuses it
+      if (event_.strb != '1) continue;
+      if (!refused) begin
+        evict_refused.delete(event_.line);
+        continue;
       end
-      foreach (image[event_.line].images[i]) image[event_.line].images[i].unknown |= event_.strb;
-      foreach (write_log[i]) if (touches(write_log[i], event_.line)) write_log[i].uncertain = 1;
+      if (!evict_refused.exists(event_.line)) begin
+        evict_refused[event_.line] = 1;
+        continue;
+      end
+      evict_refused.delete(event_.line);
+      lose_line(event_);
     end
+  endfunction
+
+  local function void lose_line(akg_mem_event_t event_);
+    akg_report::info($sformatf("scoreboard: write-back of line %09h refused twice, its bytes are unknown", event_.line));
+    if (!image.exists(event_.line)) begin
+      image[event_.line] = new();
+      image[event_.line].images.push_back('{akg_initial_line(event_.line), 64'd0});
+    end
+    foreach (image[event_.line].images[i]) image[event_.line].images[i].unknown = '1;
+    foreach (write_log[i])
+      if (write_log[i].addr_cycle <= event_.cycle && touches(write_log[i], event_.line)) write_log[i].uncertain = 1;
   endfunction
 
   local function void check_ready_reads();
@@ -268,7 +394,7 @@ class akg_scoreboard extends akg_axi_listener;
   endfunction
 
   local function void check_read(akg_axi_burst r);
-    bit [33:0] touched[$];
+    int unsigned first;
     reads_checked++;
     beats_checked += r.rdata.size();
 
@@ -283,12 +409,18 @@ class akg_scoreboard extends akg_axi_listener;
       end
       return;
     end
-    r.lines(touched);
-    foreach (touched[t]) check_read_line(r, touched[t]);
+    // Check each line operation on its own, so a WRAP burst may see its start line change between visits
+    first = 0;
+    for (int unsigned i = 1; i <= r.rdata.size(); i++) begin
+      if (i == r.rdata.size() || r.beat_addr(i) >> 6 != r.beat_addr(first) >> 6) begin
+        check_read_line(r, r.beat_addr(first) >> 6, first, i - 1);
+        first = i;
+      end
+    end
   endfunction
 
-  // Check every beat of a read that falls in one line against one allowed image of that line
-  local function void check_read_line(akg_axi_burst r, bit [33:0] line);
+  // Check the beats of one line operation against one allowed image of its line
+  local function void check_read_line(akg_axi_burst r, bit [33:0] line, int unsigned first, int unsigned last);
     akg_line_t images[$];
     akg_axi_burst definite[$];
     akg_axi_burst optional[$];
@@ -301,11 +433,10 @@ class akg_scoreboard extends akg_axi_listener;
     int unsigned matched;
 
     // Check responses, since a beat with an error carries undefined data
-    for (int unsigned i = 0; i < r.rdata.size(); i++) begin
+    for (int unsigned i = first; i <= last; i++) begin
       a = r.beat_addr(i);
-      if (a[39:6] != line) continue;
       if (r.rresp[i] == RESP_OKAY) beats.push_back(i);
-      else if (memory_error(line, r.addr_cycle, r.beat_cycle[i], r.rresp[i])) akg_report::pass();
+      else if (fetch_error(line, r.addr_cycle, r.beat_cycle[i], r.rresp[i])) akg_report::pass();
       else akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected OKAY for %s", r.rresp[i], i, a,
                                       r.describe()));
     end
@@ -355,6 +486,19 @@ class akg_scoreboard extends akg_axi_listener;
       return;
     end
     report_mismatch(r, line, beats, images[0], images.size(), definite.size(), optional.size());
+
+    // List the writes the images came from, to make the failure readable
+    if (akg_report::failed <= akg_report::max_messages) begin
+      foreach (definite[j]) akg_report::info($sformatf("  before: %s", timeline(definite[j])));
+      foreach (optional[j]) akg_report::info($sformatf("  outstanding: %s", timeline(optional[j])));
+      foreach (r.rdata[i])
+        akg_report::info($sformatf("  beat %0d at cycle %0d RRESP %0d", i, r.beat_cycle[i], r.rresp[i]));
+    end
+  endfunction
+
+  local function string timeline(akg_axi_burst w);
+    return $sformatf("%s AW %0d WLAST %0d B %0d BRESP %0d", w.describe(), w.addr_cycle, w.data_cycle, w.done_cycle,
+                     w.bresp);
   endfunction
 
   local function void report_mismatch(akg_axi_burst r, bit [33:0] line, ref int unsigned beats[$],

@@ -112,7 +112,10 @@ module akg_selftest_slc #(
     STORE_B
   } state_e;
 
-  // Hold every VALID and READY low in reset
+  // Hold every VALID and READY low from the first reset edge through the release edge
+  logic running_q;
+  always @(posedge clk) running_q <= rst_n;
+
   logic s_axi_arready_q;
   logic s_axi_awready_q;
   logic s_axi_wready_q;
@@ -123,16 +126,16 @@ module akg_selftest_slc #(
   logic m_axi_wvalid_q;
   logic m_axi_rready_q;
   logic m_axi_bready_q;
-  assign s_axi_arready = s_axi_arready_q && rst_n;
-  assign s_axi_awready = s_axi_awready_q && rst_n;
-  assign s_axi_wready = s_axi_wready_q && rst_n;
-  assign s_axi_rvalid = s_axi_rvalid_q && rst_n;
-  assign s_axi_bvalid = s_axi_bvalid_q && rst_n;
-  assign m_axi_arvalid = m_axi_arvalid_q && rst_n;
-  assign m_axi_awvalid = m_axi_awvalid_q && rst_n;
-  assign m_axi_wvalid = m_axi_wvalid_q && rst_n;
-  assign m_axi_rready = m_axi_rready_q && rst_n;
-  assign m_axi_bready = m_axi_bready_q && rst_n;
+  assign s_axi_arready = s_axi_arready_q && running_q;
+  assign s_axi_awready = s_axi_awready_q && running_q;
+  assign s_axi_wready = s_axi_wready_q && running_q;
+  assign s_axi_rvalid = s_axi_rvalid_q && running_q;
+  assign s_axi_bvalid = s_axi_bvalid_q && running_q;
+  assign m_axi_arvalid = m_axi_arvalid_q && running_q;
+  assign m_axi_awvalid = m_axi_awvalid_q && running_q;
+  assign m_axi_wvalid = m_axi_wvalid_q && running_q;
+  assign m_axi_rready = m_axi_rready_q && running_q;
+  assign m_axi_bready = m_axi_bready_q && running_q;
 
   // Accepted requests and outgoing responses
   akg_axi_burst ar_queue[$];
@@ -169,7 +172,7 @@ module akg_selftest_slc #(
   int unsigned write_responses = 0;
   initial if (!$value$plusargs("SELFTEST_FAULT=%d", fault)) fault = 0;
 
-  assign s_apb_pready = 1'b1;
+  assign s_apb_pready = running_q;
   assign s_apb_prdata = 32'd0;
   assign s_apb_pslverr = 1'b0;
   assign irq = 1'b0;

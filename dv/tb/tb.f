@@ -1,6 +1,4 @@
 +incdir+rtl
--y rtl
-+libext+.v
 -f rtl/akg_slc.f
 dv/checkers/akg_apb_port_chk.sv
 dv/checkers/akg_axi_port_chk.sv

@@ -149,6 +149,37 @@ class akg_test;
     env.axi.wait_done(b, 50000);
   endtask
 
+  // Make one APB transfer whose setup phase is the first cycle after the last reset, and check
+  // that PREADY comes in the next cycle
+  task apb_first_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr);
+    while (env.apb.vif.drv_cb.cycle + 1 < env.release_cycle) @(env.apb.vif.drv_cb);
+    if (write) env.apb.write(addr, wdata, slverr);
+    else env.apb.read(addr, rdata, slverr);
+    if (env.apb.setup_cycle == env.release_cycle + 1 && env.apb.done_cycle == env.release_cycle + 2) akg_report::pass();
+    else
+      akg_report::fail($sformatf("APB %s of %03h after reset: setup %0d and PREADY %0d cycles after release, expected 1 and 2",
+                                 write ? "write" : "read", addr, env.apb.setup_cycle - env.release_cycle,
+                                 env.apb.done_cycle - env.release_cycle));
+  endtask
+
+  // Check that a request was presented in the first cycle after reset and taken only after the walk
+  function void check_after_reset(akg_axi_burst b, string what);
+    if (b.present_cycle != env.release_cycle + 1)
+      akg_report::fail($sformatf("%s: %s presented %0d cycles after release, expected 1", what, b.describe(),
+                                 b.present_cycle - env.release_cycle));
+    else if (b.write && b.data_present_cycle != env.release_cycle + 1)
+      akg_report::fail($sformatf("%s: first W beat of %s presented %0d cycles after release, expected 1", what,
+                                 b.describe(), b.data_present_cycle - env.release_cycle));
+    else if (!b.done)
+      akg_report::fail($sformatf("%s: %s presented after reset never completed", what, b.describe()));
+    else if (b.addr_cycle < env.release_cycle + env.init_walk)
+      akg_report::fail($sformatf("%s: %s accepted %0d cycles after release, before the %0d-cycle initialization walk",
+                                 what, b.describe(), b.addr_cycle - env.release_cycle, env.init_walk));
+    else if (b.write ? b.bresp != RESP_OKAY : (b.rresp[0] != RESP_OKAY || b.rresp[$] != RESP_OKAY))
+      akg_report::fail($sformatf("%s: %s presented after reset answered with an error", what, b.describe()));
+    else akg_report::pass();
+  endfunction
+
   task idle(int unsigned cycles);
     repeat (cycles) @(env.sys.cb);
   endtask

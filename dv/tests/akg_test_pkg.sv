@@ -3,5 +3,7 @@
 package akg_test_pkg;
   import akg_dv_pkg::*;
   `include "akg_test_base.svh"
+  `include "directed/akg_directed_tests.svh"
+  `include "akg_reg_tests.svh"
   `include "akg_tests.svh"
 endpackage

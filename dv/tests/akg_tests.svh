@@ -244,18 +244,49 @@ class akg_test_random_init extends akg_test_random;
 endclass
 
 class akg_test_reset_mid extends akg_test_random;
+  bit [31:0] groups;
+
   function new(akg_env env);
     super.new(env);
     name = "reset_mid";
     bursts = 150;
   endfunction
 
+  // Present a read, a write and an APB read of GMASK0 in the first cycle after reset
+  task first_cycle(int round);
+    akg_axi_burst read;
+    akg_axi_burst write;
+    bit [31:0] data;
+    bit slverr;
+    read = line_op(0, 40'h00_0310_0000 + 40'(round * 'h1000), -1, 0);
+    write = line_op(1, 40'h00_0310_0040 + 40'(round * 'h1000), -1, 0);
+    send(read);
+    send(write);
+    apb_first_access(0, AKG_SLC_GMASK_OFFSET(0), 0, data, slverr);
+    if (!slverr && data == groups) akg_report::pass();
+    else
+      akg_report::fail($sformatf("reset_mid: GMASK0 read %08h%s in the first cycle after reset, expected its reset value %08h",
+                                 data, slverr ? " with PSLVERR" : "", groups));
+    env.axi.wait_done(read, env.init_walk + 20000);
+    env.axi.wait_done(write, 20000);
+    check_after_reset(read, "reset_mid");
+    check_after_reset(write, "reset_mid");
+    run_one(line_op(0, write.addr, -1, 0));
+    akg_report::info($sformatf("reset_mid: requests of the first cycle taken %0d and %0d cycles after release",
+                               read.addr_cycle - env.release_cycle, write.addr_cycle - env.release_cycle));
+  endtask
+
   virtual task body();
+    bit slverr;
+    groups = (32'd1 << (env.ways / 4)) - 1;
     for (int round = 0; round < 2; round++) begin
+      // Give GMASK0 a value that reset must clear
+      env.apb.write(AKG_SLC_GMASK_OFFSET(0), 32'h1, slverr);
       for (int i = 0; i < 150; i++) send(random_burst($urandom_range(1), pick_base(), 4, 8));
       idle($urandom_range(600, 100));
       akg_report::info($sformatf("reset_mid: reset with %0d requests open", env.scoreboard.outstanding()));
       env.reset($urandom_range(20, 2));
+      first_cycle(round);
       env.wait_ready();
       traffic(bursts);
       env.drain();
@@ -287,21 +318,28 @@ class akg_test_first_access extends akg_test;
     akg_report::info($sformatf("first_access: ARREADY after %0d, AWREADY after %0d, WREADY after %0d cycles",
                                rise[0] - released, rise[1] - released, rise[2] - released));
     for (int i = 0; i < 3; i++) begin
-      if (rise[i] - released < env.sets) akg_report::fail($sformatf("ready %0d asserted before initialization", i));
+      if (rise[i] - released < env.init_walk)
+        akg_report::fail($sformatf("first_access: %s sampled high %0d cycles after release, inside the %0d-cycle walk",
+                                   i == 0 ? "ARREADY" : i == 1 ? "AWREADY" : "WREADY", rise[i] - released, env.init_walk));
       else akg_report::pass();
     end
   endtask
 
   virtual task body();
     bit [39:0] addr = 40'h00_0300_0000;
+    akg_axi_burst first[$];
     for (int round = 0; round < 3; round++) begin
       // Present a write and reads in the first cycle after reset ends
       env.reset(4);
-      send(line_op(1, addr));
-      send(line_op(0, addr));
-      send(line_op(0, addr + 40'd64));
-      check_init(env.sys.cb.cycle);
+      first.delete();
+      first.push_back(line_op(1, addr));
+      first.push_back(line_op(0, addr + 40'd128));
+      first.push_back(line_op(0, addr + 40'd64));
+      foreach (first[i]) send(first[i]);
+      check_init(env.release_cycle);
       env.drain();
+      check_after_reset(first[0], "first_access");
+      check_after_reset(first[1], "first_access");
       run_one(line_op(0, addr));
       addr += 40'h1000;
     end
@@ -565,6 +603,11 @@ function automatic akg_test akg_create_test(string name, akg_env env);
     "stream_miss": begin stream_miss = new(env); return stream_miss; end
     "partial_miss": begin partial_miss = new(env); return partial_miss; end
     "long_bursts": begin long_bursts = new(env); return long_bursts; end
-    default: return null;
+    default: begin
+      akg_test test;
+      test = akg_create_directed_test(name, env);
+      if (test == null) test = akg_create_reg_test(name, env);
+      return test;
+    end
   endcase
 endfunction
