@@ -1,0 +1,16 @@
+# Murphi models of the line order and the tag pipeline
+
+MODEL_BUILD := build/model
+MODEL_NAMES := slc_msg slc_pipe
+
+.PHONY: model $(MODEL_NAMES:%=model-%)
+model: $(MODEL_NAMES:%=model-%)
+
+# Check one model, keeping its log in the build folder
+$(MODEL_NAMES:%=model-%): model-%: model/%.m
+	@command -v rumur >/dev/null || { echo "model: rumur not found, install the Debian package rumur"; exit 1; }
+	@mkdir -p $(MODEL_BUILD) && echo "model: checking $*"
+	rumur --deadlock-detection stuck --pack-state off --output $(MODEL_BUILD)/$*.c $<
+	$(CC) -O2 -mcx16 -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
+	@timeout 600 $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1 || { tail -n 60 $(MODEL_BUILD)/$*.log; exit 1; }
+	@grep -A4 "No error found" $(MODEL_BUILD)/$*.log
