@@ -119,9 +119,11 @@ replay         a resource or a hazard blocks the operation           the operati
                                                                      operation are cancelled and issued again
 =============  ====================================================  ==============================================
 
-A reserved way never matches, for any operation. When no MSHR is free the replayed operation is
-parked and issued again right behind the fill that frees an entry, rather than in a loop of blind
-replays. A write hit that finds its line clean writes the tag at T4. Every tag write at T4 takes
+A reserved way never matches, for any operation. When no MSHR is free and no fill is in flight
+in T1 to T3 or has just committed, the replayed operation is parked and issued again right behind
+the fill that frees an entry, rather than in a loop of blind replays. With a fill already in
+flight the operation replays at once, because the unpark that fill gave has already passed and a
+parked operation could otherwise wait for ever (a case the pipeline model found). A write hit that finds its line clean writes the tag at T4. Every tag write at T4 takes
 the tag RAM port ahead of new lookups, so T0 stays empty in that cycle.
 
 Misses and fills
@@ -184,8 +186,10 @@ operations take effect in the order the front issued them.
    entry holds no read target; otherwise it replays until the fill, so a read merged earlier never
    sees a later write. All write targets of an entry therefore come before its read targets. A full
    target list or a closed entry makes the operation replay.
-#. A read of a line held whole in the write-back buffer is forwarded once the data has arrived.
-   Every other operation on that line replays until the entry frees on its B response. No MSHR is
+#. A read of a line held in the write-back buffer by an eviction is forwarded once the data has
+   arrived and is not poisoned. A write-through entry is never forwarded from, even when it holds
+   a whole line, because memory may still refuse the write. Every other operation on that line
+   replays until the entry frees on its B response. No MSHR is
    allocated for such a line, so a refetch can never pass its own write-back. The manager also
    holds back an AR whose line matches an outstanding AW.
 #. akg_data executes operations in commit order and lands the writes to a row in commit order. A
