@@ -168,10 +168,10 @@ class akg_test_victim_rewrite extends akg_directed_test;
       note_write(rewrite);
       send(rewrite);
 
-      // A read is ordered at its AR and a write at its WLAST, so behind a write miss the read
-      // must wait for the WLAST or it would hit the victim first and change the choice
+      // Read the victim only after the write miss's B. A read and a write outstanding together
+      // may issue in either order, and a read hit ahead of the miss would promote the victim.
       if (miss_write) begin
-        while (miss.data_cycle == 0) idle(1);
+        while (!miss.done) idle(1);
       end
       send(line_op(0, victim, -1, 0));
       env.drain();
