@@ -59,6 +59,7 @@ class akg_axi_burst;
   bit applied;
   bit uncertain;
   bit late;
+  bit uncorrectable[$];
 
   static int unsigned next_serial = 0;
 

@@ -40,6 +40,10 @@ class akg_mem_model;
   int unsigned b_gap_pct = 0;
   bit interleave = 0;
 
+  // Hold back responses that have not started
+  bit hold_reads = 0;
+  bit hold_writes = 0;
+
   // Error injection, by rate in percent or by line
   int unsigned r_error_pct = 0;
   int unsigned b_error_pct = 0;
@@ -99,9 +103,11 @@ class akg_mem_model;
     return $urandom_range(max_latency, min_latency);
   endfunction
 
+  // Answer a read of a poisoned line with SLVERR, as the memory controller does
   local function bit [1:0] pick_error(bit [33:0] line, bit is_write);
     if (!is_write && r_error_line.exists(line)) return r_error_line[line];
     if (is_write && b_error_line.exists(line)) return b_error_line[line];
+    if (!is_write && poison.exists(line) && poison[line]) return RESP_SLVERR;
     if (roll(is_write ? b_error_pct : r_error_pct)) return $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
     return RESP_OKAY;
   endfunction
@@ -308,6 +314,10 @@ class akg_mem_model;
       if (next != null) r_current = next;
     end
     if (r_current == null) begin
+      if (hold_reads) begin
+        vif.mem_cb.rvalid <= 0;
+        return;
+      end
       next = choose(read_queue, now);
       if (next == null || (fixed_latency == 0 && roll(r_gap_pct))) begin
         vif.mem_cb.rvalid <= 0;
@@ -332,6 +342,10 @@ class akg_mem_model;
       b_valid = 0;
     end
     if (b_valid) return;
+    if (hold_writes) begin
+      vif.mem_cb.bvalid <= 0;
+      return;
+    end
     next = choose(write_queue, now);
     if (next == null || roll(b_gap_pct)) begin
       vif.mem_cb.bvalid <= 0;
@@ -355,7 +369,10 @@ class akg_mem_model;
     value = peek(op.line);
     for (int k = 0; k < 64; k++) if (op.strb[k]) value[k*8+:8] = op.data[k*8+:8];
     image[op.line] = value;
-    poison[op.line] = op.poison;
+
+    // Keep the poison of a line through a partial write, whose other bytes are still bad
+    if (op.strb == '1) poison[op.line] = op.poison;
+    else poison[op.line] = op.poison || (poison.exists(op.line) && poison[op.line]);
     writes.push_back('{op.line, now, op.resp, op.strb, op.data});
   endfunction
 endclass

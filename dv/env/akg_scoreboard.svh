@@ -30,6 +30,9 @@ class akg_scoreboard extends akg_axi_listener;
   int unsigned write_error_seen = 0;
   int unsigned write_seen = 0;
 
+  // Half-lines holding uncorrectable data, one bit per half, set by the error tests
+  bit [1:0] uncorrectable[bit [33:0]];
+
   // Lines whose last write-back memory refused once, so a second refusal loses the data
   bit evict_refused[bit [33:0]];
   int unsigned reads_checked = 0;
@@ -70,7 +73,14 @@ class akg_scoreboard extends akg_axi_listener;
     reads_open.push_back(b);
   endfunction
 
+  // Mark the beats that read an uncorrectable half-line when the read ends
   virtual function void read_done(akg_axi_burst b);
+    bit [39:0] a;
+    b.uncorrectable.delete();
+    for (int unsigned i = 0; i < b.rdata.size(); i++) begin
+      a = b.beat_addr(i);
+      b.uncorrectable.push_back(uncorrectable.exists(a[39:6]) && uncorrectable[a[39:6]][a[5]]);
+    end
     reads_done.push_back(b);
   endfunction
 
@@ -432,10 +442,16 @@ class akg_scoreboard extends akg_axi_listener;
     int unsigned first_bad;
     int unsigned matched;
 
-    // Check responses, since a beat with an error carries undefined data
+    // Check responses, since a beat with an error carries undefined data. A beat of an
+    // uncorrectable half-line must be SLVERR.
     for (int unsigned i = first; i <= last; i++) begin
       a = r.beat_addr(i);
-      if (r.rresp[i] == RESP_OKAY) beats.push_back(i);
+      if (i < r.uncorrectable.size() && r.uncorrectable[i]) begin
+        if (r.rresp[i] == RESP_SLVERR) akg_report::pass();
+        else
+          akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected SLVERR for uncorrectable data, %s",
+                                     r.rresp[i], i, a, r.describe()));
+      end else if (r.rresp[i] == RESP_OKAY) beats.push_back(i);
       else if (fetch_error(line, r.addr_cycle, r.beat_cycle[i], r.rresp[i])) akg_report::pass();
       else akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected OKAY for %s", r.rresp[i], i, a,
                                       r.describe()));

@@ -5,5 +5,7 @@ package akg_test_pkg;
   `include "akg_test_base.svh"
   `include "directed/akg_directed_tests.svh"
   `include "akg_reg_tests.svh"
+  `include "errors/akg_error_tests.svh"
+  `include "model/akg_model_case_tests.svh"
   `include "akg_tests.svh"
 endpackage

@@ -607,6 +607,8 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       akg_test test;
       test = akg_create_directed_test(name, env);
       if (test == null) test = akg_create_reg_test(name, env);
+      if (test == null) test = akg_create_error_test(name, env);
+      if (test == null) test = akg_create_model_case_test(name, env);
       return test;
     end
   endcase

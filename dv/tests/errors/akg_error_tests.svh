@@ -38,86 +38,6 @@ virtual class akg_ram_access;
   endfunction
 endclass
 
-// Stand in front of the scoreboard for reads of half-lines that hold uncorrectable data. Such a
-// beat must be SLVERR and its data is undefined, so only the other beats go on to the scoreboard,
-// each as a one-beat read with the original's timing.
-class akg_uncorrectable_filter extends akg_axi_listener;
-  akg_scoreboard scoreboard;
-  bit [1:0] bad_halves[bit [33:0]];
-  akg_axi_burst held[$];
-
-  function new(akg_scoreboard scoreboard);
-    this.scoreboard = scoreboard;
-  endfunction
-
-  local function bit covers_bad(akg_axi_burst b);
-    bit [39:0] a;
-    for (int unsigned i = 0; i < b.beats(); i++) begin
-      a = b.beat_addr(i);
-      if (bad_halves.exists(a[39:6]) && bad_halves[a[39:6]][a[5]]) return 1;
-    end
-    return 0;
-  endfunction
-
-  virtual function void read_accepted(akg_axi_burst b);
-    if (covers_bad(b)) held.push_back(b);
-    else scoreboard.read_accepted(b);
-  endfunction
-
-  virtual function void read_done(akg_axi_burst b);
-    bit [39:0] a;
-    akg_axi_burst beat;
-    foreach (held[i]) begin
-      if (held[i] != b) continue;
-      held.delete(i);
-      for (int unsigned k = 0; k < b.rdata.size(); k++) begin
-        a = b.beat_addr(k);
-        if (bad_halves.exists(a[39:6]) && bad_halves[a[39:6]][a[5]]) begin
-          if (b.rresp[k] == RESP_SLVERR) akg_report::pass();
-          else
-            akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected SLVERR for uncorrectable data, %s",
-                                       b.rresp[k], k, a, b.describe()));
-          continue;
-        end
-        beat = new();
-        beat.id = b.id;
-        beat.user = b.user;
-        beat.addr = {a[39:5], 5'd0};
-        beat.len = 0;
-        beat.size = 5;
-        beat.burst = BURST_INCR;
-        beat.rdata.push_back(b.rdata[k]);
-        beat.rresp.push_back(b.rresp[k]);
-        beat.beat_cycle.push_back(b.beat_cycle[k]);
-        beat.addr_cycle = b.addr_cycle;
-        beat.done_cycle = b.done_cycle;
-        beat.accepted = 1;
-        beat.done = 1;
-        scoreboard.read_accepted(beat);
-        scoreboard.read_done(beat);
-      end
-      return;
-    end
-    scoreboard.read_done(b);
-  endfunction
-
-  virtual function void write_accepted(akg_axi_burst b);
-    scoreboard.write_accepted(b);
-  endfunction
-
-  virtual function void write_data_done(akg_axi_burst b);
-    scoreboard.write_data_done(b);
-  endfunction
-
-  virtual function void write_done(akg_axi_burst b);
-    scoreboard.write_done(b);
-  endfunction
-
-  virtual function void tick(longint unsigned cycle);
-    scoreboard.tick(cycle);
-  endfunction
-endclass
-
 class akg_error_test extends akg_directed_test;
   int unsigned next_tag = 'h100;
   bit used_set[int unsigned];
@@ -156,15 +76,6 @@ class akg_error_test extends akg_directed_test;
     bit [511:0] value;
     for (int k = 0; k < 64; k++) value[k*8+:8] = expected_byte({addr[39:6], 6'(k)});
     return value;
-  endfunction
-
-  // Put the scoreboard behind a filter for reads of uncorrectable half-lines
-  function akg_uncorrectable_filter install_filter();
-    akg_uncorrectable_filter filter;
-    filter = new(env.scoreboard);
-    foreach (env.monitor.listeners[i])
-      if (env.monitor.listeners[i] == env.scoreboard) env.monitor.listeners[i] = filter;
-    return filter;
   endfunction
 
   task write_line(bit [39:0] addr);
@@ -368,7 +279,6 @@ class akg_test_flip_data_double extends akg_error_test;
   endfunction
 
   virtual task body();
-    akg_uncorrectable_filter filter;
     akg_axi_burst b;
     bit [39:0] clean;
     bit [39:0] dirty;
@@ -379,7 +289,6 @@ class akg_test_flip_data_double extends akg_error_test;
     int unsigned word;
     int unsigned bits[$];
     int index;
-    filter = install_filter();
 
     // Bring a clean line in by a read miss
     clean_set = fresh_set();
@@ -392,7 +301,7 @@ class akg_test_flip_data_double extends akg_error_test;
     word = $urandom_range(3);
     two_bits(word, bits);
     flip_data_rows(clean_set, half, bits);
-    filter.bad_halves[clean[39:6]] = 2'b01 << half;
+    env.scoreboard.uncorrectable[clean[39:6]] = 2'b01 << half;
     akg_report::info($sformatf("%s: clean line %010h, half %0d word %0d bits %p", name, clean, half, word, bits));
 
     // Read it whole and by halves
@@ -419,7 +328,7 @@ class akg_test_flip_data_double extends akg_error_test;
     word = $urandom_range(3);
     two_bits(word, bits);
     flip_data_rows(dirty_set, bank, bits);
-    filter.bad_halves[dirty[39:6]] = 2'b01 << bank;
+    env.scoreboard.uncorrectable[dirty[39:6]] = 2'b01 << bank;
     akg_report::info($sformatf("%s: dirty line %010h, bank %0d word %0d bits %p", name, dirty, bank, word, bits));
 
     // Read it once, which leaves it dirty
@@ -428,7 +337,7 @@ class akg_test_flip_data_double extends akg_error_test;
     expect_true(b.done && b.rresp.size() == 2 && b.rresp[bank] == RESP_SLVERR && b.rresp[1-bank] == RESP_OKAY,
                 $sformatf("%s: line read of %010h answered %p, expected SLVERR on beat %0d only", name, dirty,
                           b.rresp, bank));
-    filter.bad_halves.delete(dirty[39:6]);
+    env.scoreboard.uncorrectable.delete(dirty[39:6]);
 
     // Evict it and expect a poisoned write-back
     evict_set(dirty_set);
@@ -438,8 +347,7 @@ class akg_test_flip_data_double extends akg_error_test;
       expect_true(env.mem.poison.exists(dirty[39:6]) && env.mem.poison[dirty[39:6]],
                   $sformatf("%s: write-back of %010h had m_axi_awuser[0] low", name, dirty));
 
-    // Answer the poisoned line SLVERR from memory, as the controller does, and read it
-    env.mem.r_error_line[dirty[39:6]] = RESP_SLVERR;
+    // Read the poisoned line back from memory
     b = line_op(0, dirty, -1, 0);
     run_one(b);
     expect_true(b.done && b.rresp.size() == 2 && b.rresp[0] == RESP_SLVERR && b.rresp[1] == RESP_SLVERR,

@@ -1,5 +1,9 @@
 // RAM model access for the error tests
 
+// Leave the probes out of Verilator builds, which cannot resolve the upward task calls. The error
+// tests then find no RAM model and fail.
+`ifndef VERILATOR
+
 // Reach the behavioral RAM models from the test classes, which live in a package and so cannot
 // name instances. Each bound probe registers itself under its RAM's instance path.
 module akg_ram_probe_sp #(
@@ -77,3 +81,5 @@ bind akg_ram_1r1w akg_ram_probe_1r1w #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_test_probe ();
+
+`endif
