@@ -1,48 +1,69 @@
 Model checking
 ==============
 
-The line ordering and the tag pipeline are checked in two Murphi models before and beside the
-RTL. The message model (``model/slc_msg.m``) treats each unit as a state machine that exchanges
-messages: requesters, the front, the tag pipe committing one operation at a time, MSHRs, the
-write-back buffer and a memory that answers in any order and with errors. The pipeline model
-(``model/slc_pipe.m``) runs T0 to T4 cycle by cycle over the tag, replacement, MSHR and write-back
-tables, with the fill operation, replay, the T0 holds and the ECC repair of tags. Both follow the
-specification's sections "Tag pipeline" and "Ordering and hazards".
+The line order and the tag pipeline are checked in two Murphi models that follow the
+specification's sections "Tag pipeline" and "Ordering and hazards". The message model
+(``model/slc_msg.m``) treats each unit as a state machine that exchanges messages with the
+others. It contains the requesters, the front, a tag pipe that commits one operation at a time,
+the MSHRs, the write-back buffer and a memory that answers in any order and with errors. The
+pipeline model (``model/slc_pipe.m``) runs T0 to T4 cycle by cycle over the tag, replacement, MSHR
+and write-back tables. It adds the fill operation, replay, the T0 holds and the ECC repair of tags.
 
-Running the models
-------------------
+Each model starts from every mix of two ways (invalid, clean or dirty, holding any lines) and lets
+every requester issue reads, partial writes and full-line writes to any line in any cycle. Memory
+answers reads and writes in any order, with OKAY or SLVERR, and may answer in the same cycle as
+the request.
 
-You run both models with ``make model``. It needs the Debian package rumur and a C compiler, and
-stops with a message when rumur is missing. Each model is translated into C, compiled with
-``-O2 -mcx16`` and run from ``build/model/``, where its log stays. The target fails when a model
-reports an error or does not finish within ten minutes.
+Properties
+----------
 
 Both models check these properties in every reachable state:
 
-- A line lives in at most one way, MSHR or write-back entry. A reserved way's old tag does not
-  count, because no lookup can match it.
-- A read answered OKAY returns the last successful write to its line ordered before it. The
-  order is the order in which the tag pipe commits front operations, which is issue order. A write
-  answered with an error has no effect.
+- A line lives in at most one way, MSHR or write-back entry. The old tag of a reserved way does
+  not count, because no lookup can match it.
+- A read answered OKAY returns the last successful write to its line that is ordered before it.
+  The order is the order in which the tag pipe commits front operations, which is issue order. A
+  write answered with an error has no effect.
 - No operation takes effect ahead of an older write to its line that has not taken effect yet.
 - Every requester receives its responses in issue order.
 - The replacement positions form a permutation.
 - Once every operation is answered and nothing is in flight, every line that is not in the
   failed-line table holds its last write, in the array or in memory.
-- Every accepted operation completes once memory answers. The pipeline model checks this as a
-  liveness property (from every state, a state with every operation answered is reachable). The
-  message model has no cycle in its state graph, so there a state with no enabled rule is the same
-  failure, and rumur reports it as a deadlock.
-- A message that its receiver does not expect (an R for an MSHR that is not waiting, a B for a
-  write-back entry that sent no AW, a fill for an entry without its line, a completion for an
-  operation that is not waiting) is an error.
+- Every accepted operation completes once memory answers.
+- A message that its receiver does not expect is an error. Examples are an R for an MSHR that is
+  not waiting, a B for a write-back entry that sent no AW, and a fill for an entry without its
+  line.
+
+The pipeline model checks completion as a liveness property, so from every state a state with
+every operation answered must be reachable. The state graph of the message model has no cycle, so
+there a state with no enabled rule is the same failure, and rumur reports it as a deadlock.
+
+Running the models
+------------------
+
+You run both models with ``make model``. The target needs the Debian package rumur and a C
+compiler, and stops with a message when rumur is missing. Each model is translated into C,
+compiled with ``-O2 -mcx16`` and run in ``build/model/``, where its log is kept. The target fails
+when a model reports an error or does not finish within ten minutes.
+
+Three constants switch a rule back to the reading that failed. ``make model`` runs the models as
+shipped. To reproduce a finding, you set its constant in the model and run the commands of
+``model/model.mk`` by hand.
+
+==========================  ============  ====================================================
+constant                    model         effect when changed
+==========================  ============  ====================================================
+``FWD_WRITE_THROUGH`` true  both          a read may be forwarded from a full-line write-through
+``PARK_FIX`` false          pipeline      an operation parks on a full MSHR file even with a
+                                          fill in flight
+``REPAIR_GUARD`` false      pipeline      an ECC repair may rewrite a reserved way
+==========================  ============  ====================================================
 
 Results
 -------
 
-The runs below were made with ``make model`` and rumur 2025.02.02 on an 8-core machine that other
-jobs shared, so the times (wall clock of the verifier) vary by a factor of about 1.5 from run to
-run. Runs limited to two threads took under two minutes each.
+The runs were made with rumur 2025.02.02 on a shared 8-core machine. Times are wall clock and vary
+by a factor of about 1.5 from run to run. Runs limited to two threads took under two minutes each.
 
 ==========  ============================================  ==========  ======  =========
 model       size                                          states      time    result
@@ -55,62 +76,58 @@ slc_pipe    2 requesters, 2 lines of one set, 2 ways,     4,101,435   102 s   no
             operations, 1 memory error, 1 tag bit flip
 ==========  ============================================  ==========  ======  =========
 
-Each model starts from every mix of the two ways (invalid, clean or dirty, with any lines) and
-lets every requester issue reads, partial writes and full-line writes to any line in any cycle.
-Memory answers reads and writes in any order, with OKAY or SLVERR, and may answer in the same
-cycle as the request.
+=============================  ========  ==========  ======  ===================================
+variant                        model     states      time    result
+=============================  ========  ==========  ======  ===================================
+``FWD_WRITE_THROUGH`` true     msg       956,490     8 s     read passes an earlier write
+``FWD_WRITE_THROUGH`` true     pipe      1,781,421   11 s    read passes an earlier write
+``PARK_FIX`` false             pipe      4,109,132   81 s    liveness fails (hang)
+``REPAIR_GUARD`` false         pipe      2,219,001   13 s    line in a way and a write-back
+                                                             entry at once
+=============================  ========  ==========  ======  ===================================
 
-Three constants in the models switch a rule back to the reading that failed. The ``model`` target
-runs the models as shipped; you reproduce a finding by setting its constant and running the same
-commands by hand.
-
-=====================================  =======  ==========  ======  ===================================
-variant                                model    states      time    result
-=====================================  =======  ==========  ======  ===================================
-``FWD_WRITE_THROUGH`` true             msg      956,490     8 s     read passes an earlier write
-``FWD_WRITE_THROUGH`` true             pipe     1,781,421   11 s    read passes an earlier write
-``PARK_FIX`` false                     pipe     4,109,132   81 s    liveness fails (hang)
-``REPAIR_GUARD`` false                 pipe     2,219,001   13 s    line in a way and a write-back
-                                                                    entry at once
-=====================================  =======  ==========  ======  ===================================
+A pipeline model with three lines passed 29 million states without finishing in five minutes.
+The pipeline model therefore has one MSHR, and the message model covers two MSHRs with three
+lines. With as many lines as MSHRs a miss always finds its own line's entry, so the full MSHR file
+is never reached.
 
 Findings
 --------
 
 A read may be forwarded from a full-line write-through
-    The forward rule names a line held whole in the write-back buffer, and a fully strobed
-    write-through holds its line whole. A read forwarded from it returns data that memory has not
-    accepted yet. When memory answers that write with SLVERR, the writer gets SLVERR, the read has
-    already returned the new data, and every later read returns the old data. The models forward
-    only from eviction entries, so a read of a line in a write-through entry replays until the B
-    response. The microarchitecture document ("Write-back entries") already forwards from eviction
-    entries only, and the specification's forward rule should say so.
+    A fully strobed write-through holds its line whole in the write-back buffer, which the forward
+    rule allowed. A read forwarded from it returns data that memory has not accepted yet. When
+    memory answers that write with SLVERR, the writer gets SLVERR, the read has already returned
+    the new data, and every later read returns the old data. The models forward only from eviction
+    entries, so a read of a line in a write-through entry replays until the B response. Rule 5 of
+    the specification's "Ordering and hazards" and the microarchitecture's "Write-back entries"
+    state the same.
 
 A parked operation can wait for a fill that has already been granted
-    An operation that finds no free MSHR is parked until the next fill is granted at T0. When every
-    busy MSHR's fill is already between T1 and T3, no further grant comes and the front stops for
-    good. This needs every MSHR to be in such a fill at once, so it happens only with three MSHRs or
-    fewer; the shipped builds and the formal configuration (four MSHRs) cannot reach it. The models
-    park an operation only when no fill is between T0 and T4, and otherwise replay it at once, which
-    issues it behind those fills. The microarchitecture document ("Hazards and events") uses the
-    same condition, and the specification's parking rule should state it.
+    An operation that finds no free MSHR is parked until the next fill is granted at T0. When the
+    fill of every busy MSHR is already between T1 and T3, no further grant comes and the front
+    stops for good. Every MSHR must be in such a fill at once, which only happens with three MSHRs
+    or fewer. The shipped builds and the formal configuration (four MSHRs) cannot reach it. The
+    models park an operation only when no fill is between T0 and T4, and otherwise replay it at
+    once, which issues it behind those fills. The specification's parking rule and the
+    microarchitecture's "Hazards and events" use the same condition.
 
 The fill's tag write at its own T0 needs the reserved-way guard
-    With the fill writing its tag at T0, an older operation that read the victim's tag with one bad
-    copy still rewrites the tag it read at its own T4, after the fill's write. The rule that no tag
-    write other than the fill's touches a reserved way drops that repair, and the models pass with
-    it. Without the guard the model finds the failure described in the design review (a fill's tag
-    undone by an older operation).
+    Because the fill writes its tag at T0, an older operation that read the victim's tag with one
+    bad copy still rewrites the tag it read at its own T4, after the fill's write. The rule that no
+    tag write other than the fill's touches a reserved way drops that repair, and the models pass
+    with it. Without the guard the model finds the failure listed in the design review (a fill's
+    tag undone by an older operation).
 
 The AR hold never acts
     The manager holds a fetch whose line matches an outstanding AW. A fetch belongs to an MSHR and
-    an AW to a write-back entry, so a match would put one line in both, which the ownership property
-    rules out. The hold is kept as a safeguard.
+    an AW to a write-back entry, so a match would put one line in both, which the ownership
+    property rules out. The hold is kept as a safeguard.
 
-Decisions
----------
+Modelling choices
+-----------------
 
-These points are left open by the specification, and the models take the reading given here.
+The specification leaves these points open, and the models take the reading given here.
 
 - One replacement group of two ways stands for a set, so the victim is always the bottom way and
   every miss evicts. The round-robin counter, partition masks and stash writes are left out.
@@ -126,56 +143,51 @@ These points are left open by the specification, and the models take the reading
   overflows in the models. Software never clears it.
 - In the pipeline model T3 sees the tables as every older commit left them, including the
   operation at T4 in the same cycle. Memory responses, victim data and B responses land between
-  cycles. T4 replays an operation whose T3 outcome a response changed in between (for example a
-  merge into an entry whose fill was just granted).
+  cycles. T4 replays an operation whose T3 outcome a response changed in between, for example a
+  merge into an entry whose fill was just granted.
 - T0 grants a fill before a front operation. T0 stays empty in a cycle in which T4 writes a tag
   (fills included, because the fill writes its tag at T0), in the cycle after a write hit, and
   for k-1 cycles after a fill with k targets commits. Any empty T0 cycle counts toward the pending
   holds. The model asserts that no operation is at T0 when T4 writes a tag.
-- The fill writes its tag (or an invalid entry) at T0 and merges, returns data, promotes and frees
-  its MSHR at T4. Its way stays reserved until then.
+- The fill writes its tag (or an invalid entry) at T0, and it merges, returns data, promotes and
+  frees its MSHR at T4. Its way stays reserved until then.
 - A tag read with one bad copy is rewritten at the reading operation's T4 with the value it read,
   updated by later T4 tag writes. A replayed operation repairs nothing.
 
 The models leave out maintenance, retire and scrub operations, resets, malformed requests, tag
 errors in both copies, state parity errors, partitions, the read and write data buffers and the
-order of R beats across IDs. A model with three lines in the pipeline passed 29 million states
-without finishing in five minutes, so the pipeline model has one MSHR and the message model
-covers two MSHRs with three lines. With as many lines as MSHRs a miss always finds its own line's
-entry, and the full MSHR file is never reached.
+order of R beats across IDs.
 
 Cases for the testbench
 -----------------------
 
-Each counterexample above becomes a directed top-level test. Set S is one set, and lines A, B and
-C map to S.
+Each finding above is replayed by a directed top-level test in ``dv/tests/model``, which runs in
+both builds. Set S is one set, and lines A, B and C map to S. The tests limit partition 0 to
+group 0, so that one reserved bottom way leaves the requester no group.
 
-Read behind a failed full-line write-through
-    Initial state: S has every way of the requester's groups valid, and the bottom way of each
-    permitted group reserved by a miss to C whose fetch memory holds back. A is not cached.
-    Sequence: ID 1 writes all 64 bytes of A (no group is available, so it is written through);
-    once its data has reached the write-back buffer, ID 2 reads A; memory answers the write's AW
-    with SLVERR, then the fetch of C with OKAY.
-    Wrong outcome: the read of A returns the written data while the write gets SLVERR, and a later
-    read of A returns the old data. Expected: the read of A returns the old data.
+Read behind a failed full-line write-through (``read_behind_write_through``)
+    S has every way of the requester's groups valid, and the bottom way of each permitted group is
+    reserved by a miss to C whose fetch memory holds back. A is not cached. ID 1 writes all 64
+    bytes of A, which is written through because no group is available. Once its data has reached
+    the write-back buffer, ID 2 reads A. Memory then answers the write's AW with SLVERR and after
+    that the fetch of C with OKAY. The read of A must return the old data, and so must a later
+    read. With the bug, the read returns the written data while the write gets SLVERR.
 
-Parked operation behind granted fills
-    Initial state: A is dirty in the bottom way of its group in S, and every MSHR but one is busy
-    with a fetch that memory holds back.
-    Sequence: ID 1 writes part of B (it allocates A's way, A goes to the write-back buffer); ID 1
-    reads A and then B; memory answers A's write-back with OKAY while the read of A is in flight,
-    then every held fetch and B's fetch together, so that the fills are granted back to back while
-    the read of A reaches T4 and finds no MSHR.
-    Wrong outcome: the read of A and the read of B never complete. Expected: both complete within
-    the progress bound. In the shipped builds this checks the bound only; the hang needs three
-    MSHRs or fewer.
+Parked operation behind granted fills (``park_behind_fills``)
+    A is dirty in the bottom way of its group in S, and every MSHR but one is busy with a fetch
+    that memory holds back. ID 1 writes part of B, which allocates A's way and sends A to the
+    write-back buffer. ID 1 then reads A and B. Memory answers A's write-back with OKAY while the
+    read of A is in flight, and then answers every held fetch and B's fetch together, so that the
+    fills are granted back to back while the read of A reaches T4 and finds no MSHR. Both reads
+    must complete within the progress bound. The hang needs three MSHRs or fewer, so in the
+    shipped builds the test checks the bound only.
 
-ECC repair against the fill's tag write
-    Initial state: A is clean in the bottom way of its group in S, and one copy of A's tag has a
-    single flipped bit.
-    Sequence: ID 1 writes all 64 bytes of B, which allocates A's way without a fetch; two cycles
-    later ID 1 writes part of A; the fill of B is granted while the write of A is at T3, so the
-    write of A commits (as a write-through) in the cycle after the fill's tag write.
-    Wrong outcome: the way holds A's tag over B's data, so a read of A returns B's data and a read
-    of B misses and loses its write. Expected: the way holds B, a read of B returns the written
-    data, and a read of A returns the data written through to memory.
+ECC repair against the fill's tag write (``repair_against_fill``)
+    A is clean in the bottom way of its group in S, and one copy of A's tag has a single flipped
+    bit. ID 1 writes all 64 bytes of B, which allocates A's way without a fetch, and about two
+    cycles later ID 1 writes part of A. The fill of B is granted while the write of A is at T3, so
+    the write of A commits as a write-through in the cycle after the fill's tag write. The way
+    must hold B, a read of B must return the written data, and a read of A must return the data
+    written through to memory. With the bug, the way holds A's tag over B's data. The test cannot
+    see the pipeline, so it moves the write of A one cycle at a time across the fill and expects
+    at least one round in which A is written through and one in which A is allocated.

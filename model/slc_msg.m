@@ -1,4 +1,4 @@
--- Akagera-SLC line ordering, message level
+-- Line order, message level
 
 const
   NOPS: 4;
@@ -506,7 +506,7 @@ startstate "start"
   pos[0] := 0;
   pos[1] := 1;
 
-  -- Way 0 holds l0 and way 1 holds l1; state 0 is invalid, 1 clean, 2 dirty
+  -- Put l0 in way 0 and l1 in way 1 (state 0 invalid, 1 clean, 2 dirty)
   for w: WayIdx do
     undefine way[w];
     way[w].valid := false;

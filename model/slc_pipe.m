@@ -1,4 +1,4 @@
--- Akagera-SLC tag pipeline, cycle by cycle
+-- Tag pipeline, cycle level
 
 const
   NOPS: 3;
@@ -702,7 +702,7 @@ startstate "start"
   parked := false;
   hold := 0;
 
-  -- Way 0 holds l0 and way 1 holds l1; state 0 is invalid, 1 clean, 2 dirty
+  -- Put l0 in way 0 and l1 in way 1 (state 0 invalid, 1 clean, 2 dirty)
   for w: WayIdx do
     undefine way[w];
     way[w].valid := false;
@@ -930,7 +930,7 @@ begin
 end;
 end;
 
--- Check that nothing is lost once every op is answered
+-- Check the lines once every op is answered
 
 function current(l: Line): Val;
 var
