@@ -5,34 +5,34 @@ module akg_secded_dec #(
 ) (
     input  wire [DATA_W-1:0] data,
     input  wire [ CHK_W-1:0] check,
-    output reg  [DATA_W-1:0] corrected,
+    output wire [DATA_W-1:0] corrected,
     output wire              single_error,
     output wire              double_error
 );
 
   localparam HAM_W = CHK_W - 1;
 
-  // Return the codeword position of data bit index, skipping powers of two
-  function integer data_position;
-    input integer index;
+  // Give each data bit its codeword position, skipping powers of two
+  function [HAM_W*DATA_W-1:0] data_positions;
+    input integer unused;
+    integer i;
     integer p;
-    integer count;
     begin
+      data_positions = {HAM_W * DATA_W{1'b0}};
       p = 2;
-      count = -1;
-      while (count < index) begin
+      for (i = 0; i < DATA_W; i = i + 1) begin
         p = p + 1;
-        if ((p & (p - 1)) != 0) count = count + 1;
+        while ((p & (p - 1)) == 0) p = p + 1;
+        data_positions[i*HAM_W+:HAM_W] = p[HAM_W-1:0];
       end
-      data_position = p;
     end
   endfunction
+
+  localparam [HAM_W*DATA_W-1:0] POSITIONS = data_positions(0);
 
   wire [CHK_W-1:0] expected;
   wire [HAM_W-1:0] syndrome;
   wire             parity_flip;
-  integer          i;
-  integer          bit_position;
 
   akg_secded_enc #(
       .DATA_W(DATA_W),
@@ -48,12 +48,11 @@ module akg_secded_dec #(
   assign double_error = !parity_flip && (syndrome != {HAM_W{1'b0}});
 
   // Flip the data bit the syndrome names
-  always @* begin
-    corrected = data;
-    for (i = 0; i < DATA_W; i = i + 1) begin
-      bit_position = data_position(i);
-      if (parity_flip && ({{(32 - HAM_W) {1'b0}}, syndrome} == bit_position)) corrected[i] = !data[i];
+  genvar i;
+  generate
+    for (i = 0; i < DATA_W; i = i + 1) begin : g_correct
+      assign corrected[i] = data[i] ^ (parity_flip && (syndrome == POSITIONS[i*HAM_W+:HAM_W]));
     end
-  end
+  endgenerate
 
 endmodule

@@ -9,35 +9,35 @@ module akg_secded_enc #(
 
   localparam HAM_W = CHK_W - 1;
 
-  // Return the codeword position of data bit index, skipping powers of two
-  function integer code_position;
-    input integer index;
+  // Place data bits at codeword positions that are not powers of two
+  // Bit i of the result's row j is set when data bit i feeds Hamming bit j.
+  function [HAM_W*DATA_W-1:0] coverage_masks;
+    input integer unused;
+    integer i;
+    integer j;
     integer p;
-    integer count;
     begin
+      coverage_masks = {HAM_W * DATA_W{1'b0}};
       p = 2;
-      count = -1;
-      while (count < index) begin
+      for (i = 0; i < DATA_W; i = i + 1) begin
         p = p + 1;
-        if ((p & (p - 1)) != 0) count = count + 1;
+        while ((p & (p - 1)) == 0) p = p + 1;
+        for (j = 0; j < HAM_W; j = j + 1) coverage_masks[j*DATA_W+i] = p[j];
       end
-      code_position = p;
     end
   endfunction
 
-  reg [HAM_W-1:0] hamming;
-  integer i;
-  integer j;
+  localparam [HAM_W*DATA_W-1:0] MASKS = coverage_masks(0);
+
+  wire [HAM_W-1:0] hamming;
 
   // Form Hamming bits
-  always @* begin
-    hamming = {HAM_W{1'b0}};
-    for (i = 0; i < DATA_W; i = i + 1) begin
-      for (j = 0; j < HAM_W; j = j + 1) begin
-        if (((code_position(i) >> j) & 1) == 1) hamming[j] = hamming[j] ^ data[i];
-      end
+  genvar j;
+  generate
+    for (j = 0; j < HAM_W; j = j + 1) begin : g_hamming
+      assign hamming[j] = ^(data & MASKS[j*DATA_W+:DATA_W]);
     end
-  end
+  endgenerate
 
   assign check = {^{data, hamming}, hamming};
 
