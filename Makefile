@@ -15,6 +15,7 @@ VERILATOR_THREADS ?= 2
 
 include tools/tools.mk
 -include model/model.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all lint test test-sim test-verilator elab clean
 

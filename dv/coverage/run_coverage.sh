@@ -1,0 +1,203 @@
+#!/usr/bin/env bash
+# Line and branch coverage under Verilator
+# Usage: run_coverage.sh OUTDIR LIST...
+set -u
+cd "$(dirname "$0")/../.."
+
+out=${1:?output directory}
+shift
+lists=("$@")
+jobs=${COVERAGE_JOBS:-2}
+test_timeout=${COVERAGE_TEST_TIMEOUT:-400}
+keep_failed=${COVERAGE_KEEP_FAILED:-0}
+known=dv/tests/known_failures.txt
+
+declare -A params
+params[large]="-GWAYS=16 -GSETS=2048 -GMSHRS=32 -GWBUFS=16 -GPARTS=4"
+params[small]="-GWAYS=8 -GSETS=1024 -GMSHRS=16 -GWBUFS=8 -GPARTS=2"
+
+# Toggle coverage stays off, because it swamps the data and the target covers lines and branches
+flags=(--cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl --build-jobs 1 -O2
+  -CFLAGS "-O1" --x-assign unique --x-initial unique --coverage-line --coverage-user)
+
+# Check the tools and inputs
+for tool in verilator verilator_coverage python3 timeout; do
+  command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
+done
+[[ ${#lists[@]} -gt 0 ]] || { echo "coverage: no test list given"; exit 1; }
+for list in "${lists[@]}"; do
+  [[ -f $list ]] || { echo "coverage: missing test list $list"; exit 1; }
+done
+
+# Stop the builds and tests this script started when it is interrupted
+stop_tree() {
+  local child
+  for child in $(ps -o pid= --ppid "$1"); do stop_tree "$child"; done
+  [[ $1 == "$$" ]] || kill "$1" 2>/dev/null
+}
+trap 'stop_tree $$; exit 130' INT TERM
+
+mkdir -p "$out/logs" "$out/data"
+rm -f "$out"/data/*.dat "$out"/logs/*.log "$out/results.txt" "$out/merged.dat"
+start_all=$(date +%s)
+
+# Read the lists into kind, name, build and seed
+kinds=()
+names=()
+builds=()
+seeds=()
+for list in "${lists[@]}"; do
+  while read -r first second third fourth rest; do
+    [[ -z "${first:-}" || "$first" == \#* ]] && continue
+    if [[ "$first" == top || "$first" == unit ]]; then
+      kind=$first name=$second build=$third seed=$fourth
+    else
+      kind=top name=$first build=$second seed=$third
+    fi
+    if [[ -z "${seed:-}" || -z "${params[$build]:-}" || ! "$seed" =~ ^[0-9]+$ ]]; then
+      echo "coverage: unparsed line in $list: $first $second $third ${fourth:-}"
+      exit 1
+    fi
+    kinds+=("$kind")
+    names+=("$name")
+    builds+=("$build")
+    seeds+=("$seed")
+  done <"$list"
+done
+echo "coverage: ${#kinds[@]} tests from ${lists[*]}"
+
+# Name the testbench that runs a test
+bench_of() {
+  if [[ $1 == top ]]; then echo "top_$3"; else echo "unit_$2"; fi
+}
+
+# Build one testbench; Verilator skips an unchanged model, so a rerun builds only what changed
+build_bench() {
+  local bench=$1 dir="$out/obj_$1" log="$out/logs/build_$1.log" started took
+  started=$(date +%s)
+  if [[ $bench == top_* ]]; then
+    verilator "${flags[@]}" -CFLAGS -DCOVERAGE_TOP=Vakg_tb dv/coverage/coverage_main.cpp \
+      -f dv/tb/tb.f --top-module akg_tb ${params[${bench#top_}]} -Mdir "$dir" >"$log" 2>&1
+  else
+    local unit=${bench#unit_}
+    [[ -f dv/unit/$unit/files.f ]] || { echo "missing dv/unit/$unit/files.f" >"$log"; return 1; }
+    verilator "${flags[@]}" -CFLAGS -DCOVERAGE_TOP="Vtb_$unit" dv/coverage/coverage_main.cpp \
+      -f "dv/unit/$unit/files.f" --top-module "tb_$unit" -Mdir "$dir" >"$log" 2>&1
+  fi
+  local rc=$?
+  took=$(( $(date +%s) - started ))
+  if [[ $rc -eq 0 ]]; then
+    echo "  built $bench ($took s)"
+  else
+    echo "  build of $bench FAILED ($took s), log $log"
+  fi
+  return $rc
+}
+
+# Build every testbench the lists need, two at a time
+benches=()
+for i in "${!kinds[@]}"; do
+  bench=$(bench_of "${kinds[$i]}" "${names[$i]}" "${builds[$i]}")
+  [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
+done
+echo "coverage: build ${benches[*]}"
+declare -A bench_ok
+declare -A build_pid
+for bench in "${benches[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
+  build_bench "$bench" &
+  build_pid[$bench]=$!
+done
+build_failed=0
+for bench in "${benches[@]}"; do
+  if wait "${build_pid[$bench]}"; then
+    bench_ok[$bench]=1
+  else
+    bench_ok[$bench]=0
+    build_failed=1
+  fi
+done
+
+# Run one test into its own coverage file and record the outcome
+run_test() {
+  local kind=$1 name=$2 build=$3 seed=$4
+  local bench tag log dat bin rc summary status started took
+  bench=$(bench_of "$kind" "$name" "$build")
+  tag="${kind}_${name}_${build}_${seed}"
+  log="$out/logs/$tag.log"
+  dat="$out/data/$tag.dat"
+  if [[ $kind == top ]]; then bin="$out/obj_$bench/Vakg_tb"; else bin="$out/obj_$bench/Vtb_$name"; fi
+  started=$(date +%s)
+  if [[ ${bench_ok[$bench]} == 1 ]]; then
+    timeout "$test_timeout" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +verilator+coverage+file+"$dat" >"$log" 2>&1
+    rc=$?
+  else
+    echo "testbench $bench did not build" >"$log"
+    rc=125
+  fi
+  took=$(( $(date +%s) - started ))
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [[ $rc -eq 0 && "$summary" == *" 0 failed" && -s $dat ]]; then
+    status=pass
+  elif [[ -f $known ]] && grep -qE "^verilator[[:space:]]+$kind[[:space:]]+$name[[:space:]]+$build([[:space:]]|$)" "$known"; then
+    status=known
+  else
+    status=fail
+  fi
+  [[ $rc -eq 124 ]] && summary="timed out after $test_timeout s"
+  echo "$tag $status $kind $build $log $dat" >>"$out/results.txt"
+  echo "  $status $tag ($took s, exit $rc) ${summary:-no summary line}"
+}
+
+# Run the tests two at a time
+echo "coverage: run tests"
+for i in "${!kinds[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
+  run_test "${kinds[$i]}" "${names[$i]}" "${builds[$i]}" "${seeds[$i]}" &
+done
+wait
+
+# Merge the passing runs, per build and in total; a failed run counts only when asked for
+echo "coverage: merge"
+merge_failed=0
+for group in top_large top_small unit; do
+  dats=()
+  while read -r tag status kind build log dat; do
+    [[ $status == pass || ( $keep_failed == 1 && -s $dat ) ]] || continue
+    if [[ $group == unit && $kind == unit ]] || [[ $group == "top_$build" && $kind == top ]]; then dats+=("$dat"); fi
+  done <"$out/results.txt"
+  [[ ${#dats[@]} -gt 0 ]] || continue
+  verilator_coverage --write "$out/$group.dat" "${dats[@]}" >"$out/logs/merge_$group.log" 2>&1 \
+    || { echo "  merge of $group FAILED, log $out/logs/merge_$group.log"; merge_failed=1; }
+done
+shopt -s nullglob
+groups=("$out"/top_large.dat "$out"/top_small.dat "$out"/unit.dat)
+shopt -u nullglob
+existing=()
+for dat in "${groups[@]}"; do [[ -f $dat ]] && existing+=("$dat"); done
+if [[ ${#existing[@]} -gt 0 ]]; then
+  verilator_coverage --write "$out/merged.dat" "${existing[@]}" >"$out/logs/merge_total.log" 2>&1 || merge_failed=1
+else
+  echo "  no passing run to merge"
+  merge_failed=1
+fi
+
+# Annotate the sources
+if [[ -f $out/merged.dat ]]; then
+  rm -rf "$out/annotated"
+  verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
+    >"$out/logs/annotate.log" 2>&1 || { echo "  annotation FAILED"; merge_failed=1; }
+fi
+
+# Report lines, branches and cover points
+echo "coverage: report"
+python3 dv/coverage/coverage_report.py --keep-failed "$keep_failed" --data "$out/merged.dat" --results "$out/results.txt" \
+  --exclusions dv/coverage/exclusions.txt --plan dv/test_plan.rst --target 90 | tee "$out/report.txt"
+report_rc=${PIPESTATUS[0]}
+
+failed=$(grep -c ' fail ' "$out/results.txt")
+known_failed=$(grep -c ' known ' "$out/results.txt")
+echo "coverage: $(grep -c ' pass ' "$out/results.txt") passed, $failed failed, $known_failed known failures," \
+  "$(( $(date +%s) - start_all )) s"
+[[ $build_failed -eq 0 && $failed -eq 0 && $merge_failed -eq 0 && $report_rc -eq 0 ]]
