@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan,
 and who reported only faults they could show with a failing case. A second review of the plan
-added cases 15 to 20, and a review of the changes made for them added the rows after that. The
+added cases 15 to 20, a review of the changes made for them added rows 21 to 27, and the Murphi
+models added rows 28 and 29. The
 table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
@@ -23,52 +24,52 @@ exist yet says so.
      - data corruption
      - No tag write other than the fill's own touches a reserved way, and an ECC error in a
        reserved way fails no operation. The fill's tag write itself stays at its own T0 (row 20).
-     - not written yet
+     - ``repair_against_fill``; the tag pipe checker asserts that no T4 tag write touches a reserved way; the pipeline model
    * - 2
      - A clean victim stays in its reserved way while its line is written elsewhere; the fill gets
        DECERR, the reservation drops and the victim's old tag and data come back.
      - data corruption
      - An error fill writes an invalid entry into the reserved way.
-     - not written yet
+     - ``mem_errors`` answers fills with SLVERR and DECERR; the exact sequence with a clean victim rewritten elsewhere is not written yet
    * - 3
      - A write hits the tag of a reserved way, whose data the fill then overwrites.
      - data corruption
      - A reserved way never matches, for any operation.
-     - not written yet
+     - ``victim_rewrite``
    * - 4
      - A partial write to a row reads at cycle c and writes at c+3; a younger fully strobed write to
        the same row writes at c+1 and is lost.
      - data corruption
      - Writes to a row land in commit order; a later write merges into the pending one or waits.
        An assertion in the data array's checker watches the order.
-     - not written yet
+     - ``half_write_order``; the data unit testbench; the data checker asserts the landing order
    * - 5
      - Back-to-back read hits take every bank cycle, so a partial write never finds a slot and its B
        never comes.
      - hang
      - T0 stays empty in the cycle after every write hit, and the data array can ask for more empty
        cycles for any queued work.
-     - not written yet
+     - ``write_among_hits``; the data unit testbench
    * - 6
      - A fill with several targets needs one read buffer write and one write buffer read per target
        in one pass.
      - capacity
      - At most four targets per entry; a fill with k targets takes k T0 cycles in all.
-     - not written yet
+     - ``merge_four``
    * - 7
      - A failed eviction write-back frees its entry and a later read returns memory's stale copy
        with OKAY; a write-through was answered before memory failed it.
      - data corruption
      - A write-through returns memory's B code. A failed eviction is retried once and then enters a
        four-entry failed-line table whose lines answer SLVERR.
-     - write-through code and retry are built; the failed-line table is not built yet
+     - ``write_through_error``; retries in the miss-path unit testbench; the failed-line table is not built yet
    * - 8
      - A double-bit error in the tag of a dirty line loses its address, and a later read returns
        stale memory data.
      - data corruption
      - Two SECDED copies per tag entry; only an operation that misses in every healthy way gets
        SLVERR when both copies are bad.
-     - not written yet
+     - ``flip_tag_one_copy`` (one copy); both copies bad is covered by the tag pipe unit testbench only
    * - 9
      - A per-set clean step with sixteen dirty ways needs every write-back entry at once, and a step
        waiting on a reserved way is starved by misses to its set.
@@ -81,32 +82,32 @@ exist yet says so.
        bottoms.
      - state inconsistent
      - T2 also checks that every group's positions form a permutation and resets the set.
-     - not written yet
+     - the replacement unit testbench (double flips that keep parity)
    * - 11
      - Under pipelined traffic a working-set line's second touch merges into its MSHR, so the line
        stays at the bottom and is evicted every pass.
      - target missed
      - A fill whose entry merged a read promotes the new line once.
-     - not written yet
+     - the tag pipe unit testbench (promotion at fill); the scan-resistance measurement is not written yet
    * - 12
      - A fixed visit order of the working set settles near 50 % (pairs) or 0 % (sweeps) hits.
      - target definition
      - None in the policy. The measured pattern draws the working-set order afresh every pass, and
        the tests report the fixed orders beside it.
-     - not written yet
+     - the scan-resistance measurement is not written yet
    * - 13
      - Blind replays while the MSHR file is full cost about 1.2 cycles per miss in the small build,
        which leaves it below 45 %.
      - target missed
      - An operation parked on a full MSHR file issues right behind the fill that frees an entry;
        the turnaround budget is 68 cycles.
-     - not written yet
+     - ``stream_miss`` and ``stream_turnaround`` (turnaround measured at 69 cycles against the 68-cycle budget, target met)
    * - 14
      - 1.6 adder-widths per stage is over the 600 MHz clock, and T0 carried the protocol checks.
      - timing
      - About 1.3 adder-widths per stage; T0 holds arbitration and RAM addressing only; protocol
        checks run beside the first issue.
-     - synthesis not run yet
+     - ``make synth`` per unit; paths that still miss are in the README known issues
    * - 15
      - Four dirty victims fill the failed-line table; a fifth fails twice, only the overflow flag
        is set, and a later read of its line returns memory's stale data with OKAY.
@@ -120,7 +121,7 @@ exist yet says so.
      - data corruption
      - Open. Check bits in all four RAMs, with the strobes protected too, are listed as a known
        issue.
-     - not written yet
+     - ``flip_buffers``, which fails and is listed in the README known issues
    * - 17
      - A partial write to a clean line meets a double-bit error; the tag was already marked dirty,
        so the retire writes back the bad line with poison over the good copy in memory.
@@ -132,7 +133,7 @@ exist yet says so.
      - A write-through completion waits for the return port while read hits use it every cycle.
      - hang
      - The data array asks the tag pipe for an empty T0 cycle whenever queued work needs one.
-     - not written yet
+     - ``write_through_error``
    * - 19
      - An invalidate walked by sets skips a reserved way, completes, and the fill then installs
        memory's old data for a line inside the range.
@@ -146,7 +147,7 @@ exist yet says so.
      - target missed
      - The fill writes its tag in its own T0 cycle, where the tag port is idle; the way stays
        reserved until the fill commits.
-     - not written yet
+     - ``stream_miss`` (92.75 % of 32 bytes per cycle, large build)
    * - 21
      - An operation issued just before a fill's grant merges into the entry after the grant, so a
        target count taken at the grant gives the fill too few cycles, and a write merged late is
@@ -154,7 +155,7 @@ exist yet says so.
      - data corruption
      - The fill's cycle count and its target list are taken when the fill commits, after every
        older merge. Operations behind the fill that match its line replay.
-     - not written yet
+     - ``merge_four``; a sweep of merges around the grant cycle is not written yet
    * - 22
      - A fill with write targets reads them from the write data buffer after its commit, so the
        merged line is not ready in the fill's own bank cycle.
@@ -162,13 +163,13 @@ exist yet says so.
      - The fill's array write waits in the data array's pending writes until its last write
        target's data is in; reads of the row take the merged data, and the data array asks for an
        empty T0 cycle to land it.
-     - not written yet
+     - ``merge_four``; fills with four targets in the data unit testbench
    * - 23
      - A fill granted in the empty T0 cycle that a partial write hit left takes the bank cycle the
        write was waiting for, so under back-to-back read hits the write never lands.
      - hang
      - An empty T0 cycle grants nothing, not even a fill.
-     - not written yet
+     - the tag pipe unit testbench checks that a bubble grants nothing; ``write_among_hits``
    * - 24
      - A set or partition maintenance step that waits for MSHRs reserving ways in its set is
        starved when misses keep arriving in that set.
@@ -197,3 +198,18 @@ exist yet says so.
      - The error log keeps the first dropped line's address and counts the rest; the specification
        of the error log must say what those lines return after the clear.
      - the failed-line table is not built yet
+   * - 28
+     - A read of a line written whole through a write-through entry is forwarded the new data,
+       memory then refuses the write, and later reads return the old data.
+     - data corruption
+     - Only eviction entries forward; a write-through entry makes every op on its line replay
+       until memory answers. Found by the message model.
+     - ``read_behind_write_through``
+   * - 29
+     - With every MSHR's fill already in T1 to T3, an op that finds no free MSHR parks after the
+       last unpark has passed and waits for ever.
+     - hang
+     - An op parks only when no fill is in flight or has just committed; otherwise it replays at
+       once. Found by the pipeline model.
+     - ``park_behind_fills`` (the hang needs three MSHRs or fewer, so the shipped builds check
+       only the bound)

@@ -174,19 +174,23 @@ Responses
 R beats of one ID return in request order, and so do B responses of one ID. Beats of different
 IDs may interleave at any beat. The data of a beat whose RRESP is not OKAY is undefined.
 
-======================================================  =============================================
-event                                                   response
-======================================================  =============================================
-read of a line the slice holds or fetches without error OKAY
-fetch of a line answered SLVERR or DECERR               that code on every beat of every read that
-                                                        waited for the line, and on B of every write
-                                                        that did
-uncorrectable data in the array                         SLVERR on each beat of the affected half-line
-write whose line is written through and answered        memory's code on B
-with an error
-write of several lines                                  the highest code among its lines, by value
-                                                        (DECERR over SLVERR over OKAY)
-======================================================  =============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - event
+     - response
+   * - read of a line the slice holds or fetches without error
+     - OKAY
+   * - fetch of a line answered SLVERR or DECERR
+     - that code on every beat of every read that waited for the line, and on B of every write
+       that did
+   * - uncorrectable data in the array
+     - SLVERR on each beat of the affected half-line
+   * - write whose line is written through and answered with an error
+     - memory's code on B
+   * - write of several lines
+     - the highest code among its lines, by value (DECERR over SLVERR over OKAY)
 
 A write completes, and its B is sent, when its data is in the cache or, for a partition that has
 no group to allocate in, when memory has answered the write-through. A write-back of an evicted

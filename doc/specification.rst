@@ -238,26 +238,43 @@ beside the measured pattern.
 Errors
 ------
 
-=========================================  ====================================  ===================================
-event                                      response                              state
-=========================================  ====================================  ===================================
-malformed request (see the Interface       SLVERR on every R beat or on B, in    no line operation commits; W beats
-chapter)                                   per-ID order                          are discarded up to WLAST; logged
-fill answered SLVERR or DECERR             that code to every merged requester   nothing allocated; the reserved way
-                                                                                 is written invalid; logged
-eviction write-back answered with an       none, the writer has its answer       retried once; logged if it fails
-error                                                                            again
-write-through answered with an error       that code on the writer's B           entry freed; logged
-data single-bit error                      corrected data                        row rewritten; logged
-data double-bit error on a read            SLVERR on the affected beats          logged
-data double-bit error on a                 write not applied, SLVERR on B        logged
-read-modify-write
-data double-bit error on an eviction       written back with ``m_axi_awuser[0]`` logged
-                                           set
-tag error in one copy                      the good copy is used                 both copies rewritten; logged
-tag error in both copies of a way          SLVERR if the operation misses in     way invalidated without a
-                                           every healthy way                     write-back; logged
-=========================================  ====================================  ===================================
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - event
+     - response
+     - state
+   * - malformed request (see the Interface chapter)
+     - SLVERR on every R beat or on B, in per-ID order
+     - no line operation commits; W beats are discarded up to WLAST; logged
+   * - fill answered SLVERR or DECERR
+     - that code to every merged requester
+     - nothing allocated; the reserved way is written invalid; logged
+   * - eviction write-back answered with an error
+     - none, the writer has its answer
+     - retried once; logged if it fails again
+   * - write-through answered with an error
+     - that code on the writer's B
+     - entry freed; logged
+   * - data single-bit error
+     - corrected data
+     - row rewritten; logged
+   * - data double-bit error on a read
+     - SLVERR on the affected beats
+     - logged
+   * - data double-bit error on a read-modify-write
+     - write not applied, SLVERR on B
+     - logged
+   * - data double-bit error on an eviction
+     - written back with ``m_axi_awuser[0]`` set
+     - logged
+   * - tag error in one copy
+     - the good copy is used
+     - both copies rewritten; logged
+   * - tag error in both copies of a way
+     - SLVERR if the operation misses in every healthy way
+     - way invalidated without a write-back; logged
 
 Retiring lines with uncorrectable data, the failed-line table for write-backs that fail twice,
 the patrol scrubber and the error log registers are not built in this release. The Known issues
