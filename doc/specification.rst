@@ -278,7 +278,48 @@ Errors
 
 Retiring lines with uncorrectable data, the failed-line table for write-backs that fail twice,
 the patrol scrubber and the error log registers are not built in this release. The Known issues
-list in the README says so.
+list in the README says so. Their rules are settled here, so that the parts built later follow
+them.
+
+Failed lines
+~~~~~~~~~~~~
+
+A line whose write-back fails twice enters a four-entry failed-line table, and every operation on
+a line in the table is answered SLVERR until software clears the entry. When the table is full,
+the error log keeps the first dropped line's address and counts the others, and an overflow flag
+is set. While that flag is set, every operation that misses is answered SLVERR and allocates
+nothing, in every partition, until software clears the flag, because a dropped line's stale copy
+in memory would otherwise be returned with OKAY.
+
+Retired lines
+~~~~~~~~~~~~~
+
+A line with uncorrectable data is evicted by a retire operation from akg_data through the tag
+pipe. A clean line is invalidated, and a dirty line is read again and written back, with poison
+if that read is uncorrectable. The retire operation carries the tag it was raised for and does
+nothing if the way now holds another line. A retire raised by a failed read-modify-write also
+says whether the line was clean before that write. The line is then invalidated without a
+write-back, unless another write to the line was queued behind the failed one or committed
+before the retire, because only then does the cache hold data that memory lacks. A write merged
+into the failed read-modify-write is answered SLVERR too. Until the retire commits, akg_data
+keeps the failed line and its flag, and an eviction of that line in that window writes nothing
+back.
+
+Maintenance
+-----------
+
+Maintenance commands (clean, invalidate, and clean-and-invalidate by address range, by set and
+way, or by partition) are not built in this release. They will follow these rules. The engine
+walks line addresses for a range that covers fewer lines than there are sets, and sets for a
+larger range or a partition. A step acts on at most one way per commit, so it needs at most one
+write-back entry, and a step that waited for one gets the next that frees. Reserved ways are
+skipped, because their old line has already left as a victim. A step that meets an MSHR for its
+line waits for it to retire. A step by set, by partition or by set and way also waits for every
+MSHR that has reserved a way in its set if the command covers that MSHR's incoming line or its
+way; it records those MSHRs at its first wait and waits only for them, so misses that keep
+arriving in the set cannot starve it. A command completes when every step has committed and
+every write-back entry occupied at the last step's commit has had its B response. Steps get at
+least one T0 slot in four while front operations also wait.
 
 Reset and initialization
 ------------------------
