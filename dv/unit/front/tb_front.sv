@@ -847,6 +847,7 @@ module tb_front;
     repeat (3) @(posedge clk);
     check(!arready && !awready && !wready && !rvalid && !bvalid && !fe_op_valid,
           "ready or valid before init_done");
+    check(fe_kill == '0, "kill flags set with no line op issued");
     repeat (10) @(posedge clk);
     check(!arready && !awready && !wready, "ready before init_done");
     init_done <= 1;

@@ -1179,6 +1179,7 @@ module tb_miss;
             !m_axi_bready && !wb_fetch_ready && !wb_free_valid && !wb_dt_cmp_valid &&
             !wb_err_valid,
           "valid or ready output high during reset");
+      check(ms_t2_rsv == '0, "reserved ways reported during reset, with no entry open");
     end
     @(negedge clk);
     cyc++;

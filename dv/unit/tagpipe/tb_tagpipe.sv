@@ -933,7 +933,10 @@ module tb_tagpipe;
     stop_issue = 1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+
+    // Finish the replacement state after the tag walk
+    repeat (SETS + 8) @(posedge clk);
+    check(!tp_init_done, "init done while the replacement state is still initializing");
     rp_init_done <= 1'b1;
 
     // Initialization walk
