@@ -16,6 +16,7 @@ VERILATOR_THREADS ?= 2
 include tools/tools.mk
 -include model/model.mk
 include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all lint test test-sim test-verilator elab clean
 

@@ -1,7 +1,8 @@
 // Tag pipeline checker binding
 bind akg_tagpipe akg_tagpipe_chk #(
-    .WAYS  (WAYS),
-    .MSHR_W(MSHR_W)
+    .WAYS     (WAYS),
+    .MSHR_W   (MSHR_W),
+    .DT_HOLD_W(DT_HOLD_W)
 ) u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -34,5 +35,7 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .array_wr_en      (array_wr_en),
     .walk_busy        (walk_busy_reg),
     .evt_overflow     (evt_overflow),
-    .err_overflow     (err_overflow)
+    .err_overflow     (err_overflow),
+    .dt_hold_req      (dt_hold_req),
+    .dt_hold_reg      (dt_hold_reg)
 );

@@ -1,7 +1,8 @@
 // Tag pipeline checker
 module akg_tagpipe_chk #(
     parameter WAYS   = 16,
-    parameter MSHR_W = 5
+    parameter MSHR_W = 5,
+    parameter DT_HOLD_W = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,7 +35,9 @@ module akg_tagpipe_chk #(
     input wire [WAYS-1:0] array_wr_en,
     input wire walk_busy,
     input wire evt_overflow,
-    input wire err_overflow
+    input wire err_overflow,
+    input wire dt_hold_req,
+    input wire [DT_HOLD_W-1:0] dt_hold_reg
 );
 
   wire t4_commit = tp_cmt_valid && !tp_cmt_replay;
@@ -43,6 +46,18 @@ module akg_tagpipe_chk #(
   endclocking
 
   default disable iff (!rst_n);
+
+  reg hold_asked_reg;
+
+  // Note the first bubble request after reset
+  always @(posedge clk) begin
+    if (!rst_n) hold_asked_reg <= 1'b0;
+    else if (dt_hold_req) hold_asked_reg <= 1'b1;
+  end
+
+  // No bubble is owed to the data array before it has asked for one
+  a_no_unasked_bubble :
+  assert property (!hold_asked_reg |-> dt_hold_reg == '0);
 
   // T0 arbitration
   a_ready_needs_valid :
