@@ -17,6 +17,7 @@ include tools/tools.mk
 -include model/model.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint test test-sim test-verilator elab clean
 

@@ -214,7 +214,7 @@ module akg_wbuf #(
   integer                   i;
 
   // Pick the lowest set bit
-  function [WBUF_W-1:0] lowest;
+  function automatic [WBUF_W-1:0] lowest;
     input [WBUFS-1:0] vector;
     integer k;
     begin
@@ -226,7 +226,7 @@ module akg_wbuf #(
   endfunction
 
   // Pick round robin after the last grant
-  function [WBUF_W-1:0] rotate_pick;
+  function automatic [WBUF_W-1:0] rotate_pick;
     input [WBUFS-1:0] vector;
     input [WBUF_W-1:0] last;
     reg [WBUFS-1:0] upper;

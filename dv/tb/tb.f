@@ -17,5 +17,7 @@ dv/checkers/akg_tagpipe_bind.sv
 dv/checkers/akg_tagpipe_chk.sv
 dv/checkers/akg_wbuf_bind.sv
 dv/checkers/akg_wbuf_chk.sv
+dv/checkers/akg_inv_chk.sv
+dv/checkers/akg_inv_bind.sv
 -f dv/tb/env.f
 dv/tb/akg_tb.sv

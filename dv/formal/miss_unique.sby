@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 32
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang akg_mshr.v akg_mshr_queue.v akg_wbuf.v akg_ram_1r1w.v akg_miss_formal.sv --top akg_miss_formal
+prep -top akg_miss_formal
+memory_map
+opt -fast
+
+[files]
+../../rtl/akg_defs.vh
+../../rtl/akg_mshr.v
+../../rtl/akg_mshr_queue.v
+../../rtl/akg_wbuf.v
+../../rtl/akg_ram_1r1w.v
+akg_miss_formal.sv

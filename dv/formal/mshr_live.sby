@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang akg_mshr.v akg_mshr_queue.v akg_ram_1r1w.v akg_mshr_formal.sv --top akg_mshr_formal
+prep -top akg_mshr_formal
+memory_map
+opt -fast
+
+[files]
+../../rtl/akg_defs.vh
+../../rtl/akg_mshr.v
+../../rtl/akg_mshr_queue.v
+../../rtl/akg_ram_1r1w.v
+akg_mshr_formal.sv

@@ -1,0 +1,18 @@
+[options]
+mode bmc
+depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang akg_wbuf.v akg_ram_1r1w.v akg_wbuf_formal.sv --top akg_wbuf_formal
+prep -top akg_wbuf_formal
+memory_map
+opt -fast
+
+[files]
+../../rtl/akg_defs.vh
+../../rtl/akg_wbuf.v
+../../rtl/akg_ram_1r1w.v
+akg_wbuf_formal.sv
