@@ -96,12 +96,11 @@ module akg_data #(
 
   // Work queue
   wire wq_push_valid;
+  wire wq_push_op;
   wire wq_push_defer;
   wire wq_push_rewrite;
-  wire wq_push_ready;
   wire [ROW_W-1:0] wq_push_row;
   wire [1:0] wq_push_halves;
-  wire [575:0] wq_push_data;
   wire [WQ_W-1:0] wq_tail_idx;
   wire [WQ_W:0] wq_count;
   wire wq_query_write_hit;
@@ -167,11 +166,13 @@ module akg_data #(
   wire head_write;
   wire [1:0] head_rmw;
   wire [1:0] head_banks;
+  wire [1:0] reissue_banks;
 
   assign reissue = init_done_reg && !tp_dop_valid && wq_head_valid && wq_head_defer;
   assign head_write = (wq_head_kind == `AKG_DOP_WRITE);
   assign head_rmw = wq_head_half & ~wq_head_half_full;
   assign head_banks = head_write ? head_rmw : 2'b11;
+  assign reissue_banks = (wq_head_valid && wq_head_defer) ? head_banks : 2'b00;
 
   // Select the issued op
   wire iss_valid;
@@ -191,6 +192,9 @@ module akg_data #(
   assign iss_land_idx = reissue ? wq_head_idx : wq_tail_idx;
 
   // Bank ports: ops first, then the head's pending write
+  // A bank is enabled for a ready head even when its land waits on the other bank. That read is
+  // never used, and it keeps the land decision off the enable pins of the macros. A reissue
+  // addresses the head's row like a land, so only a new op selects its own row.
   wire [1:0] d0_banks;
   wire land_go;
   wire [1:0] bank_en;
@@ -199,15 +203,16 @@ module akg_data #(
   wire [ROW_BITS-1:0] bank_wdata[0:1];
   wire [ROW_BITS-1:0] bank_rdata[0:1];
 
-  assign d0_banks = ext_valid ? ext_banks : (reissue ? head_banks : 2'b00);
+  assign d0_banks = !init_done_reg ? 2'b00 : (tp_dop_valid ? ext_banks : reissue_banks);
   assign land_go  = init_done_reg && wq_head_ready && ((wq_head_halves & d0_banks) == 2'b00);
 
   genvar g;
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_bank
-      assign bank_en[g] = !init_done_reg || d0_banks[g] || (land_go && wq_head_halves[g]);
+      assign bank_en[g] = !init_done_reg || d0_banks[g] || (wq_head_ready && wq_head_halves[g]);
       assign bank_we[g] = !init_done_reg || (land_go && wq_head_halves[g]);
-      assign bank_addr[g] = !init_done_reg ? init_row_reg : (d0_banks[g] ? iss_row : wq_head_row);
+      assign bank_addr[g] = !init_done_reg ? init_row_reg :
+          ((tp_dop_valid && ext_banks[g]) ? ext_row : wq_head_row);
       assign bank_wdata[g] = init_done_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b0}};
     end
   endgenerate
@@ -417,6 +422,8 @@ module akg_data #(
     end
   end
 
+  // Load the return registers in every cycle
+  // They are read only with dt_ret_valid, so the late fill grant only selects and never enables.
   always @(posedge clk) begin
     if (pipe_ret) begin
       ret_write_reg <= pipe_ret_write;
@@ -428,10 +435,11 @@ module akg_data #(
       ret_slot_reg  <= fill_ret_slot;
       ret_resp_reg  <= fill_ret_resp;
       ret_data_reg  <= fill_ret_data;
-    end else if (grant_cmp) begin
+    end else begin
       ret_write_reg <= 1'b1;
       ret_slot_reg  <= wb_dt_cmp_slot;
       ret_resp_reg  <= {wb_dt_cmp_resp, wb_dt_cmp_resp};
+      ret_data_reg  <= fill_ret_data;
     end
   end
 
@@ -478,11 +486,11 @@ module akg_data #(
     else err_valid_reg <= ue_any || ce_any;
   end
 
+  // Load the code and row in every cycle, because they are read only with dt_err_valid and the
+  // decoders' error flags are late
   always @(posedge clk) begin
-    if (ue_any || ce_any) begin
-      err_code_reg <= ue_any ? `AKG_ERR_DATA_UE : `AKG_ERR_DATA_CE;
-      err_row_reg  <= d2_row_reg;
-    end
+    err_code_reg <= ue_any ? `AKG_ERR_DATA_UE : `AKG_ERR_DATA_CE;
+    err_row_reg  <= d2_row_reg;
   end
 
   assign dt_err_valid = err_valid_reg;
@@ -524,7 +532,6 @@ module akg_data #(
 
   // Encode the merged row at D3
   wire [575:0] merge_row_code;
-  wire rewrite_push;
 
   akg_data_row_enc u_merge_enc_low (
       .data(merge_data_reg[255:0]),
@@ -540,18 +547,18 @@ module akg_data #(
 
   // Drop a rewrite that a newer write to the row would undo, or that finds the queue busy
   wire d0_push;
+  wire rewrite_ok;
 
   assign d0_push = ext_defer || ext_land;
-  assign rewrite_push = merge_valid_reg && merge_rewrite_reg && !d0_push && !wq_check_hit &&
+  assign rewrite_ok = merge_valid_reg && merge_rewrite_reg && !wq_check_hit &&
       (wq_count < WQ_THROTTLE[WQ_W:0]);
 
-  assign wq_push_valid = d0_push || rewrite_push;
+  assign wq_push_valid = d0_push || rewrite_ok;
+  assign wq_push_op = ext_valid && (ext_reads_row || ext_write || ext_fill);
   assign wq_push_defer = d0_push && ext_defer;
   assign wq_push_rewrite = !d0_push;
-  assign wq_push_ready = !d0_push;
   assign wq_push_row = d0_push ? ext_row : merge_row_reg;
   assign wq_push_halves = d0_push ? (ext_fill ? 2'b11 : tp_dop_half) : merge_halves_reg;
-  assign wq_push_data = merge_row_code;
 
   akg_data_wq #(
       .DEPTH (WQ_DEPTH),
@@ -561,9 +568,9 @@ module akg_data #(
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(wq_push_valid),
+      .push_op(wq_push_op),
       .push_defer(wq_push_defer),
       .push_rewrite(wq_push_rewrite),
-      .push_ready(wq_push_ready),
       .push_row(wq_push_row),
       .push_halves(wq_push_halves),
       .push_kind(tp_dop_kind),
@@ -571,7 +578,6 @@ module akg_data #(
       .push_half(tp_dop_half),
       .push_half_full(tp_dop_half_full),
       .push_wbuf(tp_dop_wbuf),
-      .push_data(wq_push_data),
       .tail_idx(wq_tail_idx),
       .count(wq_count),
       .query_row(ext_row),
@@ -581,7 +587,8 @@ module akg_data #(
       .upd_valid(wq_upd_valid),
       .upd_idx(merge_idx_reg),
       .upd_cancel(merge_cancel_reg),
-      .upd_data(merge_row_code),
+      .rewrite_valid(merge_valid_reg && merge_rewrite_reg),
+      .merge_data(merge_row_code),
       .fill_valid(fill_done_valid),
       .fill_idx(fill_done_idx),
       .fill_data(fill_done_data),
@@ -656,10 +663,16 @@ module akg_data #(
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
   assign hold_next = init_done_reg && (throttle || (blocked && (credit_reg == {CREDIT_W{1'b0}})));
 
+  // Prepare both credit values ahead of the late hold decision
+  reg [CREDIT_W-1:0] credit_kept;
+  reg [CREDIT_W-1:0] credit_added;
+
   always @* begin
-    credit_next = credit_reg;
-    if (free_d0 && (credit_next != {CREDIT_W{1'b0}})) credit_next = credit_next - 1'b1;
-    if (hold_next && (credit_next != CREDIT_MAX)) credit_next = credit_next + 1'b1;
+    credit_kept = credit_reg;
+    if (free_d0 && (credit_kept != {CREDIT_W{1'b0}})) credit_kept = credit_kept - 1'b1;
+    credit_added = credit_kept;
+    if (credit_added != CREDIT_MAX) credit_added = credit_added + 1'b1;
+    credit_next = hold_next ? credit_added : credit_kept;
   end
 
   always @(posedge clk) begin

@@ -40,9 +40,10 @@ module akg_data_fill #(
 );
 
   localparam TGT_W = 3;
+  localparam CTRL_W = 3 + 4 + 2 + 1;
   localparam LINE_BYTES = `AKG_LINE_BITS / 8;
 
-  reg [`AKG_LINE_BITS-1:0] line_reg[0:DEPTH-1];
+  wire [`AKG_LINE_BITS-1:0] entry_line[0:DEPTH-1];
   reg land_reg[0:DEPTH-1];
   reg [WQ_W-1:0] land_idx_reg[0:DEPTH-1];
   reg [2:0] ntgt_reg[0:DEPTH-1];
@@ -50,13 +51,16 @@ module akg_data_fill #(
   reg [4*`AKG_SLOT_W-1:0] tgt_slot_reg[0:DEPTH-1];
   reg [1:0] resp_reg[0:DEPTH-1];
 
-  reg [DEPTH_W-1:0] head_reg;
+  reg [DEPTH-1:0] head_sel_reg;
+  reg [DEPTH-1:0] line_sel_reg;
   reg [DEPTH_W-1:0] tail_reg;
-  reg [DEPTH_W:0] count_reg;
+  reg tail_wrap_reg;
+  reg head_wrap_reg;
+  reg [DEPTH_W-1:0] head_index;
+  wire [DEPTH_W:0] count_now;
   reg [3:0] issued_reg;
   reg [3:0] issued_next;
   reg ret_skip_reg[0:DEPTH-1];
-  wire [DEPTH_W-1:0] head_next_idx;
   wire [TGT_W-1:0] ret_index;
   reg [1:0] inflight_reg;
   reg [1:0] inflight_next;
@@ -65,10 +69,15 @@ module akg_data_fill #(
   reg [TGT_W-1:0] ret_ptr_reg;
   reg [TGT_W-1:0] ret_ptr_next;
   reg [1:0] track_reg;
-
-  assign head_next_idx = head_reg + 1'b1;
+  reg done_valid_reg;
+  reg [WQ_W-1:0] done_idx_reg;
+  reg [575:0] done_data_reg;
+  wire [575:0] done_code;
 
   wire head_valid;
+  reg head_valid_reg;
+  wire head_ret_skip;
+  wire last_entry;
   wire [2:0] head_ntgt;
   wire [3:0] head_tgt_write;
   wire [4*`AKG_SLOT_W-1:0] head_tgt_slot;
@@ -87,13 +96,84 @@ module akg_data_fill #(
   reg [`AKG_LINE_BITS-1:0] merged;
   integer b;
 
-  assign head_valid = (count_reg != {(DEPTH_W + 1) {1'b0}});
-  assign head_ntgt = ntgt_reg[head_reg];
-  assign head_tgt_write = tgt_write_reg[head_reg];
-  assign head_tgt_slot = tgt_slot_reg[head_reg];
-  assign head_resp = resp_reg[head_reg];
-  assign head_line = line_reg[head_reg];
-  assign count = count_reg;
+  // Select the head line and data fields through one-hot head pointers
+  // The line select has its own copy of the pointer to keep its fan-out off the control fields.
+  reg [`AKG_LINE_BITS-1:0] head_line_sel;
+  reg head_land_sel;
+  reg [WQ_W-1:0] head_land_idx_sel;
+  reg [4*`AKG_SLOT_W-1:0] head_tgt_slot_sel;
+  integer i;
+
+  always @* begin
+    head_line_sel = {`AKG_LINE_BITS{1'b0}};
+    head_land_sel = 1'b0;
+    head_land_idx_sel = {WQ_W{1'b0}};
+    head_tgt_slot_sel = {(4 * `AKG_SLOT_W) {1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      head_line_sel = head_line_sel | (entry_line[i] & {`AKG_LINE_BITS{line_sel_reg[i]}});
+      head_land_sel = head_land_sel | (land_reg[i] & head_sel_reg[i]);
+      head_land_idx_sel = head_land_idx_sel | (land_idx_reg[i] & {WQ_W{head_sel_reg[i]}});
+      head_tgt_slot_sel = head_tgt_slot_sel |
+          (tgt_slot_reg[i] & {(4 * `AKG_SLOT_W) {head_sel_reg[i]}});
+    end
+  end
+
+  // Select the control fields behind the head
+  wire [ DEPTH-1:0] next_sel;
+  reg  [CTRL_W-1:0] next_ctrl;
+
+  assign next_sel = {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
+
+  always @* begin
+    next_ctrl = {CTRL_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      next_ctrl = next_ctrl |
+          ({ntgt_reg[i], tgt_write_reg[i], resp_reg[i], ret_skip_reg[i]} & {CTRL_W{next_sel[i]}});
+    end
+  end
+
+  // Count entries by pointer difference
+  // The head pointer is one-hot and both pointers carry a wrap bit, so the late pop decision
+  // passes through no adder.
+  always @* begin
+    head_index = {DEPTH_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (head_sel_reg[i]) head_index = head_index | i[DEPTH_W-1:0];
+    end
+  end
+
+  assign count_now  = {tail_wrap_reg, tail_reg} - {head_wrap_reg, head_index};
+  assign last_entry = (count_now == {{DEPTH_W{1'b0}}, 1'b1});
+
+  // Track an empty queue in a register
+  always @(posedge clk) begin
+    if (!rst_n) head_valid_reg <= 1'b0;
+    else head_valid_reg <= cap_valid || (head_valid_reg && !(pop && last_entry));
+  end
+
+  assign head_valid = head_valid_reg;
+
+  // Keep the head's control fields in registers
+  // They are loaded from the entry behind the head when the head pops, or from the capture port
+  // when that entry is written in the same cycle, so the head's control logic starts at registers.
+  // Both candidates are prepared ahead, so the late pop only selects between them.
+  reg  [CTRL_W-1:0] head_ctrl_reg;
+  wire [CTRL_W-1:0] cap_ctrl;
+  wire [CTRL_W-1:0] popped_ctrl;
+  wire [CTRL_W-1:0] kept_ctrl;
+
+  assign cap_ctrl = {cap_ntgt, cap_tgt_write, cap_resp, cap_ret_skip};
+  assign popped_ctrl = last_entry ? cap_ctrl : next_ctrl;
+  assign kept_ctrl = head_valid_reg ? head_ctrl_reg : cap_ctrl;
+
+  always @(posedge clk) begin
+    head_ctrl_reg <= pop ? popped_ctrl : kept_ctrl;
+  end
+
+  assign {head_ntgt, head_tgt_write, head_resp, head_ret_skip} = head_ctrl_reg;
+  assign head_tgt_slot = head_tgt_slot_sel;
+  assign head_line = head_line_sel;
+  assign count = count_now;
 
   // Read write data of the targets in order; an error response merges nothing
   assign head_tgt_valid = {head_ntgt > 3'd3, head_ntgt > 3'd2, head_ntgt > 3'd1, head_ntgt > 3'd0};
@@ -124,22 +204,39 @@ module akg_data_fill #(
 
   // Finish once every write has merged
   assign finish = head_valid && !walking && (inflight_reg == 2'd0) && !done_reg;
-  assign done_valid = finish && land_reg[head_reg];
-  assign done_idx = land_idx_reg[head_reg];
 
+  // Encode the finished line and pass it to the work queue a cycle later
+  // The register keeps the encoders off the work queue's data inputs. The row lands one cycle
+  // later, and later ops to the row are still ordered behind it.
   akg_data_row_enc u_enc_low (
       .data(head_line[255:0]),
-      .row (done_data[287:0])
+      .row (done_code[287:0])
   );
 
   akg_data_row_enc u_enc_high (
       .data(head_line[511:256]),
-      .row (done_data[575:288])
+      .row (done_code[575:288])
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) done_valid_reg <= 1'b0;
+    else done_valid_reg <= finish && head_land_sel;
+  end
+
+  always @(posedge clk) begin
+    if (finish) begin
+      done_idx_reg  <= head_land_idx_sel;
+      done_data_reg <= done_code;
+    end
+  end
+
+  assign done_valid = done_valid_reg;
+  assign done_idx = done_idx_reg;
+  assign done_data = done_data_reg;
 
   // Return one target per granted cycle, starting in the finishing cycle
   assign returning = done_reg || finish;
-  assign ret_index = ret_ptr_reg + {{(TGT_W - 1) {1'b0}}, ret_skip_reg[head_reg]};
+  assign ret_index = ret_ptr_reg + {{(TGT_W - 1) {1'b0}}, head_ret_skip};
   assign ret_req = returning && (ret_index < head_ntgt);
   assign ret_write = head_tgt_write[ret_index[1:0]];
   assign ret_slot = head_tgt_slot[ret_index[1:0]*`AKG_SLOT_W+:`AKG_SLOT_W];
@@ -168,18 +265,23 @@ module akg_data_fill #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg <= {DEPTH_W{1'b0}};
+      head_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      line_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       tail_reg <= {DEPTH_W{1'b0}};
-      count_reg <= {(DEPTH_W + 1) {1'b0}};
+      tail_wrap_reg <= 1'b0;
+      head_wrap_reg <= 1'b0;
       issued_reg <= 4'b0000;
       inflight_reg <= 2'd0;
       done_reg <= 1'b0;
       ret_ptr_reg <= {TGT_W{1'b0}};
       track_reg <= 2'b00;
     end else begin
-      if (pop) head_reg <= head_next_idx;
-      if (cap_valid) tail_reg <= tail_reg + 1'b1;
-      count_reg <= count_reg + {{DEPTH_W{1'b0}}, cap_valid} - {{DEPTH_W{1'b0}}, pop};
+      if (pop) begin
+        head_sel_reg <= {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
+        line_sel_reg <= {line_sel_reg[DEPTH-2:0], line_sel_reg[DEPTH-1]};
+      end
+      if (cap_valid) {tail_wrap_reg, tail_reg} <= {tail_wrap_reg, tail_reg} + 1'b1;
+      if (pop && head_sel_reg[DEPTH-1]) head_wrap_reg <= !head_wrap_reg;
       issued_reg <= issued_next;
       inflight_reg <= inflight_next;
       done_reg <= done_next;
@@ -188,10 +290,9 @@ module akg_data_fill #(
     end
   end
 
-  // Capture descriptors and merge write data
+  // Capture descriptors
   always @(posedge clk) begin
     if (cap_valid) begin
-      line_reg[tail_reg] <= cap_data;
       land_reg[tail_reg] <= cap_land;
       land_idx_reg[tail_reg] <= cap_land_idx;
       ntgt_reg[tail_reg] <= cap_ntgt;
@@ -200,7 +301,22 @@ module akg_data_fill #(
       resp_reg[tail_reg] <= cap_resp;
       ret_skip_reg[tail_reg] <= cap_ret_skip;
     end
-    if (merge) line_reg[head_reg] <= merged;
   end
+
+  // Capture lines and merge write data
+  // Each line is its own register, which keeps the array out of memory inference.
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      reg [`AKG_LINE_BITS-1:0] line_reg;
+
+      always @(posedge clk) begin
+        if (merge && line_sel_reg[e]) line_reg <= merged;
+        else if (cap_valid && (tail_reg == e)) line_reg <= cap_data;
+      end
+
+      assign entry_line[e] = line_reg;
+    end
+  endgenerate
 
 endmodule

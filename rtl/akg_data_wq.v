@@ -11,9 +11,9 @@ module akg_data_wq #(
     input wire rst_n,
 
     input wire push_valid,
+    input wire push_op,
     input wire push_defer,
     input wire push_rewrite,
-    input wire push_ready,
     input wire [ROW_W-1:0] push_row,
     input wire [1:0] push_halves,
     input wire [`AKG_DOP_W-1:0] push_kind,
@@ -21,7 +21,6 @@ module akg_data_wq #(
     input wire [1:0] push_half,
     input wire [1:0] push_half_full,
     input wire [WBUF_W-1:0] push_wbuf,
-    input wire [575:0] push_data,
     output wire [DEPTH_W-1:0] tail_idx,
     output wire [DEPTH_W:0] count,
 
@@ -33,7 +32,8 @@ module akg_data_wq #(
     input wire               upd_valid,
     input wire [DEPTH_W-1:0] upd_idx,
     input wire               upd_cancel,
-    input wire [      575:0] upd_data,
+    input wire               rewrite_valid,
+    input wire [      575:0] merge_data,
     input wire               fill_valid,
     input wire [DEPTH_W-1:0] fill_idx,
     input wire [      575:0] fill_data,
@@ -55,66 +55,139 @@ module akg_data_wq #(
 );
 
   reg [DEPTH-1:0] valid_reg;
-  reg [DEPTH-1:0] valid_next;
   reg [DEPTH-1:0] defer_reg;
-  reg [DEPTH-1:0] defer_next;
   reg [DEPTH-1:0] rewrite_reg;
-  reg [DEPTH-1:0] rewrite_next;
   reg [DEPTH-1:0] ready_reg;
-  reg [DEPTH-1:0] ready_next;
   reg [DEPTH-1:0] cancel_reg;
+  reg [DEPTH-1:0] valid_next;
+  reg [DEPTH-1:0] defer_next;
+  reg [DEPTH-1:0] ready_next;
   reg [DEPTH-1:0] cancel_next;
   reg [ROW_W-1:0] row_reg[0:DEPTH-1];
   reg [1:0] halves_reg[0:DEPTH-1];
+  reg [1:0] halves_next[0:DEPTH-1];
   reg [`AKG_DOP_W-1:0] kind_reg[0:DEPTH-1];
   reg [`AKG_SLOT_W-1:0] slot_reg[0:DEPTH-1];
   reg [1:0] half_reg[0:DEPTH-1];
   reg [1:0] half_full_reg[0:DEPTH-1];
   reg [WBUF_W-1:0] wbuf_reg[0:DEPTH-1];
-  reg [575:0] data_reg[0:DEPTH-1];
-  reg [DEPTH_W-1:0] head_reg;
-  reg [DEPTH_W-1:0] head_next;
-  reg [DEPTH_W-1:0] tail_reg;
-  reg [DEPTH_W-1:0] tail_next;
-  reg [DEPTH_W:0] count_reg;
-  reg [DEPTH_W:0] count_next;
+  wire [575:0] entry_data[0:DEPTH-1];
+  reg head_wrap_reg;
+  reg [DEPTH-1:0] head_sel_reg;
+  reg [DEPTH-1:0] head_sel_next;
+  reg [DEPTH-1:0] data_sel_reg;
+  reg push_reg;
+  reg push_defer_reg;
+  reg push_rewrite_reg;
+  reg [ROW_W-1:0] push_row_reg;
+  reg [1:0] push_halves_reg;
+  wire [DEPTH-1:0] last_sel;
+  wire [DEPTH-1:0] defer_now;
+  wire [DEPTH-1:0] rewrite_now;
+  wire [DEPTH-1:0] ready_now;
+  wire [DEPTH-1:0] cancel_now;
+  reg [ROW_W-1:0] row_now[0:DEPTH-1];
+  reg [1:0] halves_now[0:DEPTH-1];
+  reg tail_wrap_reg;
+  reg [DEPTH-1:0] tail_base_reg;
+  wire tail_wrap;
+  wire [DEPTH-1:0] tail_sel;
+  wire [DEPTH-1:0] valid_now;
+  wire [DEPTH_W-1:0] head_index;
+  wire [DEPTH_W-1:0] tail_index;
+  wire [DEPTH_W:0] count_now;
 
   wire head_cancel;
   wire head_convert;
   wire pop;
+  wire [DEPTH-1:0] tail_open;
+  wire [DEPTH-1:0] upd_sel;
+  wire [DEPTH-1:0] fill_sel;
   reg [DEPTH-1:0] query_match;
   reg [DEPTH-1:0] check_match;
+  reg [ROW_W-1:0] head_row_sel;
+  reg head_valid_reg;
+  reg head_defer_reg;
+  reg head_ready_reg;
+  reg head_cancel_reg;
+  reg head_write_reg;
+  wire [DEPTH-1:0] after_sel;
+  wire [DEPTH-1:0] cancelable_next;
+  reg [DEPTH-1:0] write_kind;
+  reg [1:0] halves_stay;
+  reg [1:0] halves_after;
+  reg [1:0] head_halves_reg;
+  wire [DEPTH-1:0] landable_next;
+  reg [575:0] head_data_sel;
+  reg [`AKG_DOP_W-1:0] head_kind_reg;
+  reg [`AKG_DOP_W-1:0] kind_stay;
+  reg [`AKG_DOP_W-1:0] kind_after;
+  reg [`AKG_SLOT_W-1:0] head_slot_sel;
+  reg [1:0] head_half_reg;
+  reg [1:0] half_stay;
+  reg [1:0] half_after;
+  reg [1:0] head_half_full_reg;
+  reg [1:0] half_full_stay;
+  reg [1:0] half_full_after;
+  reg [WBUF_W-1:0] head_wbuf_sel;
   integer i;
 
-  // Head entry
-  assign head_valid = valid_reg[head_reg];
-  assign head_defer = defer_reg[head_reg];
-  assign head_ready = valid_reg[head_reg] && !defer_reg[head_reg] && ready_reg[head_reg] &&
-      !cancel_reg[head_reg];
-  assign head_idx = head_reg;
-  assign head_row = row_reg[head_reg];
-  assign head_halves = halves_reg[head_reg];
-  assign head_data = data_reg[head_reg];
-  assign head_kind = kind_reg[head_reg];
-  assign head_slot = slot_reg[head_reg];
-  assign head_half = half_reg[head_reg];
-  assign head_half_full = half_full_reg[head_reg];
-  assign head_wbuf = wbuf_reg[head_reg];
-  assign tail_idx = tail_reg;
-  assign count = count_reg;
+  // Encode a one-hot pointer
+  function [DEPTH_W-1:0] sel_index;
+    input [DEPTH-1:0] sel;
+    integer k;
+    begin
+      sel_index = {DEPTH_W{1'b0}};
+      for (k = 0; k < DEPTH; k = k + 1) begin
+        if (sel[k]) sel_index = sel_index | k[DEPTH_W-1:0];
+      end
+    end
+  endfunction
+
+  // Select the head entry
+  // The pointers are one-hot, so the selects are AND-OR trees with no index decode on the bank
+  // enable and write data paths. The wide data select has its own copy of the head pointer to
+  // keep its fan-out off the control fields.
+  always @* begin
+    head_row_sel  = {ROW_W{1'b0}};
+    head_data_sel = {576{1'b0}};
+    head_slot_sel = {`AKG_SLOT_W{1'b0}};
+    head_wbuf_sel = {WBUF_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      head_row_sel  = head_row_sel | (row_reg[i] & {ROW_W{head_sel_reg[i]}});
+      head_data_sel = head_data_sel | (entry_data[i] & {576{data_sel_reg[i]}});
+      head_slot_sel = head_slot_sel | (slot_reg[i] & {`AKG_SLOT_W{head_sel_reg[i]}});
+      head_wbuf_sel = head_wbuf_sel | (wbuf_reg[i] & {WBUF_W{head_sel_reg[i]}});
+    end
+  end
+
+  assign head_valid = head_valid_reg;
+  assign head_defer = head_defer_reg;
+  assign head_ready = head_ready_reg;
+  assign head_idx = head_index;
+  assign head_row = head_row_sel;
+  assign head_halves = head_halves_reg;
+  assign head_data = head_data_sel;
+  assign head_kind = head_kind_reg;
+  assign head_slot = head_slot_sel;
+  assign head_half = head_half_reg;
+  assign head_half_full = head_half_full_reg;
+  assign head_wbuf = head_wbuf_sel;
+  assign tail_idx = tail_index;
+  assign count = count_now;
 
   // Pop a landed, cancelled or reissued head; a reissued write stays as its own land entry
-  assign head_cancel = valid_reg[head_reg] && !defer_reg[head_reg] && cancel_reg[head_reg];
-  assign head_convert = reissue_go && (kind_reg[head_reg] == `AKG_DOP_WRITE);
+  assign head_cancel = head_cancel_reg;
+  assign head_convert = reissue_go && head_write_reg;
   assign pop = land_go || head_cancel || (reissue_go && !head_convert);
 
   // Match rows against pending writes
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      query_match[i] = valid_reg[i] && (row_reg[i] == query_row) &&
-          ((!defer_reg[i] && !rewrite_reg[i]) || (defer_reg[i] && (kind_reg[i] == `AKG_DOP_WRITE)));
-      check_match[i] = valid_reg[i] && (row_reg[i] == check_row) &&
-          (!defer_reg[i] || (kind_reg[i] == `AKG_DOP_WRITE));
+      query_match[i] = valid_now[i] && (row_now[i] == query_row) &&
+          ((!defer_now[i] && !rewrite_now[i]) || (defer_now[i] && (kind_reg[i] == `AKG_DOP_WRITE)));
+      check_match[i] = valid_now[i] && (row_now[i] == check_row) &&
+          (!defer_now[i] || (kind_reg[i] == `AKG_DOP_WRITE));
     end
   end
 
@@ -122,43 +195,68 @@ module akg_data_wq #(
   assign check_hit = |check_match;
 
   // Update entry state
+  // The entry pushed in the last cycle takes its state from the push registers. It sees no other
+  // change in this cycle, because its land, update, fill and reissue all come later.
   always @* begin
-    valid_next = valid_reg;
-    defer_next = defer_reg;
-    rewrite_next = rewrite_reg;
-    ready_next = ready_reg;
-    cancel_next = cancel_reg;
-    head_next = head_reg;
-    tail_next = tail_reg;
-    count_next = count_reg;
+    valid_next  = valid_now;
+    defer_next  = defer_now;
+    ready_next  = ready_now;
+    cancel_next = cancel_now;
 
-    if (upd_valid) begin
-      ready_next[upd_idx]  = 1'b1;
-      cancel_next[upd_idx] = upd_cancel;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (upd_sel[i]) begin
+        ready_next[i]  = 1'b1;
+        cancel_next[i] = upd_cancel;
+      end
+      if (fill_sel[i]) ready_next[i] = 1'b1;
+
+      if (head_convert && head_sel_reg[i]) begin
+        defer_next[i]  = 1'b0;
+        ready_next[i]  = 1'b0;
+        cancel_next[i] = 1'b0;
+      end
+
+      if (pop && head_sel_reg[i]) valid_next[i] = 1'b0;
     end
-    if (fill_valid) ready_next[fill_idx] = 1'b1;
+  end
 
-    if (head_convert) begin
-      defer_next[head_reg]  = 1'b0;
-      ready_next[head_reg]  = 1'b0;
-      cancel_next[head_reg] = 1'b0;
+  // Apply a push a cycle late
+  // The late push decision and the values that depend on it only load the push registers. The
+  // tail advances and the pushed entry takes its state from them in the next cycle, so the
+  // decision drives no per-entry logic. A pushed rewrite is ready at once, and any other pushed
+  // entry waits for its data.
+  assign tail_sel = push_reg ? {tail_base_reg[DEPTH-2:0], tail_base_reg[DEPTH-1]} : tail_base_reg;
+  assign tail_wrap = tail_wrap_reg ^ (push_reg && tail_base_reg[DEPTH-1]);
+  assign last_sel = tail_base_reg & {DEPTH{push_reg}};
+  assign valid_now = valid_reg | last_sel;
+  assign defer_now = (defer_reg & ~last_sel) | (last_sel & {DEPTH{push_defer_reg}});
+  assign rewrite_now = (rewrite_reg & ~last_sel) | (last_sel & {DEPTH{push_rewrite_reg}});
+  assign ready_now = (ready_reg & ~last_sel) | (last_sel & {DEPTH{push_rewrite_reg}});
+  assign cancel_now = cancel_reg & ~last_sel;
+
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      row_now[i] = last_sel[i] ? push_row_reg : row_reg[i];
+      halves_now[i] = last_sel[i] ? push_halves_reg : halves_reg[i];
     end
+  end
 
-    if (pop) begin
-      valid_next[head_reg] = 1'b0;
-      head_next = head_reg + 1'b1;
-    end
+  always @(posedge clk) begin
+    push_defer_reg <= push_defer;
+    push_rewrite_reg <= push_rewrite;
+    push_row_reg <= push_row;
+    push_halves_reg <= push_halves;
+  end
 
-    if (push_valid) begin
-      valid_next[tail_reg] = 1'b1;
-      defer_next[tail_reg] = push_defer;
-      rewrite_next[tail_reg] = push_rewrite;
-      ready_next[tail_reg] = push_ready;
-      cancel_next[tail_reg] = 1'b0;
-      tail_next = tail_reg + 1'b1;
-    end
+  // Advance the pointers
+  // The pointers rotate and carry a wrap bit, and the count is their difference, so neither the
+  // late push nor the pop decision passes through an adder.
+  assign head_index = sel_index(head_sel_reg);
+  assign tail_index = sel_index(tail_sel);
+  assign count_now  = {tail_wrap, tail_index} - {head_wrap_reg, head_index};
 
-    count_next = count_reg + {{DEPTH_W{1'b0}}, push_valid} - {{DEPTH_W{1'b0}}, pop};
+  always @* begin
+    head_sel_next = pop ? {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]} : head_sel_reg;
   end
 
   always @(posedge clk) begin
@@ -168,36 +266,136 @@ module akg_data_wq #(
       rewrite_reg <= {DEPTH{1'b0}};
       ready_reg <= {DEPTH{1'b0}};
       cancel_reg <= {DEPTH{1'b0}};
-      head_reg <= {DEPTH_W{1'b0}};
-      tail_reg <= {DEPTH_W{1'b0}};
-      count_reg <= {(DEPTH_W + 1) {1'b0}};
+      head_wrap_reg <= 1'b0;
+      head_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      data_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      push_reg <= 1'b0;
+      tail_wrap_reg <= 1'b0;
+      tail_base_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
     end else begin
-      valid_reg <= valid_next;
-      defer_reg <= defer_next;
-      rewrite_reg <= rewrite_next;
-      ready_reg <= ready_next;
-      cancel_reg <= cancel_next;
-      head_reg <= head_next;
-      tail_reg <= tail_next;
-      count_reg <= count_next;
+      valid_reg   <= valid_next;
+      defer_reg   <= defer_next;
+      rewrite_reg <= rewrite_now;
+      ready_reg   <= ready_next;
+      cancel_reg  <= cancel_next;
+      if (pop && head_sel_reg[DEPTH-1]) head_wrap_reg <= !head_wrap_reg;
+      head_sel_reg <= head_sel_next;
+      data_sel_reg <= head_sel_next;
+      push_reg <= push_valid;
+      tail_wrap_reg <= tail_wrap;
+      tail_base_reg <= tail_sel;
     end
   end
 
-  // Store entry fields and data
-  always @(posedge clk) begin
-    if (push_valid) begin
-      row_reg[tail_reg] <= push_row;
-      halves_reg[tail_reg] <= push_halves;
-      kind_reg[tail_reg] <= push_kind;
-      slot_reg[tail_reg] <= push_slot;
-      half_reg[tail_reg] <= push_half;
-      half_full_reg[tail_reg] <= push_half_full;
-      wbuf_reg[tail_reg] <= push_wbuf;
-      data_reg[tail_reg] <= push_data;
+  // Store entry fields
+  // The op fields are written into the free tail entry before the push is decided. A rewrite
+  // entry uses only its row and halves, so op fields left by an op that was not pushed do no harm.
+  assign tail_open = tail_sel & ~valid_now;
+
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      halves_next[i] = halves_now[i];
+      if (head_convert && head_sel_reg[i]) halves_next[i] = head_half_reg;
     end
-    if (head_convert) halves_reg[head_reg] <= half_reg[head_reg];
-    if (upd_valid) data_reg[upd_idx] <= upd_data;
-    if (fill_valid) data_reg[fill_idx] <= fill_data;
   end
+
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (last_sel[i]) row_reg[i] <= push_row_reg;
+      halves_reg[i] <= halves_next[i];
+      if (push_op && tail_open[i]) begin
+        kind_reg[i] <= push_kind;
+        slot_reg[i] <= push_slot;
+        half_reg[i] <= push_half;
+        half_full_reg[i] <= push_half_full;
+        wbuf_reg[i] <= push_wbuf;
+      end
+    end
+  end
+
+  // Look ahead at the next head
+  // The head's flags and op fields are registered from the next state of the entry that will be
+  // the head, with both candidates prepared so that the late pop only selects. The control paths
+  // to the bank enables and the pop then start at registers. An entry pushed in this cycle is
+  // left out, so an op pushed into an empty queue is seen at the head a cycle later than it could
+  // be. The popped head needs no clear, because a pop selects the entry behind it.
+  assign after_sel = {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
+  assign landable_next = valid_now & ~defer_next & ready_next & ~cancel_next;
+  assign cancelable_next = valid_now & ~defer_next & cancel_next;
+
+  always @* begin
+    halves_stay = 2'b00;
+    halves_after = 2'b00;
+    kind_stay = {`AKG_DOP_W{1'b0}};
+    kind_after = {`AKG_DOP_W{1'b0}};
+    half_stay = 2'b00;
+    half_after = 2'b00;
+    half_full_stay = 2'b00;
+    half_full_after = 2'b00;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      write_kind[i] = (kind_reg[i] == `AKG_DOP_WRITE);
+      halves_stay = halves_stay | (halves_next[i] & {2{head_sel_reg[i]}});
+      halves_after = halves_after | (halves_next[i] & {2{after_sel[i]}});
+      kind_stay = kind_stay | (kind_reg[i] & {`AKG_DOP_W{head_sel_reg[i]}});
+      kind_after = kind_after | (kind_reg[i] & {`AKG_DOP_W{after_sel[i]}});
+      half_stay = half_stay | (half_reg[i] & {2{head_sel_reg[i]}});
+      half_after = half_after | (half_reg[i] & {2{after_sel[i]}});
+      half_full_stay = half_full_stay | (half_full_reg[i] & {2{head_sel_reg[i]}});
+      half_full_after = half_full_after | (half_full_reg[i] & {2{after_sel[i]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg  <= 1'b0;
+      head_defer_reg  <= 1'b0;
+      head_ready_reg  <= 1'b0;
+      head_cancel_reg <= 1'b0;
+      head_write_reg  <= 1'b0;
+    end else if (pop) begin
+      head_valid_reg  <= |(valid_now & after_sel);
+      head_defer_reg  <= |(defer_next & after_sel);
+      head_ready_reg  <= |(landable_next & after_sel);
+      head_cancel_reg <= |(cancelable_next & after_sel);
+      head_write_reg  <= |(write_kind & after_sel);
+    end else begin
+      head_valid_reg  <= |(valid_now & head_sel_reg);
+      head_defer_reg  <= |(defer_next & head_sel_reg);
+      head_ready_reg  <= |(landable_next & head_sel_reg);
+      head_cancel_reg <= |(cancelable_next & head_sel_reg);
+      head_write_reg  <= |(write_kind & head_sel_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    head_halves_reg <= pop ? halves_after : halves_stay;
+    head_kind_reg <= pop ? kind_after : kind_stay;
+    head_half_reg <= pop ? half_after : half_stay;
+    head_half_full_reg <= pop ? half_full_after : half_full_stay;
+  end
+
+  // Store entry data
+  // Each entry is its own register, because the array is too large to be inferred as a memory
+  // outside the RAM wrappers. A rewrite candidate writes its row code into the free tail entry
+  // whether or not it is pushed, which keeps the late push decision off the data enables. An op
+  // pushed at the tail in that cycle gets its data later by a merge update or a fill.
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      reg  [575:0] data_reg;
+      wire         merge_write;
+
+      assign upd_sel[e]  = upd_valid && (upd_idx == e);
+      assign fill_sel[e] = fill_valid && (fill_idx == e);
+      assign merge_write = (rewrite_valid && tail_open[e]) || upd_sel[e];
+
+      always @(posedge clk) begin
+        if (fill_sel[e]) data_reg <= fill_data;
+        else if (merge_write) data_reg <= merge_data;
+      end
+
+      assign entry_data[e] = data_reg;
+    end
+  endgenerate
 
 endmodule
