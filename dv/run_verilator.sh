@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Verilator test runner
 # Usage: run_verilator.sh LIST OUTDIR
-# LIST lines: kind name build seed; kind is unit or top. Each testbench is built once per build.
+# LIST lines: [kind] name build seed [flags]; kind is unit or top (top when left out). Each
+# testbench is built once per build.
 set -u
 list=$1
 out=$2
@@ -41,11 +42,23 @@ build() {
 
 passed=0
 failed=0
+known_failed=0
 unknown_failed=0
+start_all=$(date +%s)
 
 # Run each listed test
 while read -r kind name build seed rest; do
   [[ -z "${kind:-}" || "$kind" == \#* ]] && continue
+  if [[ "$kind" != unit && "$kind" != top ]]; then
+    seed=$build
+    build=$name
+    name=$kind
+    kind=top
+  fi
+  if [[ -z "${params[$build]:-}" || ! "${seed:-}" =~ ^[0-9]+$ ]]; then
+    echo "unparsed test line: $kind $name $build ${seed:-}"
+    exit 2
+  fi
   tag="${kind}_${name}_${build}_${seed}"
   log="$out/$tag.log"
   echo "run $tag"
@@ -65,7 +78,8 @@ while read -r kind name build seed rest; do
     echo "  pass ($took s) $summary"
   else
     failed=$((failed + 1))
-    if [[ -f "$known" ]] && grep -qE "^verilator[[:space:]]+${kind}[[:space:]]+${name}[[:space:]]+${build}([[:space:]]|$)" "$known"; then
+    if [[ -f "$known" ]] && grep -qE "^${kind}[[:space:]]+${name}[[:space:]]+${build}([[:space:]]|$)" "$known"; then
+      known_failed=$((known_failed + 1))
       echo "  FAIL, known issue ($took s, exit $rc) ${summary:-no summary line}"
     else
       unknown_failed=$((unknown_failed + 1))
@@ -75,5 +89,6 @@ while read -r kind name build seed rest; do
   fi
 done <"$list"
 
-echo "$passed passed, $failed failed"
+echo "known failures: $known_failed (listed in the README's known issues)"
+echo "$passed passed, $failed failed in $(( $(date +%s) - start_all )) s"
 [[ $unknown_failed -eq 0 ]]

@@ -255,11 +255,13 @@ module akg_inv_chk #(
   generate
     for (e = 0; e < MSHRS; e = e + 1) begin : g_mshr
       reg waiting;
+      reg waited;
       reg [MSHR_W:0] grants;
       wire answered = (wb_ms_r_valid && wb_ms_r_last && wb_ms_r_idx == e && ms_fetch[e]) ||
           (tp_ms_alloc_valid && tp_ms_alloc_idx == e && !tp_ms_alloc_fetch);
 
       always_ff @(posedge clk) begin
+        waited <= rst_n && waiting;
         if (!rst_n) begin
           waiting <= 1'b0;
           grants  <= '0;
@@ -275,17 +277,19 @@ module akg_inv_chk #(
       a_fill_order :
       assert property (waiting |-> grants < MSHRS);
       a_fill_busy :
-      assert property (waiting && $past(waiting) |-> ms_fill_valid);
+      assert property (waiting && waited |-> ms_fill_valid);
       a_free_at_commit :
       assert property ($fell(ms_valid[e]) |-> $past(tp_fill_cmt_valid && tp_fill_cmt_idx == e));
     end
 
     for (e = 0; e < WBUFS; e = e + 1) begin : g_wbuf
       reg waiting;
+      reg waited;
       reg [WBUF_W:0] others;
       wire aw_take = m_axi_awvalid && m_axi_awready;
 
       always_ff @(posedge clk) begin
+        waited <= rst_n && waiting;
         if (!rst_n) begin
           waiting <= 1'b0;
           others  <= '0;
@@ -301,7 +305,7 @@ module akg_inv_chk #(
       a_aw_order :
       assert property (waiting |-> others < WBUFS);
       a_aw_busy :
-      assert property (waiting && $past(waiting) |-> m_axi_awvalid);
+      assert property (waiting && waited |-> m_axi_awvalid);
     end
   endgenerate
 

@@ -140,7 +140,7 @@ run_test() {
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [[ $rc -eq 0 && "$summary" == *" 0 failed" && -s $dat ]]; then
     status=pass
-  elif [[ -f $known ]] && grep -qE "^verilator[[:space:]]+$kind[[:space:]]+$name[[:space:]]+$build([[:space:]]|$)" "$known"; then
+  elif [[ -f $known ]] && grep -qE "^$kind[[:space:]]+$name[[:space:]]+$build([[:space:]]|$)" "$known"; then
     status=known
   else
     status=fail

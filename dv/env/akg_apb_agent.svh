@@ -12,6 +12,9 @@ class akg_apb_driver;
     this.vif = vif;
   endfunction
 
+  // Set the pins and the clocking block's copies alike. Verilator drives a clocking output only
+  // when its copy changes, and the copy starts from the random initial value of the pin, so a
+  // first PSEL of 1 could otherwise be dropped.
   task init();
     vif.psel = 0;
     vif.penable = 0;
@@ -20,6 +23,13 @@ class akg_apb_driver;
     vif.pwdata = 0;
     vif.pstrb = 0;
     vif.pprot = 0;
+    vif.drv_cb.psel <= 0;
+    vif.drv_cb.penable <= 0;
+    vif.drv_cb.pwrite <= 0;
+    vif.drv_cb.paddr <= 0;
+    vif.drv_cb.pwdata <= 0;
+    vif.drv_cb.pstrb <= 0;
+    vif.drv_cb.pprot <= 0;
   endtask
 
   task write(bit [11:0] addr, bit [31:0] data, output bit slverr, input bit [3:0] strb = 4'hf);

@@ -19,7 +19,10 @@ class akg_axi_driver;
   akg_axi_burst w_queue[$];
   akg_axi_burst read_open[$];
   akg_axi_burst write_open[$];
-  bit hold = 0;
+  bit hold = 1;
+
+  // First cycle whose edge may drive a request, set by a reset so that requests meet the release
+  longint unsigned start_cycle = 0;
   int unsigned sent_reads = 0;
   int unsigned sent_writes = 0;
 
@@ -77,6 +80,7 @@ class akg_axi_driver;
   endtask
 
   task run();
+    // Set the clocking block's copies with the pins, as the APB driver does
     vif.arvalid = 0;
     vif.awvalid = 0;
     vif.wvalid = 0;
@@ -84,6 +88,13 @@ class akg_axi_driver;
     vif.bready = 0;
     vif.awlock = 0;
     vif.arlock = 0;
+    vif.drv_cb.arvalid <= 0;
+    vif.drv_cb.awvalid <= 0;
+    vif.drv_cb.wvalid <= 0;
+    vif.drv_cb.rready <= 0;
+    vif.drv_cb.bready <= 0;
+    vif.drv_cb.awlock <= 0;
+    vif.drv_cb.arlock <= 0;
     fork
       ar_loop();
       aw_loop();
@@ -93,6 +104,11 @@ class akg_axi_driver;
     join_none
   endtask
 
+  // Keep every channel quiet in a reset, up to the edge before the release
+  local function bit stopped();
+    return hold || vif.drv_cb.cycle < start_cycle;
+  endfunction
+
   local function bit roll(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
@@ -101,7 +117,7 @@ class akg_axi_driver;
     akg_axi_burst current;
     forever begin
       @(vif.drv_cb);
-      if (!vif.drv_cb.rst_n || hold) begin
+      if (stopped()) begin
         current = null;
         vif.drv_cb.arvalid <= 0;
         continue;
@@ -137,7 +153,7 @@ class akg_axi_driver;
     akg_axi_burst current;
     forever begin
       @(vif.drv_cb);
-      if (!vif.drv_cb.rst_n || hold) begin
+      if (stopped()) begin
         current = null;
         vif.drv_cb.awvalid <= 0;
         continue;
@@ -176,7 +192,7 @@ class akg_axi_driver;
     bit driving;
     forever begin
       @(vif.drv_cb);
-      if (!vif.drv_cb.rst_n || hold) begin
+      if (stopped()) begin
         current = null;
         driving = 0;
         vif.drv_cb.wvalid <= 0;
@@ -212,7 +228,7 @@ class akg_axi_driver;
     bit ready;
     forever begin
       @(vif.drv_cb);
-      if (!vif.drv_cb.rst_n || hold) begin
+      if (stopped()) begin
         ready = 0;
         vif.drv_cb.rready <= 0;
         continue;
@@ -241,7 +257,7 @@ class akg_axi_driver;
     bit ready;
     forever begin
       @(vif.drv_cb);
-      if (!vif.drv_cb.rst_n || hold) begin
+      if (stopped()) begin
         ready = 0;
         vif.drv_cb.bready <= 0;
         continue;

@@ -18,7 +18,7 @@ class akg_env;
 
   longint unsigned init_cycles;
 
-  // Cycle count sampled at the first edge that sees rst_n high after the last reset
+  // Cycle count sampled at the release edge, the first edge that sees rst_n high after the last reset
   longint unsigned release_cycle;
 
   // Initialization walk of the build, in cycles after reset
@@ -52,7 +52,9 @@ class akg_env;
     apb_monitor.run();
   endtask
 
-  // Hold reset for the given cycles and drop everything in flight
+  // Hold reset for the given cycles and drop everything in flight. The task returns one edge
+  // before rst_n is driven high, so that a caller's requests and APB transfer are driven in the
+  // same cycle as the release and are sampled at the release edge.
   task reset(int unsigned cycles = 8);
     axi.hold = 1;
     sys.cb.rst_n <= 0;
@@ -64,11 +66,19 @@ class akg_env;
     repeat (2) @(sys.cb);
     axi.flush();
     monitor.flush();
-    repeat (cycles) @(sys.cb);
+    repeat (cycles > 1 ? cycles - 1 : 0) @(sys.cb);
     scoreboard.resync();
-    sys.cb.rst_n <= 1;
-    release_cycle = sys.cb.cycle + 1;
+
+    // Release at the next edge and let the driver present requests from that edge
+    release_cycle = sys.cb.cycle + 2;
+    axi.start_cycle = release_cycle - 1;
     axi.hold = 0;
+    fork
+      begin
+        @(sys.cb);
+        sys.cb.rst_n <= 1;
+      end
+    join_none
   endtask
 
   // Wait until the slice takes requests, which it does not before its arrays are initialized

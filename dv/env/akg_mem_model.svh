@@ -151,6 +151,7 @@ class akg_mem_model;
     vif.wready = 0;
     vif.rvalid = 0;
     vif.bvalid = 0;
+    reset_state();
     forever begin
       @(vif.mem_cb);
       now = vif.mem_cb.cycle;

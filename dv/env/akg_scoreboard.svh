@@ -273,7 +273,28 @@ class akg_scoreboard extends akg_axi_listener;
     return mask;
   endfunction
 
-  local function akg_line_t apply_opening(akg_line_t value, akg_axi_burst w, bit [33:0] line, bit [63:0] mask);
+  // Return the bytes of the closing line operation of such a write, the one after the wrap, or zero
+  local function bit [63:0] closing_bytes(akg_axi_burst w, bit [33:0] line);
+    bit [63:0] mask;
+    bit [39:0] a;
+    int unsigned low;
+    int unsigned high;
+    bit left;
+    if (opening_bytes(w, line) == 0) return 0;
+    mask = 0;
+    left = 0;
+    for (int unsigned i = 0; i < w.beats(); i++) begin
+      a = w.beat_addr(i);
+      if (a[39:6] != line) left = 1;
+      else if (left) begin
+        w.lanes(i, low, high);
+        for (int unsigned k = low; k <= high; k++) if (w.wstrb[i][k]) mask[{a[5], 5'(k)}] = 1;
+      end
+    end
+    return mask;
+  endfunction
+
+  local function akg_line_t apply_bytes(akg_line_t value, akg_axi_burst w, bit [33:0] line, bit [63:0] mask);
     for (int k = 0; k < 64; k++) begin
       if (mask[k] && w.wbyte.exists({line, 6'(k)})) begin
         value.data[k*8+:8] = w.wbyte[{line, 6'(k)}];
@@ -325,16 +346,21 @@ class akg_scoreboard extends akg_axi_listener;
   endfunction
 
   // Add the images in which an optional write did or did not take effect. A WRAP write that
-  // visits its start line twice may also be seen between its two operations on that line.
+  // visits its start line twice may also be seen between its two operations on that line. Unless
+  // it is known to have been answered OKAY, it may also hold only its closing operation there,
+  // because the fetch for the opening one can fail while the closing one hits or fetches again.
   local function void maybe_effect(ref akg_line_t list[$], input akg_axi_burst w, bit [33:0] line,
                                    ref akg_axi_burst partners[$]);
     akg_line_t result[$];
     akg_line_t value;
     bit [63:0] opening;
+    bit [63:0] closing;
     result = list;
     opening = opening_bytes(w, line);
+    closing = w.resolved && w.bresp == RESP_OKAY && !w.uncertain ? 64'd0 : closing_bytes(w, line);
     foreach (list[i]) begin
-      if (opening != 0) add_image(result, apply_opening(list[i], w, line, opening));
+      if (opening != 0) add_image(result, apply_bytes(list[i], w, line, opening));
+      if (closing != 0) add_image(result, apply_bytes(list[i], w, line, closing));
       value = apply(list[i], w, line);
       add_image(result, value);
       foreach (partners[p]) begin

@@ -149,27 +149,26 @@ class akg_test;
     env.axi.wait_done(b, 50000);
   endtask
 
-  // Make one APB transfer whose setup phase is the first cycle after the last reset, and check
-  // that PREADY comes in the next cycle
+  // Make one APB transfer whose setup phase is sampled at the release edge, and check that PREADY
+  // comes at the next edge. Call it straight after env.reset().
   task apb_first_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr);
-    while (env.apb.vif.drv_cb.cycle + 1 < env.release_cycle) @(env.apb.vif.drv_cb);
     if (write) env.apb.write(addr, wdata, slverr);
     else env.apb.read(addr, rdata, slverr);
-    if (env.apb.setup_cycle == env.release_cycle + 1 && env.apb.done_cycle == env.release_cycle + 2) akg_report::pass();
+    if (env.apb.setup_cycle == env.release_cycle && env.apb.done_cycle == env.release_cycle + 1) akg_report::pass();
     else
-      akg_report::fail($sformatf("APB %s of %03h after reset: setup %0d and PREADY %0d cycles after release, expected 1 and 2",
+      akg_report::fail($sformatf("APB %s of %03h after reset: setup %0d and PREADY %0d cycles after release, expected 0 and 1",
                                  write ? "write" : "read", addr, env.apb.setup_cycle - env.release_cycle,
                                  env.apb.done_cycle - env.release_cycle));
   endtask
 
   // Check that a request was presented in the first cycle after reset and taken only after the walk
   function void check_after_reset(akg_axi_burst b, string what);
-    if (b.present_cycle != env.release_cycle + 1)
-      akg_report::fail($sformatf("%s: %s presented %0d cycles after release, expected 1", what, b.describe(),
-                                 b.present_cycle - env.release_cycle));
-    else if (b.write && b.data_present_cycle != env.release_cycle + 1)
-      akg_report::fail($sformatf("%s: first W beat of %s presented %0d cycles after release, expected 1", what,
-                                 b.describe(), b.data_present_cycle - env.release_cycle));
+    if (b.present_cycle != env.release_cycle)
+      akg_report::fail($sformatf("%s: %s presented %0d cycles after release, expected at the release edge", what,
+                                 b.describe(), b.present_cycle - env.release_cycle));
+    else if (b.write && b.data_present_cycle != env.release_cycle)
+      akg_report::fail($sformatf("%s: first W beat of %s presented %0d cycles after release, expected at the release edge",
+                                 what, b.describe(), b.data_present_cycle - env.release_cycle));
     else if (!b.done)
       akg_report::fail($sformatf("%s: %s presented after reset never completed", what, b.describe()));
     else if (b.addr_cycle < env.release_cycle + env.init_walk)

@@ -328,14 +328,20 @@ class akg_test_first_access extends akg_test;
   virtual task body();
     bit [39:0] addr = 40'h00_0300_0000;
     akg_axi_burst first[$];
+    bit [31:0] status;
+    bit slverr;
     for (int round = 0; round < 3; round++) begin
-      // Present a write and reads in the first cycle after reset ends
+      // Present a write, reads and a STATUS read in the first cycle after reset
       env.reset(4);
       first.delete();
       first.push_back(line_op(1, addr));
       first.push_back(line_op(0, addr + 40'd128));
       first.push_back(line_op(0, addr + 40'd64));
       foreach (first[i]) send(first[i]);
+      apb_first_access(0, AKG_SLC_STATUS_OFFSET, 0, status, slverr);
+      if (!slverr && status == 0) akg_report::pass();
+      else akg_report::fail($sformatf("first_access: STATUS read %08h%s in the first cycle after reset, expected 0", status,
+                                      slverr ? " with PSLVERR" : ""));
       check_init(env.release_cycle);
       env.drain();
       check_after_reset(first[0], "first_access");

@@ -2,26 +2,62 @@
 
 localparam int AKG_RAM_MAX_W = 576;
 
-// Handle on one behavioral RAM model, registered by the probe bound into it
-virtual class akg_ram_access;
+// Handle on one behavioral RAM model. The probe bound into the model serves every access from its
+// own process, because class code in a bound module cannot tell the instances of one module apart
+// under Verilator.
+class akg_ram_access;
   string path;
   int unsigned depth;
   int unsigned width;
+
+  // Access handed to the probe
+  bit flip;
+  int unsigned row;
+  int unsigned index;
+  bit [AKG_RAM_MAX_W-1:0] data;
+  bit served;
+  event request;
 
   static akg_ram_access models[string];
 
   function new(string path, int unsigned depth, int unsigned width);
     string suffix;
     suffix = ".u_test_probe";
-    if (path.len() > suffix.len() && path.substr(path.len() - suffix.len(), path.len() - 1) == suffix)
-      path = path.substr(0, path.len() - suffix.len() - 1);
+
+    // Cut the probe's own scope off the path
+    for (int i = 0; i + suffix.len() <= path.len(); i++) begin
+      if (path.substr(i, i + suffix.len() - 1) == suffix) begin
+        path = path.substr(0, i - 1);
+        break;
+      end
+    end
     this.path = path;
     this.depth = depth;
     this.width = width;
   endfunction
 
-  pure virtual task flip_bit(int unsigned row, int unsigned index);
-  pure virtual function bit [AKG_RAM_MAX_W-1:0] peek(int unsigned row);
+  task flip_bit(int unsigned row, int unsigned index);
+    serve(1, row, index);
+  endtask
+
+  task peek(int unsigned row, output bit [AKG_RAM_MAX_W-1:0] value);
+    serve(0, row, 0);
+    value = data;
+  endtask
+
+  // Hand one access to the probe and wait until it is done, in the same time step
+  local task serve(bit flip, int unsigned row, int unsigned index);
+    if (row >= depth || (flip && index >= width)) begin
+      akg_report::fail($sformatf("RAM %s has no row %0d bit %0d", path, row, index));
+      return;
+    end
+    this.flip = flip;
+    this.row = row;
+    this.index = index;
+    served = 0;
+    ->request;
+    wait (served);
+  endtask
 
   static function void register(akg_ram_access model);
     models[model.path] = model;
@@ -154,36 +190,39 @@ class akg_error_test extends akg_directed_test;
       foreach (bits[i]) model.flip_bit(set * env.ways + way, bits[i]);
   endtask
 
-  // Find the row and bit offset at which a RAM holds a half-line, or return -1
-  function int find_half_line(akg_ram_access model, bit [255:0] value, output int unsigned offset);
+  // Find the row and bit offset at which a RAM holds a half-line, or give row -1
+  task find_half_line(akg_ram_access model, bit [255:0] value, output int found, output int unsigned offset);
     bit [AKG_RAM_MAX_W-1:0] row;
+    found = -1;
     offset = 0;
     for (int unsigned r = 0; r < model.depth; r++) begin
-      row = model.peek(r);
+      model.peek(r, row);
       for (int unsigned o = 0; o + 256 <= model.width && o < 512; o += 256) begin
         if (row[o+:256] == value) begin
+          found = int'(r);
           offset = o;
-          return int'(r);
+          return;
         end
       end
     end
-    return -1;
-  endfunction
+  endtask
 
   // Flip one bit of a half-line where a buffer RAM holds it
   task flip_in_buffer(string below_slice, bit [255:0] value, int unsigned index, string what);
     akg_ram_access model;
     int row;
+    int again;
     int unsigned offset;
     model = ram(below_slice);
     if (model == null) return;
-    row = find_half_line(model, value, offset);
+    find_half_line(model, value, row, offset);
     if (row < 0) begin
       akg_report::fail($sformatf("%s: %s data not found in %s", name, what, below_slice));
       return;
     end
     model.flip_bit(row, offset + index);
-    if (find_half_line(model, value, offset) == row)
+    find_half_line(model, value, again, offset);
+    if (again == row)
       akg_report::fail($sformatf("%s: flip in %s row %0d had no effect", name, below_slice, row));
     akg_report::info($sformatf("%s: %s, bit %0d of row %0d flipped in %s", name, what, offset + index, row,
                                below_slice));
@@ -201,6 +240,7 @@ class akg_test_flip_data_single extends akg_error_test;
     int unsigned sets[$];
     bit [39:0] lines[$];
     bit [AKG_RAM_MAX_W-1:0] original[2][int unsigned];
+    bit [AKG_RAM_MAX_W-1:0] row;
     akg_ram_access banks[2];
     int unsigned bits[$];
     int unsigned set;
@@ -226,8 +266,10 @@ class akg_test_flip_data_single extends akg_error_test;
     // Flip one bit in each word of every way's rows
     foreach (sets[s]) begin
       for (int unsigned way = 0; way < env.ways; way++)
-        for (int b = 0; b < 2; b++)
-          original[b][sets[s]*env.ways+way] = banks[b].peek(sets[s] * env.ways + way);
+        for (int b = 0; b < 2; b++) begin
+          banks[b].peek(sets[s] * env.ways + way, row);
+          original[b][sets[s]*env.ways+way] = row;
+        end
       for (int b = 0; b < 2; b++) begin
         bits.delete();
         for (int word = 0; word < 4; word++) bits.push_back(72 * word + $urandom_range(71));
@@ -244,8 +286,10 @@ class akg_test_flip_data_single extends akg_error_test;
     foreach (sets[s]) begin
       for (int b = 0; b < 2; b++) begin
         restored = 0;
-        for (int unsigned way = 0; way < env.ways; way++)
-          if (banks[b].peek(sets[s] * env.ways + way) == original[b][sets[s]*env.ways+way]) restored++;
+        for (int unsigned way = 0; way < env.ways; way++) begin
+          banks[b].peek(sets[s] * env.ways + way, row);
+          if (row == original[b][sets[s]*env.ways+way]) restored++;
+        end
         expect_true(restored == groups, $sformatf("%s: set %0d bank %0d has %0d rows rewritten, expected %0d",
                                                   name, sets[s], b, restored, groups));
       end
@@ -337,6 +381,9 @@ class akg_test_flip_data_double extends akg_error_test;
     expect_true(b.done && b.rresp.size() == 2 && b.rresp[bank] == RESP_SLVERR && b.rresp[1-bank] == RESP_OKAY,
                 $sformatf("%s: line read of %010h answered %p, expected SLVERR on beat %0d only", name, dirty,
                           b.rresp, bank));
+
+    // Let the monitor hand the read to the scoreboard before the mark is dropped
+    idle(1);
     env.scoreboard.uncorrectable.delete(dirty[39:6]);
 
     // Evict it and expect a poisoned write-back
@@ -385,7 +432,8 @@ class akg_test_flip_tag_one_copy extends akg_error_test;
 
     // Flip one or two bits of copy 0 in every way
     for (int unsigned way = 0; way < env.ways; way++) begin
-      original.push_back(tags[way].peek(set));
+      tags[way].peek(set, after);
+      original.push_back(after);
       first = $urandom_range(entry - 1);
       tags[way].flip_bit(set, first);
       if ($urandom_range(1)) begin
@@ -398,7 +446,7 @@ class akg_test_flip_tag_one_copy extends akg_error_test;
     foreach (lines[i]) check_line(lines[i], $sformatf("%s read", name));
     idle(200);
     for (int unsigned way = 0; way < env.ways; way++) begin
-      after = tags[way].peek(set);
+      tags[way].peek(set, after);
       expect_true(after == original[way], $sformatf("%s: tag row of way %0d set %0d is %0h, expected %0h rewritten",
                                                   name, way, set, after, original[way]));
     end
@@ -493,6 +541,7 @@ class akg_test_flip_buffers extends akg_error_test;
     int unsigned offset;
     bit [511:0] evicted;
     bit [511:0] line;
+    int row;
     int found;
     buffer = ram("u_wbuf.u_data_ram");
     if (buffer == null) return;
@@ -511,10 +560,12 @@ class akg_test_flip_buffers extends akg_error_test;
     foreach (victims[i]) begin
       evicted = expected_line(victims[i]);
       reads = 0;
-      while (find_half_line(buffer, evicted[256*half+:256], offset) < 0 && reads < 4 * env.ways) begin
+      find_half_line(buffer, evicted[256*half+:256], row, offset);
+      while (row < 0 && reads < 4 * env.ways) begin
         read_line(fresh_line(sets[i]));
         idle(20);
         reads++;
+        find_half_line(buffer, evicted[256*half+:256], row, offset);
       end
     end
     idle(30);
@@ -540,6 +591,7 @@ class akg_test_flip_buffers extends akg_error_test;
     bit [39:0] addr;
     bit [511:0] whole;
     bit [255:0] first_beat;
+    bit [AKG_RAM_MAX_W-1:0] value;
     bit seen_first;
     bit seen_last;
     bit flipped;
@@ -567,7 +619,8 @@ class akg_test_flip_buffers extends akg_error_test;
       if (seen_first) begin
         foreach (halves[h]) begin
           for (int unsigned row = 0; row < halves[h].depth && !flipped; row++) begin
-            if (halves[h].peek(row) == AKG_RAM_MAX_W'(first_beat)) begin
+            halves[h].peek(row, value);
+            if (value == AKG_RAM_MAX_W'(first_beat)) begin
               halves[h].flip_bit(row, index);
               flipped = 1;
               akg_report::info($sformatf("%s: line buffer %0d row %0d bit %0d flipped for line %010h, %s", name, h,

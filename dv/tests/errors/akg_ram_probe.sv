@@ -1,41 +1,26 @@
 // RAM model access for the error tests
 
-// Leave the probes out of Verilator builds, which cannot resolve the upward task calls. The error
-// tests then find no RAM model and fail.
-`ifndef VERILATOR
-
-// Reach the behavioral RAM models from the test classes, which live in a package and so cannot
-// name instances. Each bound probe registers itself under its RAM's instance path.
+// Serve the error tests' accesses to one behavioral RAM model. The probe is bound into the model
+// and reaches its array by the model's name. Verilator resolves that name to the right instance
+// only in the probe's own process, not in class code or in a task called from a class, so a test
+// hands each access over through the handle.
 module akg_ram_probe_sp #(
     parameter DEPTH = 1,
     parameter WIDTH = 1
 ) ();
   import akg_test_pkg::*;
 
-  task automatic flip_row_bit(int unsigned row, int unsigned index);
-    akg_ram_sp.flip_bit(row, index);
-  endtask
-
-  function automatic bit [AKG_RAM_MAX_W-1:0] peek_row(int unsigned row);
-    return AKG_RAM_MAX_W'(akg_ram_sp.peek(row));
-  endfunction
-
-  class probe extends akg_ram_access;
-    function new(string path);
-      super.new(path, DEPTH, WIDTH);
-    endfunction
-    virtual task flip_bit(int unsigned row, int unsigned index);
-      flip_row_bit(row, index);
-    endtask
-    virtual function bit [AKG_RAM_MAX_W-1:0] peek(int unsigned row);
-      return peek_row(row);
-    endfunction
-  endclass
+  akg_ram_access handle;
 
   initial begin
-    probe handle;
-    handle = new($sformatf("%m"));
+    handle = new($sformatf("%m"), DEPTH, WIDTH);
     akg_ram_access::register(handle);
+    forever begin
+      @(handle.request);
+      if (handle.flip) akg_ram_sp.mem[handle.row][handle.index] = !akg_ram_sp.mem[handle.row][handle.index];
+      else handle.data = AKG_RAM_MAX_W'(akg_ram_sp.mem[handle.row]);
+      handle.served = 1;
+    end
   end
 endmodule
 
@@ -45,30 +30,17 @@ module akg_ram_probe_1r1w #(
 ) ();
   import akg_test_pkg::*;
 
-  task automatic flip_row_bit(int unsigned row, int unsigned index);
-    akg_ram_1r1w.flip_bit(row, index);
-  endtask
-
-  function automatic bit [AKG_RAM_MAX_W-1:0] peek_row(int unsigned row);
-    return AKG_RAM_MAX_W'(akg_ram_1r1w.peek(row));
-  endfunction
-
-  class probe extends akg_ram_access;
-    function new(string path);
-      super.new(path, DEPTH, WIDTH);
-    endfunction
-    virtual task flip_bit(int unsigned row, int unsigned index);
-      flip_row_bit(row, index);
-    endtask
-    virtual function bit [AKG_RAM_MAX_W-1:0] peek(int unsigned row);
-      return peek_row(row);
-    endfunction
-  endclass
+  akg_ram_access handle;
 
   initial begin
-    probe handle;
-    handle = new($sformatf("%m"));
+    handle = new($sformatf("%m"), DEPTH, WIDTH);
     akg_ram_access::register(handle);
+    forever begin
+      @(handle.request);
+      if (handle.flip) akg_ram_1r1w.mem[handle.row][handle.index] = !akg_ram_1r1w.mem[handle.row][handle.index];
+      else handle.data = AKG_RAM_MAX_W'(akg_ram_1r1w.mem[handle.row]);
+      handle.served = 1;
+    end
   end
 endmodule
 
@@ -81,5 +53,3 @@ bind akg_ram_1r1w akg_ram_probe_1r1w #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_test_probe ();
-
-`endif

@@ -207,6 +207,7 @@ class akg_test_repair_against_fill extends akg_model_case_test;
     akg_ram_access tags[$];
     bit [AKG_RAM_MAX_W-1:0] earlier[$];
     bit [AKG_RAM_MAX_W-1:0] original;
+    bit [AKG_RAM_MAX_W-1:0] row;
     akg_axi_burst write_b;
     akg_axi_burst write_a;
     bit [39:0] line_a;
@@ -226,12 +227,16 @@ class akg_test_repair_against_fill extends akg_model_case_test;
     set = fresh_set();
     line_a = fresh_line(set);
     line_b = fresh_line(set);
-    foreach (tags[w]) earlier.push_back(tags[w].peek(set));
+    foreach (tags[w]) begin
+      tags[w].peek(set, row);
+      earlier.push_back(row);
+    end
     read_line(line_a);
     idle(50);
     way = -1;
     foreach (tags[w]) begin
-      if (tags[w].peek(set) == earlier[w]) continue;
+      tags[w].peek(set, row);
+      if (row == earlier[w]) continue;
       if (way >= 0) akg_report::fail($sformatf("%s: read of A %010h changed ways %0d and %0d", name, line_a, way, w));
       way = w;
     end
@@ -241,7 +246,7 @@ class akg_test_repair_against_fill extends akg_model_case_test;
     end
 
     // Flip one bit of one copy of A's tag
-    original = tags[way].peek(set);
+    tags[way].peek(set, original);
     index = $urandom_range(1) * entry + $urandom_range(entry - 1);
     tags[way].flip_bit(set, index);
 
@@ -268,7 +273,8 @@ class akg_test_repair_against_fill extends akg_model_case_test;
     if (through) through_rounds++;
 
     // Expect B's tag in the way, not A's repaired tag
-    expect_true(tags[way].peek(set) != original,
+    tags[way].peek(set, row);
+    expect_true(row != original,
                 $sformatf("%s: way %0d of set %0d holds A's tag again after the fill of B (gap %0d)", name, way, set,
                           gap));
     check_line(line_b, $sformatf("%s read of B", name));
