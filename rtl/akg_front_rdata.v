@@ -65,12 +65,8 @@ module akg_front_rdata (
   reg [SLOTS-1:0] err_reg;
   reg [3:0] resp_reg[0:SLOTS-1];
   reg [SLOTS-1:0] rr_mask_reg;
-  reg ram_head_valid_reg;
-  reg [SLOT_W-1:0] ram_head_reg;
-  reg next_head_valid_reg;
-  reg [SLOT_W-1:0] next_head_reg;
+  reg [SLOTS-1:0] picked_reg;
   reg free_push_reg;
-  reg [SLOT_W-1:0] free_idx_reg;
 
   // Read pipeline and line queue
   reg ram1_valid_reg;
@@ -115,6 +111,39 @@ module akg_front_rdata (
     end
   endfunction
 
+  // Set every bit at and above the lowest set bit
+  function [SLOTS-1:0] fill_up;
+    input [SLOTS-1:0] vector;
+    integer span;
+    integer k;
+    begin
+      fill_up = vector;
+      for (span = 1; span < SLOTS; span = span * 2) begin
+        for (k = SLOTS - 1; k >= span; k = k - 1) fill_up[k] = fill_up[k] | fill_up[k-span];
+      end
+    end
+  endfunction
+
+  // Encode a one-hot slot vector
+  function [SLOT_W-1:0] slot_index;
+    input [SLOTS-1:0] onehot;
+    integer k;
+    begin
+      slot_index = {SLOT_W{1'b0}};
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (onehot[k]) slot_index = slot_index | k[SLOT_W-1:0];
+      end
+    end
+  endfunction
+
+  // Decode a slot index
+  function [SLOTS-1:0] slot_onehot;
+    input [SLOT_W-1:0] index;
+    begin
+      slot_onehot = {{(SLOTS - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
   // Take the half-line that holds the beat
   function [BEAT_W-1:0] beat_data;
     input [DESC_W-1:0] desc;
@@ -129,6 +158,9 @@ module akg_front_rdata (
   endfunction
 
   // Allocate slots
+  // A picked slot returns to the free list from the registered pick.
+  wire [SLOT_W-1:0] free_idx;
+
   akg_front_freelist #(
       .DEPTH(SLOTS),
       .IDX_W(SLOT_W)
@@ -139,23 +171,13 @@ module akg_front_rdata (
       .out_idx(slot_idx),
       .pop(slot_pop),
       .push(free_push_reg),
-      .push_idx(free_idx_reg)
+      .push_idx(free_idx)
   );
 
 
   // Pick a drainable slot
-  // A slot drains once its line is back and every older slot of its ID has been picked. The
-  // successor of a picked slot becomes head through next_head_reg one cycle later, and counts
-  // as head already in that cycle.
-  reg [SLOTS-1:0] next_head_mask;
-  always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      next_head_mask[i] = (ram_head_valid_reg && (ram_head_reg == i[SLOT_W-1:0])) ||
-          (next_head_valid_reg && (next_head_reg == i[SLOT_W-1:0]));
-    end
-  end
-  wire [SLOTS-1:0] head_now = head_reg | next_head_mask;
-  wire [SLOTS-1:0] drain_head = valid_reg & head_now;
+  // A slot drains once its line is back and every older slot of its ID has been picked.
+  wire [SLOTS-1:0] drain_head = valid_reg & head_reg;
   wire [SLOTS-1:0] eligible = drain_head & ready_reg;
   wire [SLOTS-1:0] upper = eligible & rr_mask_reg;
   wire [LQ_W+1:0] in_flight = {1'b0, lq_count_reg} + {{LQ_W{1'b0}}, ram1_valid_reg}
@@ -163,24 +185,24 @@ module akg_front_rdata (
   wire credit = (in_flight < LQ_DEPTH);
 
   // Take the lowest eligible slot above the last pick, else the lowest one
-  reg [SLOT_W-1:0] rr_idx;
-  reg [SLOT_W-1:0] rr_wrap_idx;
-  always @(*) begin
-    rr_idx = {SLOT_W{1'b0}};
-    rr_wrap_idx = {SLOT_W{1'b0}};
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (upper[i]) rr_idx = i[SLOT_W-1:0];
-      if (eligible[i]) rr_wrap_idx = i[SLOT_W-1:0];
-    end
-  end
+  // The round-robin result stays one-hot, so the successor lookup is a flat AND-OR.
+  wire [SLOTS-1:0] upper_fill = fill_up(upper);
+  wire [SLOTS-1:0] eligible_fill = fill_up(eligible);
+  wire upper_any = upper_fill[SLOTS-1];
+  wire eligible_any = eligible_fill[SLOTS-1];
+  wire [SLOTS-1:0] upper_first = upper & ~{upper_fill[SLOTS-2:0], 1'b0};
+  wire [SLOTS-1:0] eligible_first = eligible & ~{eligible_fill[SLOTS-2:0], 1'b0};
+  wire [SLOTS-1:0] ram_onehot = upper_any ? upper_first : eligible_first;
+  wire [SLOTS-1:0] rr_mask_next = upper_any ? {upper_fill[SLOTS-2:0], 1'b0} :
+      {eligible_fill[SLOTS-2:0], 1'b0};
 
   // Bypass a returning line that is already at the head of its ID
   // Only with no buffer read in flight, because those are older in R order.
   wire bypass = ret_valid && drain_head[ret_slot] && credit && !ram1_valid_reg && !ram2_valid_reg;
-  wire ram_pick = !bypass && credit && (|eligible);
-  wire [SLOT_W-1:0] ram_idx = (|upper) ? rr_idx : rr_wrap_idx;
+  wire ram_pick = !bypass && credit && eligible_any;
+  wire [SLOT_W-1:0] ram_idx = slot_index(ram_onehot);
   wire pick = bypass || ram_pick;
-  wire [SLOT_W-1:0] pick_idx = bypass ? ret_slot : ram_idx;
+  wire [SLOTS-1:0] pick_onehot = bypass ? slot_onehot(ret_slot) : (ram_onehot & {SLOTS{ram_pick}});
 
   // Link each new slot behind the youngest slot of its ID
   reg [SLOTS-1:0] link_match;
@@ -192,16 +214,19 @@ module akg_front_rdata (
   wire link_any = |link_match;
 
   // Find the next head of the picked slot's ID
-  // The successor of a buffer read goes straight to ram_head_reg, to keep the pick loop short.
-  // Every other next head (of a bypass, or a new slot linked behind a tail that is picked in the
-  // same cycle) goes through next_head_reg, which keeps the pick off the link logic.
-  wire ram_has_succ = has_succ_reg[ram_idx];
-  wire bypass_has_succ = has_succ_reg[ret_slot];
-  wire bypass_link = sd_wr_valid && link_match[ret_slot];
-  wire ram_link = sd_wr_valid && link_match[ram_idx];
-  wire ram_next = ram_pick && ram_has_succ;
-  wire other_next = bypass ? (bypass_has_succ || bypass_link) : (ram_pick && ram_link);
-  wire [SLOT_W-1:0] other_succ = (bypass && bypass_has_succ) ? succ_reg[ret_slot] : sd_wr_slot;
+  // The successor is looked up from the registered pick and may drain two cycles after its
+  // predecessor, which keeps the pick loop off the successor table. Every line gives up to two
+  // beats, so R still runs back to back unless one ID alone is left.
+  reg [SLOT_W-1:0] picked_succ;
+  always @(*) begin
+    picked_succ = {SLOT_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (picked_reg[i]) picked_succ = picked_succ | succ_reg[i];
+    end
+  end
+  wire picked_has_succ = |(picked_reg & has_succ_reg);
+  wire [SLOTS-1:0] next_head = slot_onehot(picked_succ) & {SLOTS{picked_has_succ}};
+  assign free_idx = slot_index(picked_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,19 +236,14 @@ module akg_front_rdata (
       tail_reg <= {SLOTS{1'b0}};
       has_succ_reg <= {SLOTS{1'b0}};
       rr_mask_reg <= {SLOTS{1'b1}};
-      ram_head_valid_reg <= 1'b0;
-      next_head_valid_reg <= 1'b0;
+      picked_reg <= {SLOTS{1'b0}};
       free_push_reg <= 1'b0;
     end else begin
-      ram_head_valid_reg  <= ram_next;
-      next_head_valid_reg <= other_next;
-      if (ram_head_valid_reg) head_reg[ram_head_reg] <= 1'b1;
+      picked_reg <= pick_onehot;
+      head_reg <= head_reg | next_head;
       free_push_reg <= pick;
-      if (next_head_valid_reg) head_reg[next_head_reg] <= 1'b1;
-      if (pick) valid_reg[pick_idx] <= 1'b0;
-      if (ram_pick) begin
-        for (i = 0; i < SLOTS; i = i + 1) rr_mask_reg[i] <= (i[SLOT_W-1:0] > ram_idx);
-      end
+      valid_reg <= valid_reg & ~pick_onehot;
+      if (ram_pick) rr_mask_reg <= rr_mask_next;
       if (ret_valid) ready_reg[ret_slot] <= 1'b1;
       if (killed_valid) ready_reg[killed_slot] <= 1'b1;
       if (sd_wr_valid) begin
@@ -240,12 +260,6 @@ module akg_front_rdata (
         has_succ_reg[sd_wr_slot] <= 1'b0;
       end
     end
-  end
-
-  always @(posedge clk) begin
-    ram_head_reg  <= succ_reg[ram_idx];
-    next_head_reg <= other_succ;
-    free_idx_reg  <= pick_idx;
   end
 
   // Store descriptors
