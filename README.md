@@ -51,22 +51,68 @@ make target are in `tools/README.rst`.
 ## Building and testing
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
 This is the test command that continuous integration runs (`.ci/run`). `make lint` runs Verilator
-`-Wall` and slang on both builds, `make test` runs the unit and top-level tests on the simulator
-and the top-level testbench under Verilator, and `make elab` has the synthesis front end refuse
-latches, combinational loops, and undriven or multiply driven nets. `make model` runs the Murphi
-models outside CI.
+`-Wall` and slang on both builds. `make test` runs the unit testbenches and the top-level tests of
+both builds on the simulator, then a set of them under Verilator. `make elab` has the synthesis
+front end refuse latches, combinational loops, and undriven or multiply driven nets. `make
+coverage` measures line, branch and cover-point coverage under Verilator, `make formal` runs the
+SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutants/mutants.tsv`
+against their tests. `make model` (the Murphi models) and `make synth` run outside CI.
 
 ## Measured results
 
 | target | requirement | large | small | measured by |
 | --- | --- | --- | --- | --- |
-| read-hit latency, AR handshake to first R beat | at most 10 cycles | | | `make test` |
-| read-hit bandwidth, random IDs | at least 28 bytes per cycle | | | `make test` |
-| streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | | | `make test` |
+| read-hit latency, AR handshake to first R beat | at most 10 cycles | 9 cycles | 9 cycles | `make test` (`read_hit_latency`) |
+| read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
+| streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
+| MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.2 cycles | 69.0 cycles | `make test` (`stream_turnaround`) |
+| line and branch coverage of the RTL | at least 90 % | COVERAGE_LINES | | `make coverage` |
+| mutants killed | 30, at most two waived | MUTANTS_KILLED | | `make mutants` |
 
 ## Known issues
 
+Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
+review, with its reason.
+
+- **Buffer RAMs without check bits.** The read data buffer, the write data buffer, the write-back
+  data RAM and the MSHR line buffer store data without check bits, so one flipped bit there is
+  returned or written back with OKAY. The test `flip_buffers` shows it and fails in both builds
+  (listed in `dv/tests/known_failures.txt`); the fix is (72,64) check bits in all four RAMs.
+- **Failed-line table not built.** A dirty line whose write-back fails twice is dropped, and a
+  later read returns memory's older copy with OKAY. The rules the table will follow, including
+  SLVERR on every miss while its overflow flag is set, are in the specification.
+- **Retire operations and the patrol scrubber not built.** Uncorrectable data is answered SLVERR
+  and logged, but the line is not retired, and rows are not scrubbed in idle cycles.
+- **Maintenance, error log registers, counters and the interrupt not built.** The register map
+  reserves their ranges, the tag pipe already sends counter and error events, and `irq` is held
+  low.
+- **Timing not closed everywhere.** `make synth BUILD=large` at the slow corner still misses
+  600 MHz on a few paths; the per-unit figures are in TIMING_LINE.
+- **One ID streaming single-beat reads gets about half the R rate.** The front registers its
+  read-return pick to meet 600 MHz, so a slot drains two cycles after the previous slot of the
+  same ID. Lines of two beats, or several IDs, still give back-to-back R beats, and the read-hit
+  bandwidth target (random IDs) is met.
+- **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
+  against the plan's 68. The streaming targets are met in both builds.
+- **Hazards against older commits are replays.** An op whose line one of the three commits ahead
+  of it allocated, merged or wrote through replays instead of taking a bypass, which costs
+  throughput under heavy same-line traffic.
+- **Poisoned evictions are not forwarded.** A read of such a line waits for its write-back and then
+  misses, because the forward path carries no error code.
+- **Error events can be lost.** The write-back buffer's four-entry error queue drops an event when
+  it is full; an assertion reports it. The error log that would read them is not built.
+- **Not measured or not run yet.** The scan-resistance measurement, the single-outstanding
+  prediction of hits, misses and victims, `make pnr` and equivalence checking.
+- **Review findings without their own test.** Finding 2 (an error fill whose clean victim was
+  rewritten elsewhere) and finding 21 (a sweep of merges around a fill's grant) are covered only by
+  broader tests, as `doc/design_review.rst` says.
+- **Same-row read and write in the two-port RAM.** The behavioral model returns the old row; the
+  platform's macros do not say, so no unit may rely on it after synthesis. Only the replacement
+  unit's designer checked that it does not.
+- **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
+  akg_wbuf with the tag pipe's rules as assumptions; the write landing bound of akg_data is not
+  proved.
