@@ -116,6 +116,23 @@ module akg_mshr #(
   reg     [TGTS*SLOT_W-1:0] fill_d2_slot_reg;
   reg     [            1:0] fill_d2_resp_reg;
 
+  wire    [     MSHR_W-1:0] fetch_head_idx;
+  wire                      fetch_head_valid;
+  wire                      fetch_load;
+  wire    [`AKG_LINE_W-1:0] fetch_load_line;
+  wire    [`AKG_LINE_W-1:0] fetch_hold_line;
+  reg     [`AKG_LINE_W-1:0] fetch_line_reg;
+  wire    [     MSHR_W-1:0] fill_head_idx;
+  wire                      fill_head_valid;
+  wire                      fill_load;
+  reg     [`AKG_LINE_W-1:0] fill_fetched_line;
+  reg     [      WAY_W-1:0] fill_fetched_way;
+  wire    [`AKG_LINE_W-1:0] fill_load_line;
+  wire    [      WAY_W-1:0] fill_load_way;
+  wire    [`AKG_LINE_W-1:0] fill_hold_line;
+  wire    [      WAY_W-1:0] fill_hold_way;
+  reg     [`AKG_LINE_W-1:0] fill_line_reg;
+  reg     [      WAY_W-1:0] fill_way_reg;
   wire                      r_first;
   wire                      r_error;
   wire                      fill_push_fetched;
@@ -285,10 +302,26 @@ module akg_mshr #(
       .push1_data({MSHR_W{1'b0}}),
       .out_valid(ms_fetch_valid),
       .out_data(ms_fetch_idx),
-      .out_ready(wb_fetch_ready)
+      .out_ready(wb_fetch_ready),
+      .head_data(fetch_head_idx),
+      .head_valid(fetch_head_valid),
+      .out_load(fetch_load)
   );
 
-  assign ms_fetch_line = line_reg[ms_fetch_idx];
+  // Keep the line of the queue's output entry in a register
+  // The write-back buffer compares it with every write-back entry in the same
+  // cycle as its ready, so a line read through the entry mux would be too
+  // late. Each source of the next output is looked up ahead of the take, and
+  // the take itself selects last.
+  assign fetch_load_line = fetch_head_valid ? line_reg[fetch_head_idx] :
+      (fetch_push ? tp_ms_alloc_line : fetch_hold_line);
+  assign fetch_hold_line = alloc_sel[ms_fetch_idx] ? tp_ms_alloc_line : fetch_line_reg;
+
+  always @(posedge clk) begin
+    fetch_line_reg <= fetch_load ? fetch_load_line : fetch_hold_line;
+  end
+
+  assign ms_fetch_line = fetch_line_reg;
 
   // Queue complete entries for their fill
   akg_mshr_queue #(
@@ -303,11 +336,42 @@ module akg_mshr #(
       .push1_data(tp_ms_alloc_idx),
       .out_valid(ms_fill_valid),
       .out_data(ms_fill_idx),
-      .out_ready(tp_fill_grant)
+      .out_ready(tp_fill_grant),
+      .head_data(fill_head_idx),
+      .head_valid(fill_head_valid),
+      .out_load(fill_load)
   );
 
-  assign ms_fill_line    = line_reg[ms_fill_idx];
-  assign ms_fill_way     = way_reg[ms_fill_idx];
+  // Keep the line and way of the fill queue's output entry in registers
+  // The tag pipeline compares the fill line with four ops and encodes it for
+  // the tag RAMs in its grant cycle. An entry is rewritten only when it is
+  // allocated. Queued and fetched entries are in use, so only the output
+  // entry, once granted and freed, can be allocated again.
+  // Read the fetched entry through the one-hot beat select, as the index
+  // comes straight from the read ID port.
+  always @(*) begin
+    fill_fetched_line = {`AKG_LINE_W{1'b0}};
+    fill_fetched_way  = {WAY_W{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      fill_fetched_line = fill_fetched_line | ({`AKG_LINE_W{beat_sel[i]}} & line_reg[i]);
+      fill_fetched_way  = fill_fetched_way | ({WAY_W{beat_sel[i]}} & way_reg[i]);
+    end
+  end
+
+  assign fill_load_line = fill_head_valid ? line_reg[fill_head_idx] :
+      (fill_push_fetched ? fill_fetched_line : (fill_push_direct ? tp_ms_alloc_line : fill_hold_line));
+  assign fill_load_way = fill_head_valid ? way_reg[fill_head_idx] :
+      (fill_push_fetched ? fill_fetched_way : (fill_push_direct ? tp_ms_alloc_way : fill_hold_way));
+  assign fill_hold_line = alloc_sel[ms_fill_idx] ? tp_ms_alloc_line : fill_line_reg;
+  assign fill_hold_way = alloc_sel[ms_fill_idx] ? tp_ms_alloc_way : fill_way_reg;
+
+  always @(posedge clk) begin
+    fill_line_reg <= fill_load ? fill_load_line : fill_hold_line;
+    fill_way_reg  <= fill_load ? fill_load_way : fill_hold_way;
+  end
+
+  assign ms_fill_line    = fill_line_reg;
+  assign ms_fill_way     = fill_way_reg;
   assign ms_fill_dirty   = dirty_reg[ms_fill_idx];
   assign ms_fill_resp    = resp_reg[ms_fill_idx];
   assign ms_fill_noalloc = noalloc_reg[ms_fill_idx];

@@ -12,8 +12,14 @@ module akg_mshr_queue #(
     input  wire [WIDTH-1:0] push1_data,
     output wire             out_valid,
     output wire [WIDTH-1:0] out_data,
-    input  wire             out_ready
+    input  wire             out_ready,
+    output wire [WIDTH-1:0] head_data,
+    output wire             head_valid,
+    output wire             out_load
 );
+
+  localparam [PTR_W:0] FULL_COUNT = DEPTH[PTR_W:0];
+  localparam [PTR_W:0] NEAR_FULL_COUNT = FULL_COUNT - 1'b1;
 
   reg  [WIDTH-1:0] store_reg      [0:DEPTH-1];
   reg  [PTR_W-1:0] head_reg;
@@ -26,40 +32,95 @@ module akg_mshr_queue #(
   reg              out_valid_next;
   reg  [WIDTH-1:0] out_data_reg;
   reg  [WIDTH-1:0] out_data_next;
+  reg  [WIDTH-1:0] head_data_reg;
+  reg  [WIDTH-1:0] head_data_next;
 
   wire             load;
   wire             stored;
-  wire             bypass0;
-  wire             bypass1;
+  wire             room;
+  wire             room2;
+  wire             push_any;
+  wire             push_both;
   wire             write0;
-  wire             write1;
-  wire             pop;
-  wire [PTR_W-1:0] tail_second;
+  wire             store_first;
+  wire             store_second;
+  wire [WIDTH-1:0] first_data;
+  wire [PTR_W-1:0] head_plus1;
+  wire [PTR_W-1:0] tail_plus1;
+  wire [PTR_W-1:0] tail_plus2;
+  wire [  PTR_W:0] count_minus1;
+  wire [  PTR_W:0] count_plus1;
+  wire [  PTR_W:0] count_plus2;
+  reg  [  PTR_W:0] count_hold;
+  reg  [  PTR_W:0] count_load;
+  reg  [PTR_W-1:0] tail_hold;
+  reg  [PTR_W-1:0] tail_load;
 
   // Decide where each push goes
   // A push bypasses the store only when the store is empty and the output register is free.
-  assign load        = !out_valid_reg || out_ready;
-  assign stored      = (count_reg != {(PTR_W + 1) {1'b0}});
-  assign bypass0     = load && !stored && push0_valid;
-  assign bypass1     = load && !stored && !push0_valid && push1_valid;
-  assign write0      = push0_valid && !bypass0;
-  assign write1      = push1_valid && !bypass1;
-  assign pop         = load && stored;
-  assign tail_second = write0 ? tail_reg + 1'b1 : tail_reg;
+  assign load         = !out_valid_reg || out_ready;
+  assign stored       = count_reg != {(PTR_W + 1) {1'b0}};
+  assign room         = count_reg != FULL_COUNT;
+  assign room2        = count_reg < NEAR_FULL_COUNT;
+  assign push_any     = push0_valid || push1_valid;
+  assign push_both    = push0_valid && push1_valid;
+  assign write0       = push0_valid && !(load && !stored);
+  assign first_data   = (push1_valid && !write0) ? push1_data : push0_data;
+
+  // Step the pointers and count ahead of the pushes
+  assign head_plus1   = head_reg + 1'b1;
+  assign tail_plus1   = tail_reg + 1'b1;
+  assign tail_plus2   = tail_plus1 + 1'b1;
+  assign count_minus1 = count_reg - 1'b1;
+  assign count_plus1  = count_reg + 1'b1;
+  assign count_plus2  = count_plus1 + 1'b1;
+
+  // Form both outcomes of the output register's take
+  // The take arrives late from the consumer, and a push late from memory, so
+  // every sum is formed from registers and the valids only select.
+  always @(*) begin
+    count_hold = push_both ? count_plus2 : (push_any ? count_plus1 : count_reg);
+    tail_hold  = push_both ? tail_plus2 : (push_any ? tail_plus1 : tail_reg);
+    if (stored) begin
+      count_load = push_both ? count_plus1 : (push_any ? count_reg : count_minus1);
+      tail_load  = tail_hold;
+    end else begin
+      count_load = {{PTR_W{1'b0}}, push_both};
+      tail_load  = push_both ? tail_plus1 : tail_reg;
+    end
+  end
 
   // Compute pointers and output
   always @(*) begin
-    head_next = pop ? head_reg + 1'b1 : head_reg;
-    tail_next = tail_reg + {{(PTR_W - 1) {1'b0}}, write0} + {{(PTR_W - 1) {1'b0}}, write1};
-    count_next = count_reg + {{PTR_W{1'b0}}, write0} + {{PTR_W{1'b0}}, write1} -
-        {{PTR_W{1'b0}}, pop};
+    head_next = (load && stored) ? head_plus1 : head_reg;
+    tail_next = load ? tail_load : tail_hold;
+    count_next = load ? count_load : count_hold;
     out_valid_next = out_valid_reg;
     out_data_next = out_data_reg;
     if (load) begin
-      out_valid_next = stored || push0_valid || push1_valid;
+      out_valid_next = stored || push_any;
       if (stored) out_data_next = store_reg[head_reg];
       else if (push0_valid) out_data_next = push0_data;
       else if (push1_valid) out_data_next = push1_data;
+    end
+  end
+
+  // Look up the entry at the next head
+  // The entry is kept in a register so that a user can index its own tables
+  // with it in the cycle of the take. A slot written in this cycle is taken
+  // from the push data.
+  assign store_first  = push_any && room;
+  assign store_second = push_both && room2;
+
+  always @(*) begin
+    if (load && stored) begin
+      if (store_first && tail_reg == head_plus1) head_data_next = first_data;
+      else if (store_second && tail_plus1 == head_plus1) head_data_next = push1_data;
+      else head_data_next = store_reg[head_plus1];
+    end else begin
+      if (store_first && tail_reg == head_reg) head_data_next = first_data;
+      else if (store_second && tail_plus1 == head_reg) head_data_next = push1_data;
+      else head_data_next = store_reg[head_reg];
     end
   end
 
@@ -79,13 +140,20 @@ module akg_mshr_queue #(
   end
 
   // Write the store and output data
+  // The two slots past the tail are free, so each is written whenever a push
+  // may land in it. The pointers decide later which writes count. The first
+  // slot takes push 1 when push 0 is absent or goes to the output register.
   always @(posedge clk) begin
-    if (write0) store_reg[tail_reg] <= push0_data;
-    if (write1) store_reg[tail_second] <= push1_data;
-    out_data_reg <= out_data_next;
+    if (store_first) store_reg[tail_reg] <= first_data;
+    if (store_second) store_reg[tail_plus1] <= push1_data;
+    out_data_reg  <= out_data_next;
+    head_data_reg <= head_data_next;
   end
 
-  assign out_valid = out_valid_reg;
-  assign out_data  = out_data_reg;
+  assign out_valid  = out_valid_reg;
+  assign out_data   = out_data_reg;
+  assign head_data  = head_data_reg;
+  assign head_valid = stored;
+  assign out_load   = load;
 
 endmodule

@@ -95,6 +95,7 @@ module akg_repl #(
   reg [SET_W-1:0] t3_set_reg;
   reg [LOGIC_W-1:0] t3_state_reg;
   reg t3_err_reg;
+  reg t3_t4_same_reg;
   reg t4_valid_reg;
   reg [SET_W-1:0] t4_set_reg;
   reg [LOGIC_W-1:0] t4_state_reg;
@@ -130,25 +131,50 @@ module akg_repl #(
   // T4 update
   wire [POS_BITS-1:0] t4_pos = t4_state_reg[POS_BITS-1:0];
   wire [GROUP_W-1:0] t4_cnt = t4_state_reg[CNT_LSB+:GROUP_W];
+  wire [GROUP_W-1:0] t4_cnt_next = t4_group_reg + 1'b1;
   wire upd_commit = tp_rp_upd_valid && t4_valid_reg;
   wire [WAYS-1:0] upd_way_sel = {{(WAYS - 1) {1'b0}}, 1'b1} << tp_rp_upd_way;
   wire [GROUPS-1:0] upd_group_sel = {{(GROUPS - 1) {1'b0}}, 1'b1} << tp_rp_upd_way[WAY_W-1:2];
   wire [POS_W-1:0] upd_way_pos = t4_pos[POS_W*tp_rp_upd_way+:POS_W];
-  wire [POS_W-1:0] upd_next_pos = upd_way_pos + 1'b1;
-  reg [POS_BITS-1:0] upd_pos;
-  wire [GROUP_W-1:0] upd_cnt = tp_rp_upd_alloc ? t4_group_reg + 1'b1 : t4_cnt;
+  reg [POS_BITS-1:0] promoted_pos;
+  wire [POS_BITS-1:0] upd_pos = tp_rp_upd_promote ? promoted_pos : t4_pos;
+  wire [GROUP_W-1:0] upd_cnt = tp_rp_upd_alloc ? t4_cnt_next : t4_cnt;
   wire [STATE_W-1:0] upd_state;
-  integer w;
+  integer u;
 
-  // Swap the promoted way with the one just above it
-  always @* begin
-    upd_pos = t4_pos;
-    if (tp_rp_upd_promote && upd_way_pos != POS_TOP) begin
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if (upd_way_sel[w]) upd_pos[POS_W*w+:POS_W] = upd_next_pos;
-        else if (upd_group_sel[w/GROUP_SIZE] && t4_pos[POS_W*w+:POS_W] == upd_next_pos)
-          upd_pos[POS_W*w+:POS_W] = upd_way_pos;
+  // Swap the updated way with the one just above it
+  // Each group's row is formed for every way of the group from the T4 row
+  // alone, and the way and promote flag select one late.
+  function [POS_W*GROUP_SIZE-1:0] swap_up;
+    input [POS_W*GROUP_SIZE-1:0] group_pos;
+    input integer way;
+    reg [POS_W-1:0] way_pos;
+    reg [POS_W-1:0] next_pos;
+    integer j;
+    begin
+      way_pos  = group_pos[POS_W*way+:POS_W];
+      next_pos = way_pos + 1'b1;
+      swap_up  = group_pos;
+      if (way_pos != POS_TOP) begin
+        for (j = 0; j < GROUP_SIZE; j = j + 1) begin
+          if (j == way) swap_up[POS_W*j+:POS_W] = next_pos;
+          else if (group_pos[POS_W*j+:POS_W] == next_pos) swap_up[POS_W*j+:POS_W] = way_pos;
+        end
       end
+    end
+  endfunction
+
+  reg [POS_W*GROUP_SIZE*GROUP_SIZE-1:0] swapped;
+  integer h;
+
+  always @* begin
+    for (u = 0; u < GROUPS; u = u + 1) begin
+      for (h = 0; h < GROUP_SIZE; h = h + 1)
+      swapped[POS_W*GROUP_SIZE*h+:POS_W*GROUP_SIZE] =
+          swap_up(t4_pos[POS_W*GROUP_SIZE*u+:POS_W*GROUP_SIZE], h);
+      promoted_pos[POS_W*GROUP_SIZE*u+:POS_W*GROUP_SIZE] = upd_group_sel[u] ?
+          swapped[POS_W*GROUP_SIZE*tp_rp_upd_way[1:0]+:POS_W*GROUP_SIZE] :
+          t4_pos[POS_W*GROUP_SIZE*u+:POS_W*GROUP_SIZE];
     end
   end
 
@@ -184,17 +210,63 @@ module akg_repl #(
   wire [LOGIC_W-1:0] t2_state = t2_t4_hit ? upd_logic : (t2_byp_reg ? t2_byp_state_reg : ram_state);
   wire t2_err = t2_valid_reg && !t2_t4_hit && !t2_byp_reg && ram_err;
 
+  // Pick the victim group and way for one view of the set
+  // Returns {found, group, way within the group}. With no permitted group
+  // left, the group is the counter's own. Every start group is searched and
+  // the counter selects one, and each step is an AND-OR of one-hot terms, so
+  // the late masks pass through a few balanced levels only.
+  function [GROUP_W+2:0] pick_victim;
+    input [WAYS-1:0] bottom;
+    input [GROUP_W-1:0] count;
+    input [GROUPS-1:0] group_mask;
+    input [WAYS-1:0] rsv;
+    reg [GROUPS-1:0] avail;
+    reg [2*GROUPS-1:0] group_way;
+    reg [GROUPS-1:0] first;
+    reg seen;
+    reg [GROUP_W-1:0] probe;
+    reg [GROUP_W-1:0] start_group;
+    reg [1:0] start_way;
+    integer a;
+    integer b;
+    integer i;
+    begin
+      for (a = 0; a < GROUPS; a = a + 1) begin
+        avail[a] = group_mask[a] &&
+            !(|(rsv[GROUP_SIZE*a+:GROUP_SIZE] & bottom[GROUP_SIZE*a+:GROUP_SIZE]));
+        group_way[2*a+:2] = encode4(bottom[GROUP_SIZE*a+:GROUP_SIZE]);
+      end
+      pick_victim = {(GROUP_W + 3) {1'b0}};
+      for (b = 0; b < GROUPS; b = b + 1) begin
+        seen = 1'b0;
+        for (i = 0; i < GROUPS; i = i + 1) begin
+          probe = b[GROUP_W-1:0] + i[GROUP_W-1:0];
+          first[i] = avail[probe] && !seen;
+          seen = seen || avail[probe];
+        end
+        start_group = seen ? {GROUP_W{1'b0}} : b[GROUP_W-1:0];
+        start_way   = seen ? 2'd0 : group_way[2*b+:2];
+        for (i = 0; i < GROUPS; i = i + 1) begin
+          probe = b[GROUP_W-1:0] + i[GROUP_W-1:0];
+          start_group = start_group | ({GROUP_W{first[i]}} & probe);
+          start_way = start_way | ({2{first[i]}} & group_way[2*probe+:2]);
+        end
+        pick_victim = pick_victim |
+            ({(GROUP_W + 3) {count == b[GROUP_W-1:0]}} & {seen, start_group, start_way});
+      end
+    end
+  endfunction
+
   // T3 view of the set, with the commit at T4 forwarded
-  // The bottom ways after a T4 promotion are picked from the T4 row's own
-  // bottom and position-1 ways, so the victim choice does not wait for the
-  // full update.
-  wire t3_t4_hit = upd_commit && t4_set_reg == t3_set_reg;
-  wire [WAYS-1:0] upd_way_onehot = {{(WAYS - 1) {1'b0}}, tp_rp_upd_promote} << tp_rp_upd_way;
+  // Each outcome of the T4 update is searched in parallel and the update
+  // flags select one at the end, so the victim does not wait for the commit
+  // decision. A promotion at T4 moves only a bottom way, which is then
+  // replaced by the T4 row's position-1 way of that group.
+  wire t3_t4_hit = upd_commit && t3_t4_same_reg;
   reg [WAYS-1:0] t3_bottom;
   reg [WAYS-1:0] t4_bottom;
   reg [WAYS-1:0] t4_second;
   reg [WAYS-1:0] fwd_bottom;
-  reg [WAYS-1:0] eff_bottom;
   integer g;
 
   always @* begin
@@ -205,42 +277,61 @@ module akg_repl #(
           ways_at(t4_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd0);
       t4_second[GROUP_SIZE*g+:GROUP_SIZE] =
           ways_at(t4_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd1);
-      if (|(upd_way_onehot[GROUP_SIZE*g+:GROUP_SIZE] & t4_bottom[GROUP_SIZE*g+:GROUP_SIZE]))
+      if (|(upd_way_sel[GROUP_SIZE*g+:GROUP_SIZE] & t4_bottom[GROUP_SIZE*g+:GROUP_SIZE]))
         fwd_bottom[GROUP_SIZE*g+:GROUP_SIZE] = t4_second[GROUP_SIZE*g+:GROUP_SIZE];
       else fwd_bottom[GROUP_SIZE*g+:GROUP_SIZE] = t4_bottom[GROUP_SIZE*g+:GROUP_SIZE];
     end
-    eff_bottom = t3_t4_hit ? fwd_bottom : t3_bottom;
   end
 
-  wire [GROUP_W-1:0] eff_cnt = t3_t4_hit ? upd_cnt : t3_state_reg[CNT_LSB+:GROUP_W];
+  // The bound checker reads the bottom ways that the victim was picked from
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WAYS-1:0] eff_bottom = !t3_t4_hit ? t3_bottom :
+      (tp_rp_upd_promote ? fwd_bottom : t4_bottom);
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Choose the victim group
-  reg [GROUPS-1:0] group_avail;
-  reg victim_found;
-  reg [GROUP_W-1:0] victim_group;
-  reg [GROUP_W-1:0] probe_group;
-  reg [GROUP_SIZE-1:0] victim_onehot;
-  integer a;
-  integer k;
+  // Search every outcome
+  // A promotion changes the bottom of the updated way's group only, so each
+  // group's promoted view is searched ahead and the way selects one of them.
+  localparam PICK_W = GROUP_W + 3;
+  reg [WAYS-1:0] moved_bottom;
+  reg [GROUPS*PICK_W-1:0] pick_moved;
+  reg [GROUPS*PICK_W-1:0] pick_moved_alloc;
+  integer m;
 
   always @* begin
-    for (a = 0; a < GROUPS; a = a + 1)
-    group_avail[a] = tp_rp_t3_group_mask[a] &&
-        !(|(tp_rp_t3_rsv[GROUP_SIZE*a+:GROUP_SIZE] & eff_bottom[GROUP_SIZE*a+:GROUP_SIZE]));
-    victim_found = 1'b0;
-    victim_group = eff_cnt;
-    for (k = GROUPS - 1; k >= 0; k = k - 1) begin
-      probe_group = eff_cnt + k[GROUP_W-1:0];
-      if (group_avail[probe_group]) begin
-        victim_found = 1'b1;
-        victim_group = probe_group;
-      end
+    for (m = 0; m < GROUPS; m = m + 1) begin
+      moved_bottom = t4_bottom;
+      moved_bottom[GROUP_SIZE*m+:GROUP_SIZE] = t4_second[GROUP_SIZE*m+:GROUP_SIZE];
+      pick_moved[PICK_W*m+:PICK_W] =
+          pick_victim(moved_bottom, t4_cnt, tp_rp_t3_group_mask, tp_rp_t3_rsv);
+      pick_moved_alloc[PICK_W*m+:PICK_W] =
+          pick_victim(moved_bottom, t4_cnt_next, tp_rp_t3_group_mask, tp_rp_t3_rsv);
     end
-    victim_onehot = eff_bottom[GROUP_SIZE*victim_group+:GROUP_SIZE];
   end
 
+  wire [PICK_W-1:0] pick_t3 = pick_victim(
+      t3_bottom, t3_state_reg[CNT_LSB+:GROUP_W], tp_rp_t3_group_mask, tp_rp_t3_rsv
+  );
+  wire [PICK_W-1:0] pick_hold = pick_victim(t4_bottom, t4_cnt, tp_rp_t3_group_mask, tp_rp_t3_rsv);
+  wire [PICK_W-1:0] pick_alloc = pick_victim(
+      t4_bottom, t4_cnt_next, tp_rp_t3_group_mask, tp_rp_t3_rsv
+  );
+  wire upd_way_bottom = upd_way_pos == 2'd0;
+  wire [GROUP_W-1:0] upd_group = tp_rp_upd_way[WAY_W-1:2];
+  wire [PICK_W-1:0] pick_promote =
+      upd_way_bottom ? pick_moved[PICK_W*upd_group+:PICK_W] : pick_hold;
+  wire [PICK_W-1:0] pick_both =
+      upd_way_bottom ? pick_moved_alloc[PICK_W*upd_group+:PICK_W] : pick_alloc;
+
+  // Select the outcome of this cycle's update
+  wire [PICK_W-1:0] pick_fwd = tp_rp_upd_promote ?
+      (tp_rp_upd_alloc ? pick_both : pick_promote) : (tp_rp_upd_alloc ? pick_alloc : pick_hold);
+  wire [PICK_W-1:0] pick = t3_t4_hit ? pick_fwd : pick_t3;
+  wire victim_found = pick[GROUP_W+2];
+  wire [GROUP_W-1:0] victim_group = pick[2+:GROUP_W];
+
   assign rp_t3_victim_valid = t3_valid_reg && victim_found;
-  assign rp_t3_victim_way = {victim_group, encode4(victim_onehot)};
+  assign rp_t3_victim_way = {victim_group, pick[1:0]};
   assign rp_t3_err = t3_valid_reg && t3_err_reg && !t3_t4_hit;
 
   // Advance the pipeline
@@ -256,6 +347,7 @@ module akg_repl #(
       t3_set_reg <= {SET_W{1'b0}};
       t3_state_reg <= WAY_ORDER[LOGIC_W-1:0];
       t3_err_reg <= 1'b0;
+      t3_t4_same_reg <= 1'b1;
       t4_valid_reg <= 1'b0;
       t4_set_reg <= {SET_W{1'b0}};
       t4_state_reg <= WAY_ORDER[LOGIC_W-1:0];
@@ -274,6 +366,7 @@ module akg_repl #(
       t3_set_reg <= t2_set_reg;
       t3_state_reg <= t2_state;
       t3_err_reg <= t2_err;
+      t3_t4_same_reg <= t2_set_reg == t3_set_reg;
       t4_valid_reg <= t3_valid_reg;
       t4_set_reg <= t3_set_reg;
       t4_state_reg <= t3_t4_hit ? upd_logic : t3_state_reg;

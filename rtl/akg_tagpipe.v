@@ -201,12 +201,15 @@ module akg_tagpipe #(
   wire [RECS-1:0] t2_same_line;
 
   // T3 decision
-  wire [`AKG_PART_W-1:0] t3_alloc_part;
+  wire [`AKG_PART_W-1:0] t2_alloc_part;
+  reg [PARTS-1:0] t3_part_sel;
   reg [GROUPS-1:0] t3_group_mask;
   wire t3_kill;
   wire [RECS-1:0] rec_line_hazard;
-  wire [RECS-1:0] rec_rsv_valid;
-  wire [RECS*WAY_W-1:0] rec_rsv_way;
+  reg [WAYS-1:0] t2_old_rsv;
+  reg [WAYS-1:0] t3_old_rsv;
+  reg [WAYS-1:0] t4_victim_sel;
+  wire [WAYS-1:0] rec_rsv;
   wire [RECS-1:0] rec_dirty_valid;
   wire [RECS*WAY_W-1:0] rec_dirty_way;
   wire [RECS-1:0] rec_fix_valid;
@@ -233,7 +236,6 @@ module akg_tagpipe #(
   wire [WAY_W-1:0] d_hit_way;
   wire d_victim_line_valid;
   wire d_victim_dirty;
-  wire [TAG_W-1:0] d_victim_tag;
   wire d_dirty_set;
   wire d_fix_valid;
   wire d_fix_inval;
@@ -258,7 +260,8 @@ module akg_tagpipe #(
   reg [WAY_W-1:0] t4_victim_way;
   reg t4_victim_line_valid;
   reg t4_victim_dirty;
-  reg [TAG_W-1:0] t4_victim_tag;
+  reg [WAYS*TAG_W-1:0] t4_way_tag;
+  wire [TAG_W-1:0] t4_victim_tag;
   reg [MSHR_W-1:0] t4_ms_idx;
   reg [WBUF_W-1:0] t4_wb_idx;
   reg t4_dirty_set;
@@ -267,6 +270,7 @@ module akg_tagpipe #(
   reg [WAY_W-1:0] t4_fix_way;
   reg [ENTRY_W-1:0] t4_fix_entry;
   reg t4_state_err;
+  reg t4_fill_ok;
 
   // T4 commit
   wire [SET_W-1:0] t4_set;
@@ -295,8 +299,6 @@ module akg_tagpipe #(
   reg h1_wb_valid;
   reg [WBUF_W-1:0] h1_wb_idx;
   reg h2_line_hazard;
-  reg h2_rsv_valid;
-  reg [WAY_W-1:0] h2_rsv_way;
   reg h2_dirty_valid;
   reg [WAY_W-1:0] h2_dirty_way;
   reg h2_fix_valid;
@@ -311,6 +313,9 @@ module akg_tagpipe #(
   reg [SET_W-1:0] array_wr_set;
   reg [ENTRY_W-1:0] array_entry_a;
   integer p;
+  integer q;
+  integer u;
+  integer v;
   integer w;
 
   // Return a set and way in error log form
@@ -491,6 +496,22 @@ module akg_tagpipe #(
   assign t2_same_line[1] = t2_line == t4_line;
   assign t2_same_line[2] = t2_line == h1_line;
 
+  // Fold the reservations of the two previous commits a cycle early
+  // These become the commits one and two cycles older than the op at T4 when
+  // the T2 op reaches T3. The op at T4 adds its victim from a one-hot copy, so
+  // the reserved-way mask reaches the victim choice two gates after registers.
+  always @* begin
+    for (u = 0; u < WAYS; u = u + 1) begin
+      t2_old_rsv[u] = (t2_same_set[1] && t4_commit && t4_alloc && t4_victim_way == u[WAY_W-1:0]) ||
+          (t2_same_set[2] && h1_rsv_valid && h1_rsv_way == u[WAY_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) t3_old_rsv <= {WAYS{1'b0}};
+    else t3_old_rsv <= t2_old_rsv;
+  end
+
   // Register the CAM results into T3
   always @(posedge clk) begin
     t3_same_set    <= t2_same_set;
@@ -507,13 +528,20 @@ module akg_tagpipe #(
     t3_wb_fwd      <= wb_t2_fwd;
   end
 
-  // Select the group mask of the allocating partition
-  assign t3_alloc_part = t3_op[P_STASH] ? t3_op[P_APART+:`AKG_PART_W] : t3_op[P_PART+:`AKG_PART_W];
+  // Decode the allocating partition a stage ahead
+  // Only the partition is decoded early. The mask itself is read in T3, so a
+  // mask write reaches the victim choice in the same cycle as before.
+  assign t2_alloc_part = t2_op[P_STASH] ? t2_op[P_APART+:`AKG_PART_W] : t2_op[P_PART+:`AKG_PART_W];
 
+  always @(posedge clk) begin
+    for (q = 0; q < PARTS; q = q + 1) t3_part_sel[q] <= t2_alloc_part == q[`AKG_PART_W-1:0];
+  end
+
+  // Select the group mask of the allocating partition
   always @* begin
     t3_group_mask = {GROUPS{1'b0}};
     for (p = 0; p < PARTS; p = p + 1)
-    if (t3_alloc_part == p[`AKG_PART_W-1:0]) t3_group_mask = rg_gmask[p*GROUPS+:GROUPS];
+    if (t3_part_sel[p]) t3_group_mask = t3_group_mask | rg_gmask[p*GROUPS+:GROUPS];
   end
 
   assign tp_rp_t3_group_mask = t3_group_mask;
@@ -524,8 +552,7 @@ module akg_tagpipe #(
   assign rec_line_hazard = {
     h2_line_hazard, h1_line_hazard, t4_front && (t4_alloc || t4_noalloc || t4_merge || t4_wthru)
   };
-  assign rec_rsv_valid = {h2_rsv_valid, h1_rsv_valid, t4_front && t4_alloc};
-  assign rec_rsv_way = {h2_rsv_way, h1_rsv_way, t4_victim_way};
+  assign rec_rsv = t3_old_rsv | ({WAYS{t3_same_set[0] && t4_front && t4_alloc}} & t4_victim_sel);
   assign rec_dirty_valid = {h2_dirty_valid, h1_dirty_valid, t4_dirty_set};
   assign rec_dirty_way = {h2_dirty_way, h1_dirty_way, t4_hit_way};
   assign rec_fix_valid = {h2_fix_valid, h1_fix_valid, t4_fix_valid};
@@ -563,8 +590,7 @@ module akg_tagpipe #(
       .rec_same_set     (t3_same_set),
       .rec_same_line    (t3_same_line),
       .rec_line_hazard  (rec_line_hazard),
-      .rec_rsv_valid    (rec_rsv_valid),
-      .rec_rsv_way      (rec_rsv_way),
+      .rec_rsv          (rec_rsv),
       .rec_dirty_valid  (rec_dirty_valid),
       .rec_dirty_way    (rec_dirty_way),
       .rec_fix_valid    (rec_fix_valid),
@@ -588,7 +614,6 @@ module akg_tagpipe #(
       .hit_way          (d_hit_way),
       .victim_line_valid(d_victim_line_valid),
       .victim_dirty     (d_victim_dirty),
-      .victim_tag       (d_victim_tag),
       .dirty_set        (d_dirty_set),
       .fix_valid        (d_fix_valid),
       .fix_inval        (d_fix_inval),
@@ -614,6 +639,7 @@ module akg_tagpipe #(
       t4_fix_valid   <= 1'b0;
       t4_state_err   <= 1'b0;
       t4_fill_hazard <= 1'b0;
+      t4_fill_ok     <= 1'b0;
     end else begin
       t4_front       <= t3_front && !cancel;
       t4_fill        <= t3_fill;
@@ -630,6 +656,7 @@ module akg_tagpipe #(
       t4_fix_valid   <= d_fix_valid && !cancel;
       t4_state_err   <= rp_t3_err && ((t3_front && !cancel) || t3_fill);
       t4_fill_hazard <= grant_fill && fill_meets_t3;
+      t4_fill_ok     <= t3_fill && !t3_op[P_FRESP+1] && !t3_op[P_FNOAL];
     end
   end
 
@@ -637,15 +664,24 @@ module akg_tagpipe #(
     t4_op                <= t3_op;
     t4_hit_way           <= d_hit_way;
     t4_victim_way        <= rp_t3_victim_way;
+    t4_victim_sel        <= {{(WAYS - 1) {1'b0}}, 1'b1} << rp_t3_victim_way;
     t4_victim_line_valid <= d_victim_line_valid;
     t4_victim_dirty      <= d_victim_dirty;
-    t4_victim_tag        <= d_victim_tag;
     t4_ms_idx            <= t3_ms_idx;
     t4_wb_idx            <= t3_wb_idx;
     t4_fix_inval         <= d_fix_inval;
     t4_fix_way           <= d_fix_way;
     t4_fix_entry         <= d_fix_entry;
   end
+
+  // Carry every way's tag and pick the victim's at T4
+  // The victim way arrives late in T3 from the replacement unit, so only the
+  // one-bit victim flags are selected there.
+  always @(posedge clk) begin
+    for (v = 0; v < WAYS; v = v + 1) t4_way_tag[v*TAG_W+:TAG_W] <= t3_entry[v*ENTRY_W+:TAG_W];
+  end
+
+  assign t4_victim_tag = t4_way_tag[t4_victim_way*TAG_W+:TAG_W];
 
   // Check resources that free up to the commit cycle
   assign t4_set = t4_line[SET_W-1:0];
@@ -712,7 +748,7 @@ module akg_tagpipe #(
   assign tp_fill_cmt_idx = t4_op[P_MIDX+:MSHR_W];
 
   // Write the replacement state back
-  assign t4_fill_promote = t4_fill && ms_cmt_promote && !t4_op[P_FRESP+1] && !t4_op[P_FNOAL];
+  assign t4_fill_promote = t4_fill_ok && ms_cmt_promote;
   assign tp_rp_upd_valid = t4_done;
   assign tp_rp_upd_promote = (t4_commit && t4_hit) || t4_fill_promote;
   assign tp_rp_upd_way = t4_fill ? t4_op[P_FWAY+:WAY_W] : t4_hit_way;
@@ -726,7 +762,6 @@ module akg_tagpipe #(
       h1_dirty_valid <= 1'b0;
       h1_fix_valid   <= 1'b0;
       h2_line_hazard <= 1'b0;
-      h2_rsv_valid   <= 1'b0;
       h2_dirty_valid <= 1'b0;
       h2_fix_valid   <= 1'b0;
       h1_wb_valid    <= 1'b0;
@@ -737,7 +772,6 @@ module akg_tagpipe #(
       h1_dirty_valid <= t4_dirty_set;
       h1_fix_valid   <= t4_fix_valid;
       h2_line_hazard <= h1_line_hazard;
-      h2_rsv_valid   <= h1_rsv_valid;
       h2_dirty_valid <= h1_dirty_valid;
       h2_fix_valid   <= h1_fix_valid;
       h1_wb_valid    <= tp_wb_alloc_valid;
@@ -751,7 +785,6 @@ module akg_tagpipe #(
     h1_dirty_way <= t4_hit_way;
     h1_fix_inval <= t4_fix_inval;
     h1_fix_way   <= t4_fix_way;
-    h2_rsv_way   <= h1_rsv_way;
     h2_dirty_way <= h1_dirty_way;
     h2_fix_inval <= h1_fix_inval;
     h2_fix_way   <= h1_fix_way;

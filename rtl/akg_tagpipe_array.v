@@ -19,7 +19,7 @@ module akg_tagpipe_array #(
     input wire [SET_W-1:0] wr_set,
     input wire [ENTRY_W-1:0] wr_entry_a,
     input wire [ENTRY_W-1:0] wr_entry_b,
-    output reg [WAYS*ENTRY_W-1:0] t3_entry,
+    output wire [WAYS*ENTRY_W-1:0] t3_entry,
     output reg [WAYS-1:0] t3_ce,
     output reg [WAYS-1:0] t3_ue
 );
@@ -29,7 +29,12 @@ module akg_tagpipe_array #(
   wire [ROW_W-1:0] row_a;
   wire [ROW_W-1:0] row_b;
   wire [WAYS*ROW_W-1:0] rdata;
-  wire [WAYS*ENTRY_W-1:0] t2_entry;
+  wire [WAYS*ENTRY_W-1:0] t2_fixed0;
+  wire [WAYS*ENTRY_W-1:0] t2_fixed1;
+  wire [WAYS-1:0] t2_take0;
+  reg [WAYS*ENTRY_W-1:0] t3_fixed0;
+  reg [WAYS*ENTRY_W-1:0] t3_fixed1;
+  reg [WAYS-1:0] t3_take0;
   wire [WAYS-1:0] t2_ce;
   wire [WAYS-1:0] t2_ue;
 
@@ -60,12 +65,23 @@ module akg_tagpipe_array #(
       wire [COPY_W-1:0] copy1;
       wire [ENTRY_W-1:0] fixed0;
       wire [ENTRY_W-1:0] fixed1;
+      // The parity flip is formed again below, and only the syndrome bits of
+      // the second encoders are used
+      /* verilator lint_off UNUSEDSIGNAL */
       wire single0;
       wire single1;
+      wire [CHK_W-1:0] expect0;
+      wire [CHK_W-1:0] expect1;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire double0;
       wire double1;
       wire clean0;
       wire clean1;
+      wire flip0;
+      wire flip1;
+      wire quiet0;
+      wire quiet1;
+      wire fast_double0;
 
       // Tag RAM of this way
       akg_ram_sp #(
@@ -106,20 +122,56 @@ module akg_tagpipe_array #(
           .double_error(double1)
       );
 
-      // Select a copy, a clean one first
-      assign clean0 = !single0 && !double0;
-      assign clean1 = !single1 && !double1;
-      assign t2_entry[w*ENTRY_W+:ENTRY_W] = (clean0 || (!clean1 && !double0)) ? fixed0 : fixed1;
+      // Classify each copy from its own parity and syndrome
+      // The overall parity of a copy equals the decoder's parity flip, and a
+      // zero syndrome check is shallower than the decoder's error flags, so
+      // the copy select below is ready earlier for its wide fan-out.
+      akg_secded_enc #(
+          .DATA_W(ENTRY_W),
+          .CHK_W (CHK_W)
+      ) u_chk0 (
+          .data (copy0[ENTRY_W-1:0]),
+          .check(expect0)
+      );
+
+      akg_secded_enc #(
+          .DATA_W(ENTRY_W),
+          .CHK_W (CHK_W)
+      ) u_chk1 (
+          .data (copy1[ENTRY_W-1:0]),
+          .check(expect1)
+      );
+
+      assign flip0 = ^copy0;
+      assign flip1 = ^copy1;
+      assign quiet0 = expect0[CHK_W-2:0] == copy0[COPY_W-2:ENTRY_W];
+      assign quiet1 = expect1[CHK_W-2:0] == copy1[COPY_W-2:ENTRY_W];
+
+      // Choose a copy, a clean one first
+      assign clean0 = !flip0 && quiet0;
+      assign clean1 = !flip1 && quiet1;
+      assign fast_double0 = !flip0 && !quiet0;
+      assign t2_take0[w] = clean0 || (!clean1 && !fast_double0);
+      assign t2_fixed0[w*ENTRY_W+:ENTRY_W] = fixed0;
+      assign t2_fixed1[w*ENTRY_W+:ENTRY_W] = fixed1;
+
+      // Select the chosen copy after the T3 register
+      // Both corrected copies are registered and the choice is applied in T3,
+      // because its fan-out to every entry bit would end T2 too late.
+      assign t3_entry[w*ENTRY_W+:ENTRY_W] = t3_take0[w] ?
+          t3_fixed0[w*ENTRY_W+:ENTRY_W] : t3_fixed1[w*ENTRY_W+:ENTRY_W];
       assign t2_ce[w] = !(clean0 && clean1) && !(double0 && double1);
       assign t2_ue[w] = double0 && double1;
     end
   endgenerate
 
-  // Register the corrected entries into T3
+  // Register the corrected copies into T3
   always @(posedge clk) begin
-    t3_entry <= t2_entry;
-    t3_ce    <= t2_ce;
-    t3_ue    <= t2_ue;
+    t3_fixed0 <= t2_fixed0;
+    t3_fixed1 <= t2_fixed1;
+    t3_take0  <= t2_take0;
+    t3_ce     <= t2_ce;
+    t3_ue     <= t2_ue;
   end
 
 endmodule

@@ -31,8 +31,7 @@ module akg_tagpipe_decide #(
     input wire [RECS-1:0] rec_same_set,
     input wire [RECS-1:0] rec_same_line,
     input wire [RECS-1:0] rec_line_hazard,
-    input wire [RECS-1:0] rec_rsv_valid,
-    input wire [RECS*WAY_W-1:0] rec_rsv_way,
+    input wire [WAYS-1:0] rec_rsv,
     input wire [RECS-1:0] rec_dirty_valid,
     input wire [RECS*WAY_W-1:0] rec_dirty_way,
     input wire [RECS-1:0] rec_fix_valid,
@@ -56,7 +55,6 @@ module akg_tagpipe_decide #(
     output reg [WAY_W-1:0] hit_way,
     output wire victim_line_valid,
     output wire victim_dirty,
-    output wire [TAG_W-1:0] victim_tag,
     output wire dirty_set,
     output wire fix_valid,
     output wire fix_inval,
@@ -67,7 +65,7 @@ module akg_tagpipe_decide #(
   localparam DIRTY_BIT = ENTRY_W - 1;
   localparam VALID_BIT = ENTRY_W - 2;
 
-  reg [WAYS-1:0] bypass_rsv;
+  wire [WAYS-1:0] bypass_rsv;
   reg [WAYS-1:0] bypass_dirty;
   reg [WAYS-1:0] bypass_inval;
   reg [WAYS-1:0] bypass_written;
@@ -91,14 +89,11 @@ module akg_tagpipe_decide #(
 
   // Apply tag writes of older commits in the same set
   always @* begin
-    bypass_rsv     = {WAYS{1'b0}};
     bypass_dirty   = {WAYS{1'b0}};
     bypass_inval   = {WAYS{1'b0}};
     bypass_written = {WAYS{1'b0}};
     for (k = 0; k < RECS; k = k + 1) begin
       for (w = 0; w < WAYS; w = w + 1) begin
-        if (rec_same_set[k] && rec_rsv_valid[k] && (rec_rsv_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0]))
-          bypass_rsv[w] = 1'b1;
         if (rec_same_set[k] && rec_dirty_valid[k] && (rec_dirty_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0])) begin
           bypass_dirty[w]   = 1'b1;
           bypass_written[w] = 1'b1;
@@ -111,6 +106,7 @@ module akg_tagpipe_decide #(
     end
   end
 
+  assign bypass_rsv = rec_rsv;
   assign rsv = ms_rsv | bypass_rsv;
 
   // Compare tags of every way
@@ -173,7 +169,6 @@ module akg_tagpipe_decide #(
   // Describe the victim
   assign victim_line_valid = entry_valid[victim_way];
   assign victim_dirty = entry_valid[victim_way] && entry_dirty[victim_way];
-  assign victim_tag = entry[victim_way*ENTRY_W+:TAG_W];
 
   // Set the dirty bit of a clean write hit
   assign dirty_set = out_hit && op_write && !entry_dirty[hit_way];
