@@ -71,7 +71,24 @@ against their tests. `make model` (the Murphi models) and `make synth` run outsi
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.2 cycles | 69.0 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL | at least 90 % | COVERAGE_LINES | | `make coverage` |
-| mutants killed | 30, at most two waived | MUTANTS_KILLED | | `make mutants` |
+| mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
+
+Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run): 198,148
+cells, 345 SRAM macros, about 1.0 mm2 of cell and macro area. Worst setup slack per unit against
+the 1,667 ps clock:
+
+| unit | worst slack | worst stage |
+| --- | --- | --- |
+| akg_front | -95.5 ps | read return (`u_rdata`), from the data unit's return slot |
+| akg_tagpipe | -2.9 ps | T4 victim dirty bit |
+| akg_repl | -0.5 ps | state RAM write data |
+| akg_mshr | +25.0 ps | fill queue store |
+| akg_data | +114.0 ps | work queue data |
+| akg_wbuf | +121.8 ps | completion |
+| akg_regs | +681.6 ps | read data |
+
+Eight of 249 stages miss, six of them in akg_front. The same logic moved by about 100 ps between
+runs during the timing work, so one run is an estimate, not sign-off.
 
 ## Known issues
 
@@ -90,8 +107,8 @@ review, with its reason.
 - **Maintenance, error log registers, counters and the interrupt not built.** The register map
   reserves their ranges, the tag pipe already sends counter and error events, and `irq` is held
   low.
-- **Timing not closed everywhere.** `make synth BUILD=large` at the slow corner still misses
-  600 MHz on a few paths; the per-unit figures are in TIMING_LINE.
+- **Timing not closed everywhere.** `make synth BUILD=large` at the slow corner misses 600 MHz
+  by up to 95.5 ps in eight stages, mostly the front's read return (see Measured results).
 - **One ID streaming single-beat reads gets about half the R rate.** The front registers its
   read-return pick to meet 600 MHz, so a slot drains two cycles after the previous slot of the
   same ID. Lines of two beats, or several IDs, still give back-to-back R beats, and the read-hit
