@@ -39,7 +39,9 @@ lint-slang-%:
 test: test-sim test-verilator
 
 test-sim:
-	@$(TEST_RUNNER) dv/tests/tests.txt $(OUT)/test
+	@mkdir -p $(OUT)/test
+	@cat dv/tests/tests_unit.txt dv/tests/tests.txt >$(OUT)/test/list.txt
+	@$(TEST_RUNNER) $(OUT)/test/list.txt $(OUT)/test
 
 test-verilator:
 	@dv/run_verilator.sh dv/tests/tests_verilator.txt $(OUT)/verilator
