@@ -90,5 +90,6 @@ while read -r kind name build seed rest; do
 done <"$list"
 
 echo "known failures: $known_failed (listed in the README's known issues)"
-echo "$passed passed, $failed failed in $(( $(date +%s) - start_all )) s"
+echo "run time: $(( $(date +%s) - start_all )) s"
+echo "$passed passed, $failed failed"
 [[ $unknown_failed -eq 0 ]]
