@@ -70,7 +70,7 @@ against their tests. `make model` (the Murphi models) and `make synth` run outsi
 | read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.2 cycles | 69.0 cycles | `make test` (`stream_turnaround`) |
-| line and branch coverage of the RTL | at least 90 % | COVERAGE_LINES | | `make coverage` |
+| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 98.0 %, branches 99.5 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 
 Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run): 198,148
