@@ -60,7 +60,8 @@ both builds on the simulator, then a set of them under Verilator. `make elab` ha
 front end refuse latches, combinational loops, and undriven or multiply driven nets. `make
 coverage` measures line, branch and cover-point coverage under Verilator, `make formal` runs the
 SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutants/mutants.tsv`
-against their tests. `make model` (the Murphi models) and `make synth` run outside CI.
+against their tests. `make model` (the Murphi models, which need the Debian package `rumur`) and `make synth` run
+outside CI.
 
 ## Measured results
 
