@@ -125,6 +125,10 @@ review, with its reason.
   it is full; an assertion reports it. The error log that would read them is not built.
 - **Not measured or not run yet.** The scan-resistance measurement, the single-outstanding
   prediction of hits, misses and victims, `make pnr` and equivalence checking.
+- **Pending tests for parts not built.** A fifth line failing its write-back twice while the
+  failed-line table is full, a failed read-modify-write on a clean line followed by its retire,
+  and an invalidate walked by sets over a fill in flight each need the part they test; the rules
+  are in the specification and the cases in `doc/design_review.rst` (rows 15, 17, 19, 24 to 27).
 - **Review findings without their own test.** Finding 2 (an error fill whose clean victim was
   rewritten elsewhere) and finding 21 (a sweep of merges around a fill's grant) are covered only by
   broader tests, as `doc/design_review.rst` says.
