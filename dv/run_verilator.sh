@@ -6,13 +6,9 @@
 set -u
 list=$1
 out=$2
-known=dv/tests/known_failures.txt
 threads=${VERILATOR_THREADS:-2}
 mkdir -p "$out"
-
-declare -A params
-params[large]="-GWAYS=16 -GSETS=2048 -GMSHRS=32 -GWBUFS=16 -GPARTS=4"
-params[small]="-GWAYS=8 -GSETS=1024 -GMSHRS=16 -GWBUFS=8 -GPARTS=2"
+source "$(dirname "$0")/test_lib.sh"
 flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl --build-jobs "$threads" -O2
   -CFLAGS "-O1" --x-assign unique --x-initial unique)
 
@@ -25,7 +21,7 @@ build() {
     bin="$dir/Vakg_tb"
     if [[ ! -x $bin ]]; then
       echo "build top testbench ($build)" >&2
-      verilator "${flags[@]}" -f dv/tb/tb.f --top-module akg_tb ${params[$build]} -Mdir "$dir" \
+      verilator "${flags[@]}" -f dv/tb/tb.f --top-module akg_tb $(build_params -G "$build") -Mdir "$dir" \
         >"$out/build_top_$build.log" 2>&1 || { echo "  build failed, log $out/build_top_$build.log" >&2; return 1; }
     fi
   else
@@ -40,25 +36,16 @@ build() {
   echo "$bin"
 }
 
-passed=0
-failed=0
-known_failed=0
-unknown_failed=0
 start_all=$(date +%s)
 
 # Run each listed test
-while read -r kind name build seed rest; do
-  [[ -z "${kind:-}" || "$kind" == \#* ]] && continue
-  if [[ "$kind" != unit && "$kind" != top ]]; then
-    seed=$build
-    build=$name
-    name=$kind
-    kind=top
-  fi
-  if [[ -z "${params[$build]:-}" || ! "${seed:-}" =~ ^[0-9]+$ ]]; then
-    echo "unparsed test line: $kind $name $build ${seed:-}"
-    exit 2
-  fi
+while IFS= read -r line; do
+  parse_test_line "$line"
+  case $? in
+    1) continue ;;
+    2) echo "unparsed test line: $line"; exit 2 ;;
+  esac
+  kind=$TEST_KIND name=$TEST_NAME build=$TEST_BUILD seed=$TEST_SEED
   tag="${kind}_${name}_${build}_${seed}"
   log="$out/$tag.log"
   echo "run $tag"
@@ -72,24 +59,10 @@ while read -r kind name build seed rest; do
     took=0
     : >"$log"
   fi
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n "$summary" && "$summary" == *" 0 failed"* ]]; then
-    passed=$((passed + 1))
-    echo "  pass ($took s) $summary"
-  else
-    failed=$((failed + 1))
-    if [[ -f "$known" ]] && grep -qE "^${kind}[[:space:]]+${name}[[:space:]]+${build}([[:space:]]|$)" "$known"; then
-      known_failed=$((known_failed + 1))
-      echo "  FAIL, known issue ($took s, exit $rc) ${summary:-no summary line}"
-    else
-      unknown_failed=$((unknown_failed + 1))
-      echo "  FAIL ($took s, exit $rc) ${summary:-no summary line}; log $log"
-      grep -m 5 -iE 'error|fatal|mismatch|assert' "$log" | sed 's/^/    /'
-    fi
-  fi
+  record_outcome "$rc" "$took" "$log"
 done <"$list"
 
-echo "known failures: $known_failed (listed in the README's known issues)"
+echo "known failures: $RUNS_KNOWN (listed in the README's known issues)"
 echo "run time: $(( $(date +%s) - start_all )) s"
-echo "$passed passed, $failed failed"
-[[ $unknown_failed -eq 0 ]]
+echo "$RUNS_PASSED passed, $RUNS_FAILED failed"
+[[ $RUNS_UNKNOWN -eq 0 ]]

@@ -10,11 +10,7 @@ lists=("$@")
 jobs=${COVERAGE_JOBS:-2}
 test_timeout=${COVERAGE_TEST_TIMEOUT:-400}
 keep_failed=${COVERAGE_KEEP_FAILED:-0}
-known=dv/tests/known_failures.txt
-
-declare -A params
-params[large]="-GWAYS=16 -GSETS=2048 -GMSHRS=32 -GWBUFS=16 -GPARTS=4"
-params[small]="-GWAYS=8 -GSETS=1024 -GMSHRS=16 -GWBUFS=8 -GPARTS=2"
+source dv/test_lib.sh
 
 # Toggle coverage stays off, because it swamps the data and the target covers lines and branches
 flags=(--cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl --build-jobs 1 -O2
@@ -47,21 +43,16 @@ names=()
 builds=()
 seeds=()
 for list in "${lists[@]}"; do
-  while read -r first second third fourth rest; do
-    [[ -z "${first:-}" || "$first" == \#* ]] && continue
-    if [[ "$first" == top || "$first" == unit ]]; then
-      kind=$first name=$second build=$third seed=$fourth
-    else
-      kind=top name=$first build=$second seed=$third
-    fi
-    if [[ -z "${seed:-}" || -z "${params[$build]:-}" || ! "$seed" =~ ^[0-9]+$ ]]; then
-      echo "coverage: unparsed line in $list: $first $second $third ${fourth:-}"
-      exit 1
-    fi
-    kinds+=("$kind")
-    names+=("$name")
-    builds+=("$build")
-    seeds+=("$seed")
+  while IFS= read -r line; do
+    parse_test_line "$line"
+    case $? in
+      1) continue ;;
+      2) echo "coverage: unparsed line in $list: $line"; exit 1 ;;
+    esac
+    kinds+=("$TEST_KIND")
+    names+=("$TEST_NAME")
+    builds+=("$TEST_BUILD")
+    seeds+=("$TEST_SEED")
   done <"$list"
 done
 echo "coverage: ${#kinds[@]} tests from ${lists[*]}"
@@ -77,7 +68,7 @@ build_bench() {
   started=$(date +%s)
   if [[ $bench == top_* ]]; then
     verilator "${flags[@]}" -CFLAGS -DCOVERAGE_TOP=Vakg_tb dv/coverage/coverage_main.cpp \
-      -f dv/tb/tb.f --top-module akg_tb ${params[${bench#top_}]} -Mdir "$dir" >"$log" 2>&1
+      -f dv/tb/tb.f --top-module akg_tb $(build_params -G "${bench#top_}") -Mdir "$dir" >"$log" 2>&1
   else
     local unit=${bench#unit_}
     [[ -f dv/unit/$unit/files.f ]] || { echo "missing dv/unit/$unit/files.f" >"$log"; return 1; }
@@ -140,7 +131,7 @@ run_test() {
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [[ $rc -eq 0 && "$summary" == *" 0 failed" && -s $dat ]]; then
     status=pass
-  elif [[ -f $known ]] && grep -qE "^$kind[[:space:]]+$name[[:space:]]+$build([[:space:]]|$)" "$known"; then
+  elif known_failure "$kind" "$name" "$build"; then
     status=known
   else
     status=fail

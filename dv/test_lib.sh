@@ -1,0 +1,79 @@
+# Test list helpers shared by the test runners
+# Source this file; it defines functions only.
+
+# Print a build's top-level parameters, each behind the given option prefix
+build_params() {
+  local prefix=$1 build=$2 pair
+  local -a pairs
+  case "$build" in
+    large) pairs=(WAYS=16 SETS=2048 MSHRS=32 WBUFS=16 PARTS=4) ;;
+    small) pairs=(WAYS=8 SETS=1024 MSHRS=16 WBUFS=8 PARTS=2) ;;
+    *) return 1 ;;
+  esac
+  for pair in "${pairs[@]}"; do printf '%s%s ' "$prefix" "$pair"; done
+}
+
+# Split one list line into TEST_KIND, TEST_NAME, TEST_BUILD, TEST_SEED and TEST_FLAGS
+# A line is "[unit|top] name build seed [flags]", top when the kind is left out. Returns 1 for
+# a blank or comment line and 2 for a line that does not parse.
+parse_test_line() {
+  local -a words
+  read -r -a words <<<"$1"
+  [[ ${#words[@]} -eq 0 || ${words[0]} == \#* ]] && return 1
+  if [[ ${words[0]} != unit && ${words[0]} != top ]]; then words=(top "${words[@]}"); fi
+  TEST_KIND=${words[0]}
+  TEST_NAME=${words[1]:-}
+  TEST_BUILD=${words[2]:-}
+  TEST_SEED=${words[3]:-}
+  TEST_FLAGS="${words[*]:4}"
+  [[ -n $TEST_NAME && $TEST_SEED =~ ^[0-9]+$ ]] && build_params "" "$TEST_BUILD" >/dev/null || return 2
+}
+
+# Tell whether a test is listed as a known failure
+known_failure() {
+  local known=dv/tests/known_failures.txt
+  [[ -f $known ]] && grep -qE "^$1[[:space:]]+$2[[:space:]]+$3([[:space:]]|$)" "$known"
+}
+
+# Set TEST_OUTCOME to pass, known or fail for a finished run, and TEST_SUMMARY from its log
+# A pass needs exit 0 and a closing "N passed, 0 failed" line.
+test_outcome() {
+  local rc=$1 log=$2 kind=$3 name=$4 build=$5
+  TEST_SUMMARY=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -n 1)
+  if [[ $rc -eq 0 && $TEST_SUMMARY == *" 0 failed"* ]]; then
+    TEST_OUTCOME=pass
+  elif known_failure "$kind" "$name" "$build"; then
+    TEST_OUTCOME=known
+  else
+    TEST_OUTCOME=fail
+  fi
+}
+
+# Count and print the outcome of one run in the totals RUNS_PASSED, RUNS_FAILED, RUNS_KNOWN and
+# RUNS_UNKNOWN
+record_outcome() {
+  local rc=$1 took=$2 log=$3
+  test_outcome "$rc" "$log" "$TEST_KIND" "$TEST_NAME" "$TEST_BUILD"
+  case $TEST_OUTCOME in
+    pass)
+      RUNS_PASSED=$((RUNS_PASSED + 1))
+      echo "  pass ($took s) $TEST_SUMMARY"
+      ;;
+    known)
+      RUNS_FAILED=$((RUNS_FAILED + 1))
+      RUNS_KNOWN=$((RUNS_KNOWN + 1))
+      echo "  FAIL, known issue ($took s, exit $rc) ${TEST_SUMMARY:-no summary line}"
+      ;;
+    *)
+      RUNS_FAILED=$((RUNS_FAILED + 1))
+      RUNS_UNKNOWN=$((RUNS_UNKNOWN + 1))
+      echo "  FAIL ($took s, exit $rc) ${TEST_SUMMARY:-no summary line}; log $log"
+      grep -m 5 -iE 'error|fatal|mismatch|assert' "$log" | sed 's/^/    /'
+      ;;
+  esac
+}
+
+RUNS_PASSED=0
+RUNS_FAILED=0
+RUNS_KNOWN=0
+RUNS_UNKNOWN=0
