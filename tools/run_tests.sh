@@ -6,61 +6,35 @@
 set -u
 list=$1
 out=$2
-known=dv/tests/known_failures.txt
 mkdir -p "$out"
-
-declare -A params
-params[large]="-G WAYS=16 -G SETS=2048 -G MSHRS=32 -G WBUFS=16 -G PARTS=4"
-params[small]="-G WAYS=8 -G SETS=1024 -G MSHRS=16 -G WBUFS=8 -G PARTS=2"
-
-passed=0
-failed=0
-known_failed=0
-unknown_failed=0
+source "$(dirname "$0")/../dv/test_lib.sh"
 
 # Run each listed test
-while read -r kind name build seed flags; do
-  [[ -z "${kind:-}" || "$kind" == \#* ]] && continue
-  if [[ "$kind" != unit && "$kind" != top ]]; then
-    flags="${seed:-}"
-    seed=$build
-    build=$name
-    name=$kind
-    kind=top
-  fi
+while IFS= read -r line; do
+  parse_test_line "$line"
+  case $? in
+    1) continue ;;
+    2) echo "unparsed test line: $line"; exit 2 ;;
+  esac
+  kind=$TEST_KIND name=$TEST_NAME build=$TEST_BUILD seed=$TEST_SEED
   tag="${kind}_${name}_${build}_${seed}"
   log="$out/$tag.log"
-  case "$kind" in
-    unit) cmd=(poppy sim -f "dv/unit/$name/files.f" --top "tb_$name" --seed "$seed" +SEED="$seed") ;;
-    top)
-      cmd=(poppy sim -f dv/tb/tb.f --top akg_tb ${params[$build]} --seed "$seed" +TEST="$name" +SEED="$seed")
-      [[ "${flags:-}" == *random-init* ]] && cmd+=(--two-state=random:"$seed" --two-state-module akg_slc)
-      ;;
-    *) echo "unparsed test line: $kind $name $build $seed"; exit 2 ;;
-  esac
+  if [[ $kind == unit ]]; then
+    cmd=(poppy sim -f "dv/unit/$name/files.f" --top "tb_$name" --seed "$seed" +SEED="$seed")
+  else
+    cmd=(poppy sim -f dv/tb/tb.f --top akg_tb $(build_params "-G " "$build") --seed "$seed" +TEST="$name"
+      +SEED="$seed")
+    [[ $TEST_FLAGS == *random-init* ]] && cmd+=(--two-state=random:"$seed" --two-state-module akg_slc)
+  fi
   echo "run $tag"
   start=$(date +%s)
   timeout 1500 "${cmd[@]}" >"$log" 2>&1
   rc=$?
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   took=$(( $(date +%s) - start ))
-  if [[ $rc -eq 0 && -n "$summary" && "$summary" == *" 0 failed"* ]]; then
-    passed=$((passed + 1))
-    echo "  pass ($took s) $summary"
-  else
-    failed=$((failed + 1))
-    if [[ -f "$known" ]] && grep -qE "^${kind}[[:space:]]+${name}[[:space:]]+${build}([[:space:]]|$)" "$known"; then
-      known_failed=$((known_failed + 1))
-      echo "  FAIL, known issue ($took s, exit $rc) ${summary:-no summary line}"
-    else
-      unknown_failed=$((unknown_failed + 1))
-      echo "  FAIL ($took s, exit $rc) ${summary:-no summary line}; log $log"
-      grep -m 5 -iE 'error|fatal|mismatch|assert' "$log" | sed 's/^/    /'
-    fi
-  fi
+  record_outcome "$rc" "$took" "$log"
   grep -E '^(MEASURE|make test:)' "$log" | sed 's/^/  /'
 done <"$list"
 
-echo "known failures: $known_failed (listed in the README's known issues)"
-echo "$passed passed, $failed failed"
-[[ $unknown_failed -eq 0 ]]
+echo "known failures: $RUNS_KNOWN (listed in the README's known issues)"
+echo "$RUNS_PASSED passed, $RUNS_FAILED failed"
+[[ $RUNS_UNKNOWN -eq 0 ]]
