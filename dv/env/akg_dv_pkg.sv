@@ -10,4 +10,7 @@ package akg_dv_pkg;
   `include "akg_scoreboard.svh"
   `include "akg_apb_agent.svh"
   `include "akg_env.svh"
+
+  // Register, placement and counter models
+  `include "akg_reg_model.svh"
 endpackage

@@ -1,6 +1,9 @@
 // Register and partition tests
 
-class akg_test_registers extends akg_directed_test;
+`include "maint/akg_maint_base.svh"
+`include "maint/akg_maint_tests.svh"
+
+class akg_test_registers extends akg_maint_test;
   bit [31:0] groups;
 
   function new(akg_env env);
@@ -11,137 +14,204 @@ class akg_test_registers extends akg_directed_test;
   // Leave the walk running, because the port must serve transfers during it
   virtual task start_up();
     env.reset();
+    regs.reset();
+    cache.reset();
   endtask
 
-  function bit mapped(bit [11:0] addr);
-    int unsigned word;
-    word = addr >> 2;
-    if (word <= AKG_SLC_STATUS_OFFSET >> 2) return 1;
-    return word >= AKG_SLC_GMASK_OFFSET(0) >> 2 && word < AKG_SLC_GMASK_OFFSET(env.parts) >> 2;
+  // Read every mapped register and compare with the model
+  task check_map(string what);
+    foreach (regs.regs[i]) reg_check(regs.regs[i].offset, what);
+  endtask
+
+  // Writes to read-only, write-one-to-clear, clearing and write-only registers that hold nothing
+  task write_quiet_registers(string what);
+    foreach (regs.regs[i]) begin
+      case (regs.regs[i].access)
+        REG_CONST, REG_RO, REG_W1C, REG_CLEAR, REG_WO: begin
+          reg_write(regs.regs[i].offset, 32'hFFFF_FFFF, what);
+          reg_write(regs.regs[i].offset, 32'h0, what);
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Read-write registers keep exactly their bits, lane by lane
+  task write_rw_registers();
+    bit [31:0] values[$];
+    values = '{32'hFFFF_FFFF, 32'h5A5A_5A5A, 32'hA5A5_A5A5, 32'h0000_0001, 32'h8000_0040, 32'h0};
+    foreach (regs.regs[i]) begin
+      if (regs.regs[i].access != REG_RW) continue;
+      foreach (values[v]) begin
+        reg_write(regs.regs[i].offset, values[v], "RW");
+        check_map($sformatf("%s after writing %08h", regs.regs[i].name, values[v]));
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        reg_write(regs.regs[i].offset, 32'hFFFF_FFFF, "PSTRB", 4'(1 << lane));
+        reg_check(regs.regs[i].offset, $sformatf("PSTRB lane %0d", lane));
+      end
+      reg_write(regs.regs[i].offset, 32'h0, "PSTRB", 4'b0000);
+      reg_check(regs.regs[i].offset, "PSTRB of zero");
+      reg_write(regs.regs[i].offset, regs.regs[i].reset_value, "restore");
+    end
+    check_map("after the read-write registers");
+  endtask
+
+  // An error class's count in its ERR_COUNT word
+  function bit [31:0] error_counts(int unsigned class_, int unsigned count);
+    return 32'(count) << AKG_SLC_ERR_COUNT_SHIFT_OF_CLASS(class_);
   endfunction
 
-  function bit [31:0] reset_value(bit [11:0] addr);
-    case (addr & 12'hFFC)
-      AKG_SLC_ID_OFFSET: return AKG_SLC_ID_VALUE;
-      AKG_SLC_VERSION_OFFSET: return 32'h0000_0001;
-      AKG_SLC_BUILD0_OFFSET: return env.ways == 16 ? 32'h0004_0B10 : 32'h0002_0A08;
-      AKG_SLC_BUILD1_OFFSET: return env.ways == 16 ? 32'h0000_1020 : 32'h0000_0810;
-      AKG_SLC_STATUS_OFFSET: return 32'h0;
-      default: return groups;
-    endcase
-  endfunction
+  // ERR_STATUS capture, overflow and clearing, ERR_COUNT clearing and IRQ_STATUS.ERROR
+  task check_error_log();
+    akg_axi_burst first;
+    akg_axi_burst second;
+    bit [11:0] count_word;
+    count_word = AKG_SLC_ERR_COUNT_OFFSET_OF_CLASS(AKG_SLC_ERR_MALFORMED);
+    first = malformed(0, BAD_BURST_RSVD, 40'h9A_1234_5000);
+    run_one(first);
+    idle(4);
+    regs.set(AKG_SLC_ERR_STATUS_OFFSET, AKG_SLC_ERR_STATUS_VALID_MASK | AKG_SLC_ERR_MALFORMED);
+    regs.set(AKG_SLC_ERR_ADDR_LO_OFFSET, first.addr[31:0]);
+    regs.set(AKG_SLC_ERR_ADDR_HI_OFFSET, 32'(first.addr[39:32]));
+    regs.set(count_word, error_counts(AKG_SLC_ERR_MALFORMED, 1));
+    regs.set(AKG_SLC_IRQ_STATUS_OFFSET, AKG_SLC_IRQ_ERROR_MASK);
+    check_map("one malformed read");
+    check_irq("ERROR pending, not enabled");
 
-  task expect_read(bit [11:0] addr, bit [31:0] value, string what);
-    bit [31:0] data;
-    bit slverr;
-    env.apb.read(addr, data, slverr);
-    expect_true(!slverr && data == value,
-                $sformatf("registers: %s read %03h gave %08h%s, expected %08h", what, addr, data,
-                          slverr ? " with PSLVERR" : "", value));
+    // A second error only sets OVERFLOW and counts
+    second = malformed(1, BAD_OVERSIZE, 40'h00_5678_9000);
+    run_one(second);
+    idle(4);
+    regs.set(AKG_SLC_ERR_STATUS_OFFSET, AKG_SLC_ERR_STATUS_VALID_MASK | AKG_SLC_ERR_STATUS_OVERFLOW_MASK |
+                                       AKG_SLC_ERR_MALFORMED);
+    regs.set(count_word, error_counts(AKG_SLC_ERR_MALFORMED, 2));
+    check_map("two malformed requests");
+
+    // OVERFLOW alone does not clear, VALID needs lane 1, and clearing VALID clears the capture
+    reg_write(AKG_SLC_ERR_STATUS_OFFSET, AKG_SLC_ERR_STATUS_OVERFLOW_MASK, "W1C of OVERFLOW alone");
+    regs.set(AKG_SLC_ERR_STATUS_OFFSET, AKG_SLC_ERR_STATUS_VALID_MASK | AKG_SLC_ERR_STATUS_OVERFLOW_MASK |
+                                       AKG_SLC_ERR_MALFORMED);
+    reg_check(AKG_SLC_ERR_STATUS_OFFSET, "W1C of OVERFLOW alone");
+    reg_write(AKG_SLC_ERR_STATUS_OFFSET, 32'hFFFF_FFFF, "W1C without lane 1", 4'b1101);
+    reg_check(AKG_SLC_ERR_STATUS_OFFSET, "W1C without lane 1");
+    reg_write(AKG_SLC_ERR_STATUS_OFFSET, AKG_SLC_ERR_STATUS_VALID_MASK, "W1C of VALID", 4'b0010);
+    regs.set(AKG_SLC_ERR_STATUS_OFFSET, 0);
+    regs.set(AKG_SLC_ERR_ADDR_LO_OFFSET, 0);
+    regs.set(AKG_SLC_ERR_ADDR_HI_OFFSET, 0);
+    check_map("after clearing VALID");
+
+    // The next error is captured in full
+    second = malformed(1, BAD_OVERSIZE, 40'h00_0BCD_E000);
+    run_one(second);
+    idle(4);
+    regs.set(AKG_SLC_ERR_STATUS_OFFSET, AKG_SLC_ERR_STATUS_VALID_MASK | AKG_SLC_ERR_MALFORMED);
+    regs.set(AKG_SLC_ERR_ADDR_LO_OFFSET, second.addr[31:0]);
+    regs.set(AKG_SLC_ERR_ADDR_HI_OFFSET, 32'(second.addr[39:32]));
+    regs.set(count_word, error_counts(AKG_SLC_ERR_MALFORMED, 3));
+    check_map("capture after clearing");
+
+    // Counts clear on any write, ERROR raises irq while enabled and clears by W1C
+    reg_write(count_word, 32'hFFFF_FFFF, "clear the counts", 4'b0000);
+    check_map("counts after a write");
+    reg_write(AKG_SLC_IRQ_ENABLE_OFFSET, AKG_SLC_IRQ_ERROR_MASK, "enable ERROR");
+    check_irq("ERROR enabled");
+    expect_true(env.apb_monitor.vif.irq === 1'b1, "registers: irq low with ERROR pending and enabled");
+    reg_write(AKG_SLC_IRQ_STATUS_OFFSET, AKG_SLC_IRQ_ERROR_MASK, "W1C without lane 0", 4'b1110);
+    check_map("IRQ_STATUS W1C without lane 0");
+    reg_write(AKG_SLC_IRQ_STATUS_OFFSET, AKG_SLC_IRQ_ALL_MASK, "W1C of ERROR");
+    check_map("IRQ_STATUS after W1C");
+    check_irq("ERROR cleared");
+    reg_write(AKG_SLC_IRQ_ENABLE_OFFSET, 0, "disable");
+    reg_write(AKG_SLC_ERR_STATUS_OFFSET, AKG_SLC_ERR_STATUS_VALID_MASK, "clear the log");
+    reg_write(count_word, 0, "clear the counts");
+    check_map("after the error log");
+    akg_report::info("registers: error log checked");
   endtask
 
-  task expect_write(bit [11:0] addr, bit [31:0] value, bit [3:0] strb, string what);
+  // MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE clear only by W1C in lane 0, and a command reads back
+  task check_maintenance_registers();
     bit slverr;
-    env.apb.write(addr, value, slverr, strb);
-    expect_true(!slverr, $sformatf("registers: %s write %03h answered PSLVERR", what, addr));
-  endtask
+    reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_NONE, AKG_SLC_MAINT_SCOPE_PART, 0), "OP 0");
+    idle(10);
+    regs.maint_busy = 0;
+    regs.set(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK);
+    regs.set(AKG_SLC_IRQ_STATUS_OFFSET, AKG_SLC_IRQ_MAINT_DONE_MASK);
+    check_map("after an empty command");
+    reg_write(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK, "W1C without lane 0", 4'b1110);
+    reg_write(AKG_SLC_MAINT_STATUS_OFFSET, 32'hFFFF_FFFD, "W1C of other bits");
+    reg_write(AKG_SLC_IRQ_STATUS_OFFSET, 32'hFFFF_FFFD, "W1C of other bits");
+    check_map("W1C that must not clear DONE or MAINT_DONE");
+    reg_write(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK, "W1C of DONE");
+    reg_write(AKG_SLC_IRQ_STATUS_OFFSET, AKG_SLC_IRQ_MAINT_DONE_MASK, "W1C of MAINT_DONE");
+    check_map("after W1C of DONE and MAINT_DONE");
 
-  // Read every mapped register and compare with what it should hold
-  task check_map(bit [31:0] masks[], bit init_done, string what);
-    expect_read(AKG_SLC_ID_OFFSET, AKG_SLC_ID_VALUE, what);
-    expect_read(AKG_SLC_VERSION_OFFSET, reset_value(AKG_SLC_VERSION_OFFSET), what);
-    expect_read(AKG_SLC_BUILD0_OFFSET, reset_value(AKG_SLC_BUILD0_OFFSET), what);
-    expect_read(AKG_SLC_BUILD1_OFFSET, reset_value(AKG_SLC_BUILD1_OFFSET), what);
-    if (init_done) expect_read(AKG_SLC_STATUS_OFFSET, AKG_SLC_STATUS_INIT_DONE_MASK, what);
-    for (int p = 0; p < env.parts; p++) expect_read(AKG_SLC_GMASK_OFFSET(p), masks[p], what);
+    // Refused commands leave MAINT_CMD as it was
+    reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, 3, 0), "reserved scope");
+    reg_write(AKG_SLC_MAINT_SETWAY_OFFSET, 32'(env.sets) | (32'(env.ways - 1) << 16), "set out of range");
+    reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_SETWAY, 0),
+              "set out of range");
+    if (env.parts < 4)
+      reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_PART, 3),
+                "partition out of range");
+    reg_write(AKG_SLC_MAINT_SETWAY_OFFSET, 0, "restore");
+    check_map("after refused commands");
+    akg_report::info("registers: maintenance registers checked");
   endtask
 
   virtual task body();
     bit [31:0] data;
-    bit [31:0] masks[];
     bit slverr;
     bit [11:0] addr;
     int unsigned unmapped;
     longint unsigned ready_cycle;
     groups = (32'd1 << (env.ways / 4)) - 1;
-    masks = new[env.parts];
-    foreach (masks[p]) masks[p] = groups;
+    watch_memory();
 
     // Read STATUS in the first cycle after reset, while the walk runs
     apb_first_access(0, AKG_SLC_STATUS_OFFSET, 0, data, slverr);
     expect_true(!slverr && data == 0, $sformatf("registers: STATUS read %08h right after reset", data));
 
     // Reset values, read during the walk
-    check_map(masks, 0, "reset value");
-    expect_true((reset_value(AKG_SLC_BUILD0_OFFSET) & AKG_SLC_BUILD0_WAYS_MASK) >> AKG_SLC_BUILD0_WAYS_SHIFT == env.ways &&
-                (reset_value(AKG_SLC_BUILD0_OFFSET) & AKG_SLC_BUILD0_PARTS_MASK) >> AKG_SLC_BUILD0_PARTS_SHIFT == env.parts &&
-                1 << ((reset_value(AKG_SLC_BUILD0_OFFSET) & AKG_SLC_BUILD0_SET_BITS_MASK) >> AKG_SLC_BUILD0_SET_BITS_SHIFT) == env.sets &&
-                (reset_value(AKG_SLC_BUILD1_OFFSET) & AKG_SLC_BUILD1_MSHRS_MASK) >> AKG_SLC_BUILD1_MSHRS_SHIFT == env.mshrs &&
-                (reset_value(AKG_SLC_BUILD1_OFFSET) & AKG_SLC_BUILD1_WBUFS_MASK) >> AKG_SLC_BUILD1_WBUFS_SHIFT == env.wbufs,
+    check_map("reset value");
+    expect_true((regs.read_value(AKG_SLC_BUILD0_OFFSET) & AKG_SLC_BUILD0_WAYS_MASK) >> AKG_SLC_BUILD0_WAYS_SHIFT == env.ways &&
+                (regs.read_value(AKG_SLC_BUILD0_OFFSET) & AKG_SLC_BUILD0_PARTS_MASK) >> AKG_SLC_BUILD0_PARTS_SHIFT == env.parts &&
+                1 << ((regs.read_value(AKG_SLC_BUILD0_OFFSET) & AKG_SLC_BUILD0_SET_BITS_MASK) >> AKG_SLC_BUILD0_SET_BITS_SHIFT) == env.sets &&
+                (regs.read_value(AKG_SLC_BUILD1_OFFSET) & AKG_SLC_BUILD1_MSHRS_MASK) >> AKG_SLC_BUILD1_MSHRS_SHIFT == env.mshrs &&
+                (regs.read_value(AKG_SLC_BUILD1_OFFSET) & AKG_SLC_BUILD1_WBUFS_MASK) >> AKG_SLC_BUILD1_WBUFS_SHIFT == env.wbufs,
                 "registers: BUILD0 or BUILD1 of the Registers chapter disagrees with the build");
-    akg_report::info($sformatf("registers: reset values checked %0d cycles after release",
+    check_irq("at reset");
+    akg_report::info($sformatf("registers: %0d reset values checked %0d cycles after release", regs.regs.size(),
                                env.apb.done_cycle - env.release_cycle));
 
-    // Writes to read-only registers are ignored without an error
-    expect_write(AKG_SLC_ID_OFFSET, ~AKG_SLC_ID_VALUE, 4'hF, "read-only");
-    expect_write(AKG_SLC_VERSION_OFFSET, 32'hFFFF_FFFF, 4'hF, "read-only");
-    expect_write(AKG_SLC_BUILD0_OFFSET, 32'h0, 4'hF, "read-only");
-    expect_write(AKG_SLC_BUILD1_OFFSET, 32'hFFFF_FFFF, 4'hF, "read-only");
-    expect_write(AKG_SLC_STATUS_OFFSET, 32'hFFFF_FFFF, 4'hF, "read-only");
-    check_map(masks, 0, "read-only after writes");
-    expect_read(AKG_SLC_STATUS_OFFSET, 32'h0, "read-only after writes");
+    // Registers that hold nothing yet ignore writes without an error
+    write_quiet_registers("quiet");
+    check_map("after writes to quiet registers");
 
-    // Group masks keep only their group bits, one partition at a time
-    for (int p = 0; p < env.parts; p++) begin
-      bit [31:0] values[$];
-      values = '{32'h0, 32'hFFFF_FFFF, 32'h5A5A_5A5A, 32'hFFFF_FFF0};
-      for (int g = 0; g < env.ways / 4; g++) values.push_back(32'd1 << g);
-      foreach (values[v]) begin
-        expect_write(AKG_SLC_GMASK_OFFSET(p), values[v], 4'hF, "GMASK");
-        masks[p] = values[v] & groups;
-        check_map(masks, 0, $sformatf("GMASK%0d after writing %08h", p, values[v]));
-      end
-    end
-    akg_report::info("registers: group masks checked");
-
-    // PSTRB lane 0 carries the mask, and a write without it changes nothing
-    for (int p = 0; p < env.parts; p++) begin
-      expect_write(AKG_SLC_GMASK_OFFSET(p), 32'h0, 4'hF, "PSTRB");
-      expect_write(AKG_SLC_GMASK_OFFSET(p), 32'hFFFF_FFFF, 4'b1110, "PSTRB");
-      masks[p] = 0;
-      check_map(masks, 0, "PSTRB without lane 0");
-      expect_write(AKG_SLC_GMASK_OFFSET(p), 32'hFFFF_FF01, 4'b0000, "PSTRB");
-      check_map(masks, 0, "PSTRB of zero");
-      expect_write(AKG_SLC_GMASK_OFFSET(p), 32'h0000_00FF, 4'b0001, "PSTRB");
-      masks[p] = groups;
-      check_map(masks, 0, "PSTRB lane 0 only");
-      expect_write(AKG_SLC_GMASK_OFFSET(p), 32'h0000_0001, 4'b1001, "PSTRB");
-      masks[p] = 1;
-      check_map(masks, 0, "PSTRB lanes 0 and 3");
-    end
-    akg_report::info("registers: PSTRB checked");
+    // Read-write registers keep their bits, lane by lane
+    write_rw_registers();
+    akg_report::info("registers: read-write registers checked");
 
     // The two low address bits are ignored
     for (int k = 1; k < 4; k++) begin
-      expect_read(AKG_SLC_ID_OFFSET + 12'(k), AKG_SLC_ID_VALUE, "unaligned");
-      expect_read(AKG_SLC_BUILD0_OFFSET + 12'(k), reset_value(AKG_SLC_BUILD0_OFFSET), "unaligned");
-      expect_write(AKG_SLC_GMASK_OFFSET(0) + 12'(k), 32'(k) & groups, 4'hF, "unaligned");
-      masks[0] = 32'(k) & groups;
-      check_map(masks, 0, "unaligned GMASK0 write");
+      reg_expect(AKG_SLC_ID_OFFSET + 12'(k), AKG_SLC_ID_VALUE, "unaligned");
+      reg_check(AKG_SLC_BUILD0_OFFSET + 12'(k), "unaligned");
+      reg_write(AKG_SLC_GMASK_OFFSET(0) + 12'(k), 32'(k), "unaligned");
+      reg_write(AKG_SLC_MAINT_LINES_OFFSET + 12'(k), 32'(k * 'h1111), "unaligned");
+      check_map("unaligned writes");
     end
 
     // Every unmapped word answers PSLVERR, reads zero and writes nothing
     unmapped = 0;
     for (int word = 0; word < 1024; word++) begin
       addr = 12'(word * 4);
-      if (mapped(addr)) continue;
+      if (regs.mapped(addr)) continue;
       env.apb.read(addr + 12'(word % 4), data, slverr);
       expect_true(slverr && data == 0, $sformatf("registers: unmapped read %03h gave %08h, PSLVERR %0d", addr, data, slverr));
-      env.apb.write(addr, 32'hFFFF_FFFF, slverr);
-      expect_true(slverr, $sformatf("registers: unmapped write %03h answered without PSLVERR", addr));
+      reg_write(addr, 32'hFFFF_FFFF, "unmapped");
       unmapped++;
     end
-    check_map(masks, 0, "after unmapped writes");
+    check_map("after unmapped writes");
     akg_report::info($sformatf("registers: %0d unmapped words checked", unmapped));
 
     // STATUS stays clear until the walk ends and is set once the ports take requests
@@ -153,11 +223,25 @@ class akg_test_registers extends akg_directed_test;
     end while (data == 0 && env.apb.done_cycle < env.release_cycle + 4 * env.init_walk);
     ready_cycle = env.apb.done_cycle;
     env.wait_ready();
-    check_map(masks, 1, "after the walk");
+    regs.set(AKG_SLC_STATUS_OFFSET, AKG_SLC_STATUS_INIT_DONE_MASK);
+    check_map("after the walk");
     akg_report::info($sformatf("registers: INIT_DONE read set %0d cycles after release", ready_cycle - env.release_cycle));
 
-    // Restore the reset masks and show the port still serves traffic
-    for (int p = 0; p < env.parts; p++) expect_write(AKG_SLC_GMASK_OFFSET(p), groups, 4'h1, "restore");
+    // Restore the reset masks, then the registers that need events
+    for (int p = 0; p < env.parts; p++) set_mask(p, 4'(groups));
+    check_maintenance_registers();
+    check_error_log();
+
+    // One miss and one hit count, and any write clears a counter
+    run_single(line_of(1, 9), 0, 0);
+    run_single(line_of(1, 9), 0, 0);
+    check_counters("one miss and one hit");
+    reg_write(AKG_SLC_CNT_HIT_OFFSET(0), 32'hFFFF_FFFF, "clear", 4'b0000);
+    reg_write(AKG_SLC_CNT_MISS_OFFSET(0), 32'h0, "clear", 4'b1000);
+    cache.clear_counts();
+    check_counters("after clearing");
+
+    // The port still serves traffic
     for (int i = 0; i < 4; i++) check_line(40'h00_1100_0000 + 40'(i * 64), "registers");
     akg_report::info("registers: done");
   endtask
@@ -332,6 +416,6 @@ function automatic akg_test akg_create_reg_test(string name, akg_env env);
   case (name)
     "registers": begin registers = new(env); return registers; end
     "partitions": begin partitions = new(env); return partitions; end
-    default: return null;
+    default: return akg_create_maint_test(name, env);
   endcase
 endfunction
