@@ -95,6 +95,7 @@ class akg_apb_monitor;
   local task sample_loop();
     bit was_setup;
     bit reset_reported;
+    bit irq_reported;
     logic was_reset;
     akg_apb_transfer t;
     forever begin
@@ -106,6 +107,15 @@ class akg_apb_monitor;
           if (!reset_reported) akg_report::fail($sformatf("s_apb_pready not low in reset (cycle %0d)", vif.mon_cb.cycle));
           reset_reported = 1;
         end
+
+        // IRQ_STATUS and IRQ_ENABLE reset to zero, and irq is registered from them
+        if (vif.mon_cb.irq !== 1'b0 && !irq_reported) begin
+          akg_report::fail($sformatf("irq not low in reset (cycle %0d)", vif.mon_cb.cycle));
+          irq_reported = 1;
+        end
+      end else if (was_reset === 1'b0 && vif.mon_cb.irq !== 1'b0 && vif.mon_cb.irq !== 1'b1 && !irq_reported) begin
+        akg_report::fail($sformatf("irq is %b outside reset (cycle %0d)", vif.mon_cb.irq, vif.mon_cb.cycle));
+        irq_reported = 1;
       end
       was_reset = !vif.mon_cb.rst_n;
       if (!vif.mon_cb.rst_n) begin

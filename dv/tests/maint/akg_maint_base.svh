@@ -100,19 +100,30 @@ class akg_maint_test extends akg_directed_test;
 
   // Operations that complete one at a time, for the placement model
 
-  // Run line operations, at most one per set, together, and follow them in the model
+  // Run line operations, at most one per set, together, and follow them in the model. A read
+  // must fetch exactly when the model has it miss.
   task run_batch(akg_line_op_t ops[$]);
     akg_axi_burst b;
+    int unsigned earlier[$];
+    bit miss[$];
     foreach (ops[i]) begin
       b = line_op(ops[i].write, {ops[i].line, 6'd0}, -1, ops[i].part);
       if (ops[i].alloc_part >= 0 && ops[i].alloc_part != ops[i].part && ops[i].write)
         b.user = {2'(ops[i].alloc_part), 1'b1, 2'(ops[i].part)};
       if (ops[i].write) note_write(b);
-      void'(cache.access(ops[i].line, ops[i].write, ops[i].part, ops[i].write ? ops[i].alloc_part : -1));
+      earlier.push_back(fetches_of({ops[i].line, 6'd0}));
+      miss.push_back(cache.access(ops[i].line, ops[i].write, ops[i].part, ops[i].write ? ops[i].alloc_part : -1) != 0);
       send(b);
     end
     env.drain();
     settle();
+    foreach (ops[i]) begin
+      if (ops[i].write) continue;
+      expect_true((fetches_of({ops[i].line, 6'd0}) != earlier[i]) == miss[i],
+                  $sformatf("%s: read of line %09h by partition %0d was %s, the placement model has it %s", name,
+                            ops[i].line, ops[i].part, fetches_of({ops[i].line, 6'd0}) != earlier[i] ? "fetched" : "a hit",
+                            miss[i] ? "miss" : "hit"));
+    end
   endtask
 
   task run_single(bit [33:0] line, bit write, int unsigned part, int alloc_part = -1);
