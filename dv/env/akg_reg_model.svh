@@ -165,7 +165,16 @@ class akg_reg_model;
     keep = lanes(strb) & r.bits;
     case (r.access)
       REG_RW: r.value = (r.value & ~keep) | (data & keep);
-      REG_W1C: r.value = r.value & ~(data & keep);
+      REG_W1C: begin
+        r.value = r.value & ~(data & keep);
+
+        // Clearing VALID clears the whole capture
+        if (addr >> 2 == AKG_SLC_ERR_STATUS_OFFSET >> 2 && (data & keep & AKG_SLC_ERR_STATUS_VALID_MASK)) begin
+          r.value = 0;
+          set(AKG_SLC_ERR_ADDR_LO_OFFSET, 0);
+          set(AKG_SLC_ERR_ADDR_HI_OFFSET, 0);
+        end
+      end
       REG_CLEAR: r.value = 0;
       REG_CMD: begin
         if (refuses(data)) return 1;

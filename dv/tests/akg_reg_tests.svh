@@ -18,10 +18,19 @@ class akg_test_registers extends akg_maint_test;
     cache.reset();
   endtask
 
-  // Read every mapped register and compare with the model
+  // Read every mapped register and compare with the model. STATUS is left out near the end of
+  // the walk, where either value is right.
   task check_map(string what);
-    foreach (regs.regs[i]) reg_check(regs.regs[i].offset, what);
+    foreach (regs.regs[i]) begin
+      if (regs.regs[i].offset == AKG_SLC_STATUS_OFFSET && !walk_known()) continue;
+      reg_check(regs.regs[i].offset, what);
+    end
   endtask
+
+  function bit walk_known();
+    if (regs.read_value(AKG_SLC_STATUS_OFFSET) != 0) return 1;
+    return env.sys.cb.cycle + 16 < env.release_cycle + env.init_walk;
+  endfunction
 
   // Writes to read-only, write-one-to-clear, clearing and write-only registers that hold nothing
   task write_quiet_registers(string what);

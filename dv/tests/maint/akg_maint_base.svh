@@ -22,6 +22,7 @@ class akg_maint_test extends akg_directed_test;
   bit [3:0] cmd_mask;
   longint unsigned cmd_start;
   longint unsigned cmd_done;
+  bit cmd_completed;
   int unsigned wback_mark;
 
   // Set when a background stream of requests has been sent
@@ -250,6 +251,7 @@ class akg_maint_test extends akg_directed_test;
     bit seen_busy;
     seen_busy = 0;
     took = 0;
+    cmd_completed = 0;
     forever begin
       env.apb.read(AKG_SLC_MAINT_STATUS_OFFSET, status, slverr);
       if (status & AKG_SLC_MAINT_STATUS_BUSY_MASK) seen_busy = 1;
@@ -267,6 +269,7 @@ class akg_maint_test extends akg_directed_test;
       end
     end
     cmd_done = env.apb.setup_cycle;
+    cmd_completed = 1;
     took = cmd_done - cmd_start;
     regs.maint_busy = 0;
     expect_true(!(status & AKG_SLC_MAINT_STATUS_BUSY_MASK),
@@ -336,6 +339,7 @@ class akg_maint_test extends akg_directed_test;
 
   // Take memory's copy of every line the command dropped, in the scoreboard and in the shadow
   function void take_dropped();
+    if (!cmd_completed) return;
     foreach (expect_drop[i]) take_memory(expect_drop[i]);
   endfunction
 

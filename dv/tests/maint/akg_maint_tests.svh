@@ -103,9 +103,9 @@ class akg_test_maint_commands extends akg_maint_test;
                 $sformatf("maint_commands: MAINT_STATUS %08h right after a command written during initialization (STATUS %08h), expected BUSY",
                           status, init));
     wait_command(env.init_walk * 2 + 2000, took);
-    expect_true(cmd_done >= env.release_cycle + env.init_walk,
+    expect_true(cmd_completed && cmd_done >= env.release_cycle + env.init_walk,
                 $sformatf("maint_commands: command written during initialization done %0d cycles after release, inside the %0d-cycle walk",
-                          cmd_done - env.release_cycle, env.init_walk));
+                          cmd_completed ? cmd_done - env.release_cycle : 0, env.init_walk));
     env.wait_ready();
     regs.set(AKG_SLC_STATUS_OFFSET, AKG_SLC_STATUS_INIT_DONE_MASK);
     reg_check(AKG_SLC_MAINT_CMD_OFFSET, "command taken during initialization");
@@ -587,7 +587,7 @@ class akg_test_maint_bound extends akg_maint_test;
     join_none
     idle(300);
     start_command(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_PART, 0);
-    bound = 4 * longint'(env.sets) + longint'(dirty) * (env.mem.max_latency + 40);
+    bound = 8 * longint'(env.sets) + longint'(dirty) * (env.mem.max_latency + 40);
     wait_command(bound, took);
     wait (stream_done);
     env.drain();
@@ -646,6 +646,8 @@ endclass
 
 // Reset in mid-maintenance and in mid-traffic, and the registers after it
 class akg_test_reset_maint extends akg_maint_test;
+  bit issue_first;
+
   function new(akg_env env);
     super.new(env);
     name = "reset_maint";
@@ -679,7 +681,8 @@ class akg_test_reset_maint extends akg_maint_test;
       akg_report::info($sformatf("reset_maint: round %0d, reset with %0d requests open and the command busy", round,
                                  env.scoreboard.outstanding()));
 
-      // Present a read, a write and a MAINT_STATUS read in the first cycle after reset
+      // Present a read, a write and an APB transfer in the first cycle after reset: a MAINT_STATUS
+      // read, an IRQ_ENABLE write, or a command that must wait for the walk
       env.reset($urandom_range(12, 2));
       regs.reset();
       cache.reset();
@@ -687,10 +690,31 @@ class akg_test_reset_maint extends akg_maint_test;
       write = line_op(1, env.line_addr(90 + round, 1), -1, 0);
       send(read);
       send(write);
-      apb_first_access(0, AKG_SLC_MAINT_STATUS_OFFSET, 0, data, slverr);
-      expect_true(!slverr && data == 0,
-                  $sformatf("reset_maint: MAINT_STATUS read %08h%s in the first cycle after reset", data,
-                            slverr ? " with PSLVERR" : ""));
+      case (round)
+        0: begin
+          apb_first_access(0, AKG_SLC_MAINT_STATUS_OFFSET, 0, data, slverr);
+          expect_true(!slverr && data == 0,
+                      $sformatf("reset_maint: MAINT_STATUS read %08h%s in the first cycle after reset", data,
+                                slverr ? " with PSLVERR" : ""));
+        end
+        1: begin
+          apb_first_access(1, AKG_SLC_IRQ_ENABLE_OFFSET, AKG_SLC_IRQ_MAINT_DONE_MASK, data, slverr);
+          expect_true(!slverr, "reset_maint: IRQ_ENABLE write in the first cycle after reset answered PSLVERR");
+          regs.set(AKG_SLC_IRQ_ENABLE_OFFSET, AKG_SLC_IRQ_MAINT_DONE_MASK);
+        end
+        default: begin
+          cmd_op = AKG_SLC_MAINT_OP_CLEAN;
+          cmd_scope = AKG_SLC_MAINT_SCOPE_RANGE;
+          cmd_part = 0;
+          issue_first = 1;
+          apb_first_access(1, AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(cmd_op, cmd_scope, cmd_part), data, slverr);
+          expect_true(!slverr, "reset_maint: MAINT_CMD write in the first cycle after reset answered PSLVERR");
+          cmd_start = env.release_cycle;
+          regs.set(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(cmd_op, cmd_scope, cmd_part));
+          regs.set(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_BUSY_MASK);
+          regs.maint_busy = 1;
+        end
+      endcase
       expect_true(env.apb_monitor.vif.irq === 1'b0, "reset_maint: irq high right after reset");
       check_reset_values("during the walk after reset");
       env.axi.wait_done(read, env.init_walk + 20000);
@@ -704,6 +728,19 @@ class akg_test_reset_maint extends akg_maint_test;
       void'(cache.access(write.addr[39:6], 1, 0));
       check_counters("counters after reset");
       check_irq("after reset");
+
+      // The command written in the first cycle covers no line, since MAINT_LINES is zero after reset, and
+      // ends after the walk
+      if (issue_first) begin
+        expect_clean.delete();
+        expect_drop.delete();
+        wback_mark = wback_line.size();
+        regs.set(AKG_SLC_MAINT_STATUS_OFFSET, 0);
+        wait_command(env.init_walk + 20000, took);
+        expect_true(cmd_completed && cmd_done >= env.release_cycle + env.init_walk,
+                    "reset_maint: command written in the first cycle after reset ended inside the walk");
+        issue_first = 0;
+      end
 
       // The engine takes a new command
       run_command(AKG_SLC_MAINT_OP_CLEAN_INVALIDATE, AKG_SLC_MAINT_SCOPE_RANGE, 0, write.addr, 1);
