@@ -752,6 +752,78 @@ class akg_test_reset_maint extends akg_maint_test;
   endtask
 endclass
 
+// Review findings 19 and 24: a command that meets a way reserved for a fill in flight
+class akg_test_maint_reserved extends akg_maint_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "maint_reserved";
+  endfunction
+
+  virtual task body();
+    akg_axi_burst b;
+    bit [33:0] line;
+    bit [511:0] newer;
+    bit [31:0] status;
+    bit slverr;
+    bit write_miss;
+    int unsigned scope;
+    int unsigned op;
+    int unsigned set;
+    int unsigned earlier;
+    int way;
+    longint unsigned took;
+    watch_memory();
+    for (int round = 0; round < 8; round++) begin
+      scope = round % 4;
+      write_miss = round >= 4;
+      op = write_miss ? AKG_SLC_MAINT_OP_CLEAN :
+           (round % 2 ? AKG_SLC_MAINT_OP_INVALIDATE : AKG_SLC_MAINT_OP_CLEAN_INVALIDATE);
+      set = 900 % env.sets + round;
+      line = line_of(30 + round, set);
+
+      // Reserve a way for the line with a miss whose fetch memory holds
+      env.mem.hold_reads = 1;
+      if (write_miss) begin
+        b = make(1, {line, 6'd0} + 40'd8, 0, 3, BURST_INCR, -1, 0);
+        note_write(b);
+      end else b = line_op(0, {line, 6'd0}, -1, 0);
+      void'(cache.access(line, write_miss, 0));
+      way = cache.find(line);
+      earlier = fetches_of({line, 6'd0});
+      send(b);
+      for (int i = 0; i < 2000 && fetches_of({line, 6'd0}) == earlier; i++) idle(1);
+      expect_true(fetches_of({line, 6'd0}) != earlier, $sformatf("maint_reserved: no fetch of line %09h", line));
+      idle(4);
+
+      // Another agent writes memory behind the fetch, which a dropped line must read afterwards
+      if (!write_miss) begin
+        for (int w = 0; w < 16; w++) newer[w*32+:32] = $urandom;
+        env.mem.poke(line, newer);
+      end
+
+      // The command must wait for the fill, then act on the filled line
+      case (scope)
+        0: start_command(op, AKG_SLC_MAINT_SCOPE_RANGE, 0, {line, 6'd0}, 1);
+        1: start_command(op, AKG_SLC_MAINT_SCOPE_RANGE, 0, env.line_addr(30 + round, 0), 2 * env.sets);
+        2: start_command(op, AKG_SLC_MAINT_SCOPE_SETWAY, 0, 0, 0, set, way);
+        default: start_command(op, AKG_SLC_MAINT_SCOPE_PART, 0);
+      endcase
+      idle(400);
+      env.apb.read(AKG_SLC_MAINT_STATUS_OFFSET, status, slverr);
+      expect_true(status == AKG_SLC_MAINT_STATUS_BUSY_MASK,
+                  $sformatf("maint_reserved: round %0d, MAINT_STATUS %08h while the fill of a covered line is held",
+                            round, status));
+      env.mem.hold_reads = 0;
+      wait_command(20 * env.sets + 20000, took);
+      env.drain();
+      settle();
+      take_dropped();
+      verify_line(line, 0, $sformatf("maint_reserved round %0d", round));
+      akg_report::info($sformatf("maint_reserved: round %0d, op %0d scope %0d on way %0d done", round, op, scope, way));
+    end
+  endtask
+endclass
+
 // Return the maintenance or counter test of the given name, or null
 function automatic akg_test akg_create_maint_test(string name, akg_env env);
   akg_test_maint_idle maint_idle;
@@ -762,6 +834,7 @@ function automatic akg_test akg_create_maint_test(string name, akg_env env);
   akg_test_mask_inflight mask_inflight;
   akg_test_maint_bound maint_bound;
   akg_test_reset_maint reset_maint;
+  akg_test_maint_reserved maint_reserved;
   case (name)
     "maint_idle": begin maint_idle = new(env); return maint_idle; end
     "maint_commands": begin maint_commands = new(env); return maint_commands; end
@@ -771,6 +844,7 @@ function automatic akg_test akg_create_maint_test(string name, akg_env env);
     "mask_inflight": begin mask_inflight = new(env); return mask_inflight; end
     "maint_bound": begin maint_bound = new(env); return maint_bound; end
     "reset_maint": begin reset_maint = new(env); return reset_maint; end
+    "maint_reserved": begin maint_reserved = new(env); return maint_reserved; end
     default: return null;
   endcase
 endfunction
