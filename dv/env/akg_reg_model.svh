@@ -30,7 +30,7 @@ class akg_reg;
   endfunction
 endclass
 
-// Predicted register contents for the build, from the Registers chapter
+// Predicted register contents of the build
 class akg_reg_model;
   int unsigned ways;
   int unsigned sets;
@@ -203,7 +203,7 @@ class akg_set_state;
 endclass
 
 // Tags, positions and dirty bits of the sets a test touches, for operations that complete one at
-// a time, and the counts the Counters section gives for them
+// a time, and the counts each partition must show
 class akg_cache_model;
   int unsigned ways;
   int unsigned sets;
