@@ -265,6 +265,7 @@ class akg_maint_test extends akg_directed_test;
       if (env.sys.cb.cycle - cmd_start > limit) begin
         akg_report::fail($sformatf("%s: command op %0d scope %0d still busy after %0d cycles", name, cmd_op, cmd_scope,
                                    limit));
+        recover();
         return;
       end
     end
@@ -287,10 +288,36 @@ class akg_maint_test extends akg_directed_test;
     akg_report::info($sformatf("%s: command op %0d scope %0d done in %0d cycles", name, cmd_op, cmd_scope, took));
   endtask
 
+  // Reset the slice after a command that never ended, so that the rest of the test can run. The
+  // cache is empty afterwards, so every line then reads memory's copy.
+  task recover();
+    bit [33:0] lines[bit [33:0]];
+    bit [511:0] value;
+    bit [3:0] masks[4];
+    akg_report::info($sformatf("%s: resetting the slice to go on", name));
+    env.reset();
+    env.wait_ready();
+    regs.reset();
+    regs.set(AKG_SLC_STATUS_OFFSET, AKG_SLC_STATUS_INIT_DONE_MASK);
+    foreach (shadow[a]) lines[a[39:6]] = a[39:6];
+    foreach (lines[l]) begin
+      value = env.mem.peek(l);
+      for (int k = 0; k < 64; k++) shadow[{l, 6'(k)}] = value[k*8+:8];
+    end
+
+    // Give the partitions their masks again
+    masks = cache.mask;
+    cache.reset();
+    for (int p = 0; p < env.parts; p++) set_mask(p, masks[p]);
+    expect_clean.delete();
+    expect_drop.delete();
+  endtask
+
   task run_command(int unsigned op, int unsigned scope, int unsigned part, bit [39:0] base = 0,
                    longint unsigned lines = 0, int unsigned set = 0, int unsigned way = 0,
-                   longint unsigned limit = 200000);
+                   longint unsigned limit = 0);
     longint unsigned took;
+    if (limit == 0) limit = 20 * longint'(env.sets) + 20000;
     start_command(op, scope, part, base, lines, set, way);
     wait_command(limit, took);
   endtask
@@ -322,6 +349,7 @@ class akg_maint_test extends akg_directed_test;
   function void check_write_backs();
     int unsigned count[bit [33:0]];
     bit wanted[bit [33:0]];
+    if (!cmd_completed) return;
     foreach (expect_clean[i]) wanted[expect_clean[i]] = 1;
     for (int i = wback_mark; i < wback_line.size(); i++) begin
       if (wback_cycle[i] < cmd_start) continue;
