@@ -20,6 +20,7 @@ module akg_front_geom (
   localparam [1:0] BURST_RSVD = 2'b11;
   localparam [2:0] SIZE_MAX = 3'd5;
 
+  // Decode the burst type
   wire size_ok = (size <= SIZE_MAX);
   wire is_incr = (burst == BURST_INCR);
   wire is_wrap = (burst == BURST_WRAP);
@@ -30,8 +31,7 @@ module akg_front_geom (
   assign bytes_mask = ~(5'h1f << size_eff);
 
   // Find the last byte of the burst
-  // The last byte is (addr | bytes_mask) + (len << size), which needs no separate decrement. Its
-  // low six bits and their carry are summed apart from the line bits.
+  // The last byte is taken as (addr | bytes_mask) + (len << size), which needs no decrement.
   wire [13:0] len_bytes = {6'd0, len} << size_eff;
   wire [6:0] low_sum = {1'b0, addr[5:0] | {1'b0, bytes_mask}} + {1'b0, len_bytes[5:0]};
   wire cross_4k = (({2'b00, addr[11:6]} + len_bytes[13:6] + {7'd0, low_sum[6]}) >= 8'd64);
@@ -41,12 +41,12 @@ module akg_front_geom (
   assign region_mask = len_bytes[8:0] | {4'd0, bytes_mask};
   assign wrap_small = (region_mask[8:6] == 3'd0);
   assign line_mask = region_mask[8:6];
+
+  // Check wrap length and alignment
   wire wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
   wire wrap_aligned = ((addr[4:0] & bytes_mask) == 5'd0);
 
   // Count line ops after the first
-  // An INCR burst that stays in its page adds one line per 64 bytes of length, plus one when the
-  // low bytes carry, so the count comes from the shifted length without the end address.
   wire [6:0] incr_extra = {1'b0, len_bytes[11:6]} + {6'd0, low_sum[6]};
   wire [6:0] wrap_extra = wrap_small ? 7'd0 : ({4'd0, line_mask} + {6'd0, (addr[5:0] != 6'd0)});
   assign extra_ops = is_incr ? incr_extra : (is_wrap ? wrap_extra : 7'd0);
