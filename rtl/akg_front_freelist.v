@@ -20,12 +20,13 @@ module akg_front_freelist #(
   reg [IDX_W-1:0] head_reg;
   integer i;
 
+  // Count the entries
   wire take = pop && valid_reg;
   wire [IDX_W-1:0] rd_ptr_inc = rd_ptr_reg + 1'b1;
   wire [IDX_W:0] count_next = count_reg + {{IDX_W{1'b0}}, push} - {{IDX_W{1'b0}}, take};
 
-  // Hold the next index in a register
-  // The head is read ahead from the entry behind it, so the user sees no RAM-style mux.
+  // Read the next head ahead
+  // The head is a register loaded from the entry behind it, to keep the array mux off the output.
   wire [IDX_W-1:0] head_next = (take && (count_reg != {{IDX_W{1'b0}}, 1'b1})) ?
       entry_reg[rd_ptr_inc] : ((take || !valid_reg) ? push_idx : head_reg);
 

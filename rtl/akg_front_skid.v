@@ -19,16 +19,17 @@ module akg_front_skid #(
   reg [1:0] count_reg;
   reg ready_reg;
 
+  // Decode the handshakes
   wire push = in_valid && ready_reg;
   wire pop = out_valid && out_ready;
   wire [1:0] count_next = count_reg + {1'b0, push} - {1'b0, pop};
 
+  // Drive the ports
   assign in_ready  = ready_reg;
   assign out_valid = (count_reg != 2'd0);
   assign out_data  = entry_reg[rd_ptr_reg];
 
-  // Track occupancy
-  // READY is registered, so it is computed from next cycle's occupancy and permission.
+  // Track occupancy and READY
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_ptr_reg <= 1'b0;
