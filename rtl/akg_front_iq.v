@@ -62,6 +62,7 @@ module akg_front_iq (
   reg [PTR_W-1:0] tail_reg;
   reg parked_reg;
 
+  // Decode the pointers
   wire [QID_W-1:0] issue_idx = issue_reg[QID_W-1:0];
   wire full = (tail_reg[QID_W] != head_reg[QID_W]) && (tail_reg[QID_W-1:0] == head_reg[QID_W-1:0]);
   wire pending = (issue_reg != tail_reg);
@@ -72,7 +73,7 @@ module akg_front_iq (
   assign enq_qid = tail_reg[QID_W-1:0];
 
   // Offer the next op
-  // With nothing waiting, a newly enqueued op is offered in the cycle it arrives.
+  // A new op is offered in the cycle it arrives when nothing is waiting.
   assign fe_op_valid = !parked_reg && (pending || enq_valid);
   assign fe_op_qid = issue_idx;
   assign fe_op_write = pending ? write_reg[issue_idx] : enq_write;
@@ -93,8 +94,8 @@ module akg_front_iq (
   assign cmt_killed = kill_reg[tp_cmt_qid];
   assign cmt_slot   = slot_reg[tp_cmt_qid];
 
-  // Move pointers
-  // A replay always names the oldest uncommitted entry, so issue restarts at the head.
+  // Move the pointers
+  // Issue restarts at the head on a replay, which always names the oldest uncommitted entry.
   always @(posedge clk) begin
     if (!rst_n) begin
       head_reg   <= {PTR_W{1'b0}};
