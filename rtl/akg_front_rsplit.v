@@ -57,7 +57,7 @@ module akg_front_rsplit #(
   localparam PART_W = `AKG_PART_W;
   localparam [2:0] PARTS_LIMIT = PARTS[2:0];
 
-  // Burst in progress, from its second op on
+  // Hold the burst after its first op
   reg               busy_reg;
   reg  [LINE_W-1:0] line_reg;
   reg  [       6:0] left_reg;
@@ -75,7 +75,7 @@ module akg_front_rsplit #(
   reg               revisit_reg;
   reg  [LINE_W-1:0] revisit_line_reg;
 
-  // Check result of the latest first op
+  // Hold the latest first op's check
   reg               check_valid_reg;
   reg  [ QID_W-1:0] check_qid_reg;
   reg  [SLOT_W-1:0] check_slot_reg;
@@ -107,7 +107,7 @@ module akg_front_rsplit #(
   wire              is_fixed = !is_incr && !is_wrap;
   wire              one_line = is_fixed || (is_wrap && cur_wrap_small);
 
-  // Bound the bytes of this op within its line
+  // Bound the bytes in the line
   reg  [       5:0] lo;
   reg  [       5:0] hi;
   always @(*) begin
@@ -138,7 +138,7 @@ module akg_front_rsplit #(
       {cur_line[LINE_W-1:6], cur_line[5:0] + 6'd1};
 
   // Request an enqueue
-  // A new burst waits while an error event is still unsent, so the event register never overflows.
+  // A new burst waits while an error event is unsent, so the event register cannot overflow.
   assign req_valid = slot_valid && (busy_reg || (ar_valid && !err_valid_reg));
   assign req_line = cur_line;
   assign req_part = cur_part;
@@ -155,7 +155,8 @@ module akg_front_rsplit #(
   assign sd_wr_beats = beats;
   assign sd_wr_last = cur_last;
 
-  // Cancel a malformed burst one cycle after its first op
+  // Cancel a malformed burst
+  // Its first op is still enqueued and is killed one cycle after the grant, ending the burst.
   assign sd_fix_valid = check_valid_reg;
   assign sd_fix_slot = check_slot_reg;
   assign sd_fix_beats = check_len_reg;
@@ -164,14 +165,13 @@ module akg_front_rsplit #(
   assign err_valid = err_valid_reg;
   assign err_addr = err_addr_reg;
 
-  // Flag a WRAP burst that reads its first line again in its last op
-  // A write to that line must not issue between the two ops, or the read would return one part of
-  // the line from before the write and the other from after it.
+  // Flag a WRAP burst's revisited line
+  // A write to the first line must not issue between the two ops that read it, or the read would
+  // return one part of the line from before the write and the other from after it.
   assign revisit_valid = busy_reg && revisit_reg;
   assign revisit_line = revisit_line_reg;
 
   // Advance the burst
-  // A malformed burst stops after its first op.
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
