@@ -13,7 +13,7 @@ module akg_ram_sp #(
 );
 
 `ifdef AKG_SRAM_MACROS
-  // Platform macros that tile the array
+  // List the platform macros
   localparam MACRO_2048X39 = 0;
   localparam MACRO_128X64 = 1;
   localparam MACRO_COUNT = 2;
@@ -34,7 +34,7 @@ module akg_ram_sp #(
     endcase
   endfunction
 
-  // Macro area in units of 0.01 um2, with the 2 um placement halo on each side
+  // Areas are in units of 0.01 um2 and include the 2 um placement halo on each side.
   function integer macro_area;
     input integer macro;
     case (macro)
@@ -43,7 +43,7 @@ module akg_ram_sp #(
     endcase
   endfunction
 
-  // Pick the macro whose tiling takes the least area
+  // Pick the smallest tiling
   function integer macro_choice;
     input integer depth;
     input integer width;
@@ -70,7 +70,7 @@ module akg_ram_sp #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  // Arrays over 4,096 bits become platform macros in synthesis
+  // Use macros above 4,096 bits
 `ifdef AKG_SRAM_MACROS
   localparam USE_MACROS = DEPTH * WIDTH > 4096;
 `else
@@ -81,7 +81,7 @@ module akg_ram_sp #(
     if (!USE_MACROS) begin : g_model
       reg [WIDTH-1:0] array_out;
 
-      // Access array
+      // Access the array
       always @(posedge clk) begin
         if (en && we) mem[addr] <= wdata;
         if (en && !we) array_out <= mem[addr];
@@ -113,7 +113,7 @@ module akg_ram_sp #(
       reg read_reg;
       reg [ROW_W-1:0] read_row_reg;
 
-      // Split the address into macro row and macro address
+      // Split the address
       if (ROWS > 1) begin : g_rows
         assign tile_addr = addr[TILE_ADDR_W-1:0];
         assign tile_row  = addr[ADDR_W-1:TILE_ADDR_W];
@@ -129,13 +129,13 @@ module akg_ram_sp #(
         assign tile_row  = {ROW_W{1'b0}};
       end
 
-      // Pad the write data to whole macros
+      // Pad the write data
       always @* begin
         tile_wdata = {LINE_W{1'b0}};
         tile_wdata[WIDTH-1:0] = wdata;
       end
 
-      // Build the array from macro tiles
+      // Tile the macros
       for (tile_r = 0; tile_r < ROWS; tile_r = tile_r + 1) begin : g_row
         wire tile_ce = en && tile_row == tile_r;
 
@@ -162,10 +162,9 @@ module akg_ram_sp #(
         end
       end
 
-      // Register read data from the macro row that was read
-      // The macro gives its data one cycle after the address, and this
-      // register makes the second cycle. It loads only after a read, so it
-      // holds its value between reads like the behavioral model.
+      // Register the row that was read
+      // The macro gives its data one cycle after the address, and this register adds the second
+      // cycle. It loads only after a read, to hold its value between reads like the model.
       always @(posedge clk) begin
         read_reg <= en && !we;
         if (en && !we) read_row_reg <= tile_row;
@@ -178,7 +177,7 @@ module akg_ram_sp #(
   // The integer task arguments are wider than any row or bit index.
   /* verilator lint_off UNUSEDSIGNAL */
 `ifndef SYNTHESIS
-  // Invert one stored bit for error injection
+  // Inject a bit error
   task flip_bit;
     input integer row;
     input integer bit_index;
@@ -187,7 +186,7 @@ module akg_ram_sp #(
     end
   endtask
 
-  // Overwrite one row from the testbench
+  // Overwrite one row
   task poke;
     input integer row;
     input [WIDTH-1:0] value;
@@ -196,7 +195,7 @@ module akg_ram_sp #(
     end
   endtask
 
-  // Read one row without a port access
+  // Peek at one row
   function [WIDTH-1:0] peek;
     input integer row;
     begin
