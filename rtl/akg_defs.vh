@@ -28,7 +28,7 @@
 `define AKG_BURST_INCR 2'b01
 `define AKG_BURST_WRAP 2'b10
 
-// Data op kinds, tag pipe to data array
+// Data array op kinds
 `define AKG_DOP_W 3
 `define AKG_DOP_READ 3'd0
 `define AKG_DOP_WRITE 3'd1
