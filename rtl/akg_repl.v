@@ -24,11 +24,10 @@ module akg_repl #(
     output wire rp_init_done
 );
 
-  // State row layout
-  // Way w keeps its position in bits [2w+1:2w], the counter sits above the
-  // positions and the parity bit is the top bit. The grouped policy and its
-  // state size follow "Cache Replacement Policy for Improving Last-Level Cache
-  // Performance in Processors", section 2 (Figure 1) and section 4.5.
+  // Lay out the state row
+  // Way w keeps its position in bits [2w+1:2w], with the counter above and parity on top. The
+  // grouped policy and its state size follow "Cache Replacement Policy for Improving Last-Level
+  // Cache Performance in Processors", section 2 (Figure 1) and section 4.5.
   localparam POS_W = 2;
   localparam GROUP_SIZE = 4;
   localparam GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
@@ -38,7 +37,7 @@ module akg_repl #(
   localparam STATE_W = LOGIC_W + 1;
   localparam [POS_W-1:0] POS_TOP = 2'd3;
 
-  // Way order: way 4g+i at position i, counter 0
+  // Place way 4g+i at position i
   function [STATE_W-1:0] way_order;
     input [STATE_W-1:0] base;
     integer w;
@@ -51,7 +50,7 @@ module akg_repl #(
   localparam [STATE_W-1:0] WAY_ORDER = way_order({STATE_W{1'b0}});
   localparam [SET_W-1:0] LAST_SET = SETS[SET_W-1:0] - 1'b1;
 
-  // Flag a group whose positions are not a permutation
+  // Check a group's permutation
   function perm_bad;
     input [POS_W*GROUP_SIZE-1:0] group_pos;
     integer i;
@@ -64,7 +63,7 @@ module akg_repl #(
     end
   endfunction
 
-  // Select ways of one group at a given position, one-hot
+  // Find the ways at a position
   function [GROUP_SIZE-1:0] ways_at;
     input [POS_W*GROUP_SIZE-1:0] group_pos;
     input [POS_W-1:0] pos;
@@ -74,7 +73,7 @@ module akg_repl #(
     end
   endfunction
 
-  // Encode a one-hot way within a group
+  // Encode a one-hot way
   function [1:0] encode4;
     input [GROUP_SIZE-1:0] onehot;
     integer i;
@@ -101,7 +100,7 @@ module akg_repl #(
   reg [LOGIC_W-1:0] t4_state_reg;
   reg [GROUP_W-1:0] t4_group_reg;
 
-  // Last state written, not yet readable by an op at T1
+  // Hold the last write. An op at T1 cannot read it from the RAM yet.
   reg last_valid_reg;
   reg [SET_W-1:0] last_set_reg;
   reg [LOGIC_W-1:0] last_state_reg;
@@ -128,7 +127,7 @@ module akg_repl #(
       .wr_data(ram_wr_data)
   );
 
-  // T4 update
+  // Update the row at T4
   wire [POS_BITS-1:0] t4_pos = t4_state_reg[POS_BITS-1:0];
   wire [GROUP_W-1:0] t4_cnt = t4_state_reg[CNT_LSB+:GROUP_W];
   wire [GROUP_W-1:0] t4_cnt_next = t4_group_reg + 1'b1;
@@ -142,9 +141,8 @@ module akg_repl #(
   wire [STATE_W-1:0] upd_state;
   integer u;
 
-  // Swap the updated way with the one just above it
-  // Each group's row is formed for every way of the group from the T4 row
-  // alone, and the way and promote flag select one late.
+  // Swap a way with the one above
+  // A swap is formed for every way from the T4 row alone, and the way and promote flag select late.
   function [POS_W*GROUP_SIZE-1:0] swap_up;
     input [POS_W*GROUP_SIZE-1:0] group_pos;
     input integer way;
@@ -178,22 +176,22 @@ module akg_repl #(
     end
   end
 
-  // Every group holds the positions 0 to 3 once, so its position bits XOR to
-  // zero and the parity of the row reduces to the counter bits. This keeps the
-  // 35-bit XOR tree out of the T4 path.
+  // Take parity from the counter
+  // Each group holds positions 0 to 3 once, so its position bits XOR to zero. This keeps the
+  // row-wide XOR tree out of the T4 path.
   wire [LOGIC_W-1:0] upd_logic = {upd_cnt, upd_pos};
   assign upd_state   = {^upd_cnt, upd_logic};
 
-  // Write port
+  // Drive the write port
   assign ram_wr_en   = init_busy_reg || upd_commit;
   assign ram_wr_addr = init_busy_reg ? init_set_reg : t4_set_reg;
   assign ram_wr_data = init_busy_reg ? WAY_ORDER : upd_state;
 
-  // T1 bypass from the last write and from T4
+  // Forward writes to T1
   wire t1_last_hit = last_valid_reg && last_set_reg == t1_set_reg;
   wire t1_t4_hit = upd_commit && t4_set_reg == t1_set_reg;
 
-  // T2 check of the row read
+  // Check the row read at T2
   wire t2_t4_hit = upd_commit && t4_set_reg == t2_set_reg;
   wire ram_parity_err = ^ram_rd_data;
   reg ram_perm_err;
@@ -210,11 +208,10 @@ module akg_repl #(
   wire [LOGIC_W-1:0] t2_state = t2_t4_hit ? upd_logic : (t2_byp_reg ? t2_byp_state_reg : ram_state);
   wire t2_err = t2_valid_reg && !t2_t4_hit && !t2_byp_reg && ram_err;
 
-  // Pick the victim group and way for one view of the set
-  // Returns {found, group, way within the group}. With no permitted group
-  // left, the group is the counter's own. Every start group is searched and
-  // the counter selects one, and each step is an AND-OR of one-hot terms, so
-  // the late masks pass through a few balanced levels only.
+  // Pick the victim for one view
+  // The result is {found, group, way}. With no permitted group left, the counter's group is
+  // returned. Every start group is searched and the counter selects one, so the late masks pass
+  // through a few balanced AND-OR levels only.
   function [GROUP_W+2:0] pick_victim;
     input [WAYS-1:0] bottom;
     input [GROUP_W-1:0] count;
@@ -257,11 +254,9 @@ module akg_repl #(
     end
   endfunction
 
-  // T3 view of the set, with the commit at T4 forwarded
-  // Each outcome of the T4 update is searched in parallel and the update
-  // flags select one at the end, so the victim does not wait for the commit
-  // decision. A promotion at T4 moves only a bottom way, which is then
-  // replaced by the T4 row's position-1 way of that group.
+  // Forward the T4 update to T3
+  // A promotion changes a group's bottom only when it moves the bottom way, and the way at
+  // position 1 then takes its place.
   wire t3_t4_hit = upd_commit && t3_t4_same_reg;
   reg [WAYS-1:0] t3_bottom;
   reg [WAYS-1:0] t4_bottom;
@@ -283,15 +278,15 @@ module akg_repl #(
     end
   end
 
-  // The bound checker reads the bottom ways that the victim was picked from
+  // Only the bound checker reads these bottom ways.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WAYS-1:0] eff_bottom = !t3_t4_hit ? t3_bottom :
       (tp_rp_upd_promote ? fwd_bottom : t4_bottom);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Search every outcome
-  // A promotion changes the bottom of the updated way's group only, so each
-  // group's promoted view is searched ahead and the way selects one of them.
+  // Every outcome of the T4 update is searched ahead and the update flags select one at the end,
+  // so the victim does not wait for the commit decision.
   localparam PICK_W = GROUP_W + 3;
   reg [WAYS-1:0] moved_bottom;
   reg [GROUPS*PICK_W-1:0] pick_moved;
@@ -323,7 +318,7 @@ module akg_repl #(
   wire [PICK_W-1:0] pick_both =
       upd_way_bottom ? pick_moved_alloc[PICK_W*upd_group+:PICK_W] : pick_alloc;
 
-  // Select the outcome of this cycle's update
+  // Select this cycle's outcome
   wire [PICK_W-1:0] pick_fwd = tp_rp_upd_promote ?
       (tp_rp_upd_alloc ? pick_both : pick_promote) : (tp_rp_upd_alloc ? pick_alloc : pick_hold);
   wire [PICK_W-1:0] pick = t3_t4_hit ? pick_fwd : pick_t3;
