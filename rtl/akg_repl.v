@@ -142,7 +142,6 @@ module akg_repl #(
   integer u;
 
   // Swap a way with the one above
-  // A swap is formed for every way from the T4 row alone, and the way and promote flag select late.
   function [POS_W*GROUP_SIZE-1:0] swap_up;
     input [POS_W*GROUP_SIZE-1:0] group_pos;
     input integer way;
