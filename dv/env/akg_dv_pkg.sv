@@ -10,4 +10,7 @@ package akg_dv_pkg;
   `include "akg_scoreboard.svh"
   `include "akg_apb_agent.svh"
   `include "akg_env.svh"
+
+  // Replacement model and its commit records
+  `include "akg_repl_model.svh"
 endpackage

@@ -21,3 +21,5 @@ dv/checkers/akg_inv_chk.sv
 dv/checkers/akg_inv_bind.sv
 -f dv/tb/env.f
 dv/tb/akg_tb.sv
+dv/checkers/akg_commit_monitor.sv
+dv/checkers/akg_commit_monitor_bind.sv

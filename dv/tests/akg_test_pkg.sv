@@ -7,5 +7,9 @@ package akg_test_pkg;
   `include "akg_reg_tests.svh"
   `include "errors/akg_error_tests.svh"
   `include "model/akg_model_case_tests.svh"
+
+  // Replacement and miss-handling tests
+  `include "repl/akg_repl_tests.svh"
+
   `include "akg_tests.svh"
 endpackage

@@ -1,0 +1,575 @@
+// Replacement and outcome model
+
+localparam int AKG_DOP_READ = 0;
+localparam int AKG_DOP_WRITE = 1;
+localparam int AKG_DOP_EVICT = 2;
+localparam int AKG_DOP_WTHRU = 3;
+localparam int AKG_DOP_FWD = 4;
+localparam int AKG_DOP_FILL = 5;
+localparam int AKG_DOP_RESP = 6;
+
+typedef enum int {
+  OUT_NONE,
+  OUT_HIT,
+  OUT_ALLOC,
+  OUT_NOALLOC,
+  OUT_MERGE,
+  OUT_FORWARD,
+  OUT_KILLED
+} akg_outcome_e;
+
+// One cycle of the tag pipe's commit side, as the commit monitor samples it
+typedef struct {
+  longint unsigned cycle;
+  bit op_enter;
+  int unsigned qid;
+  bit [33:0] line;
+  bit write;
+  int unsigned part;
+  int unsigned alloc_part;
+  bit stash;
+  bit [1:0] half_full;
+  bit fill_enter;
+  int unsigned fill_idx;
+  bit t3_err;
+  bit cmt_valid;
+  int unsigned cmt_qid;
+  bit cmt_replay;
+  bit cmt_park;
+  bit fill_cmt;
+  int unsigned fill_cmt_idx;
+  bit dop_valid;
+  int unsigned dop_kind;
+  int unsigned dop_set;
+  int unsigned dop_way;
+  bit dop_noalloc;
+  bit [1:0] dop_resp;
+  bit ms_alloc;
+  int unsigned ms_alloc_idx;
+  bit [33:0] ms_alloc_line;
+  int unsigned ms_alloc_way;
+  bit ms_alloc_noalloc;
+  bit ms_alloc_fetch;
+  bit ms_alloc_write;
+  bit ms_merge;
+  int unsigned ms_merge_idx;
+  bit ms_merge_write;
+  bit wb_alloc;
+  int unsigned wb_alloc_idx;
+  bit [33:0] wb_alloc_line;
+  bit wb_alloc_wthru;
+  bit upd_valid;
+  bit upd_promote;
+  int unsigned upd_way;
+  bit upd_alloc;
+  bit m_b_valid;
+  int unsigned m_b_id;
+  bit [1:0] m_b_resp;
+} akg_commit_rec;
+
+// Operation in the shadow of the tag pipe
+typedef struct {
+  bit valid;
+  bit fill;
+  bit cancelled;
+  int unsigned qid;
+  int unsigned idx;
+  bit [33:0] line;
+  bit write;
+  int unsigned part;
+  int unsigned alloc_part;
+  bit stash;
+  bit full;
+  bit t3_err;
+} akg_pipe_op;
+
+// Line operation a test expects next, in issue order
+typedef struct {
+  bit [33:0] line;
+  bit write;
+  int unsigned alloc_part;
+  bit full;
+} akg_expected_op;
+
+// Committed front operation with its outcome
+typedef struct {
+  longint unsigned cycle;
+  bit [33:0] line;
+  bit write;
+  akg_outcome_e outcome;
+  int unsigned way;
+} akg_outcome_rec;
+
+class akg_repl_set;
+  int unsigned pos[];
+  int unsigned counter;
+  bit valid[];
+  bit rsv[];
+  bit [33:0] tag[];
+
+  // 0 clean, 1 dirty, 2 either, after a fill that an older write may have marked
+  int unsigned dirty[];
+
+  function new(int unsigned ways);
+    pos = new[ways];
+    valid = new[ways];
+    rsv = new[ways];
+    tag = new[ways];
+    dirty = new[ways];
+    foreach (pos[w]) pos[w] = w % 4;
+    counter = 0;
+  endfunction
+
+  function void way_order();
+    foreach (pos[w]) pos[w] = w % 4;
+    counter = 0;
+  endfunction
+endclass
+
+typedef struct {
+  bit active;
+  bit [33:0] line;
+  int unsigned set;
+  int unsigned way;
+  bit noalloc;
+  bit has_write;
+  bit has_read;
+  bit merged_read;
+  int unsigned targets;
+} akg_model_mshr;
+
+typedef struct {
+  bit active;
+  bit [33:0] line;
+  bit wthru;
+  int unsigned errors;
+} akg_model_wbuf;
+
+class akg_repl_model;
+  static akg_repl_model current;
+
+  int unsigned ways;
+  int unsigned sets;
+  int unsigned groups;
+  int unsigned parts;
+  bit [3:0] gmask[];
+
+  // Predict every outcome exactly (one request at a time) or follow the observed outcome class
+  bit strict = 0;
+  akg_expected_op expected[$];
+
+  akg_repl_set state[int unsigned];
+  akg_model_mshr mshr[];
+  akg_model_wbuf wbuf[];
+  akg_pipe_op pipe[5];
+
+  // Sets whose state a test corrupted; the next op in the set must see a state error
+  bit corrupt[int unsigned];
+
+  // Counts
+  longint unsigned commits = 0;
+  longint unsigned replays = 0;
+  longint unsigned parks = 0;
+  longint unsigned fills = 0;
+  longint unsigned hits = 0;
+  longint unsigned misses = 0;
+  longint unsigned checked = 0;
+  longint unsigned state_errors = 0;
+  longint unsigned cycles = 0;
+
+  // Outcome log for measurements, kept only while enabled
+  bit keep_log = 0;
+  akg_outcome_rec log[$];
+
+  // Gap in cycles between a hit and a victim choice in the same set, for the corner-case cover
+  longint unsigned last_hit_cycle[int unsigned];
+  int unsigned hit_then_alloc_gap[$];
+
+  function new(int unsigned ways, int unsigned sets, int unsigned mshrs, int unsigned wbufs, int unsigned parts);
+    this.ways = ways;
+    this.sets = sets;
+    this.parts = parts;
+    groups = ways / 4;
+    gmask = new[parts];
+    foreach (gmask[p]) gmask[p] = 4'((1 << groups) - 1);
+    mshr = new[mshrs];
+    wbuf = new[wbufs];
+    current = this;
+  endfunction
+
+  // Forget everything after a reset of the slice
+  function void reset();
+    state.delete();
+    foreach (mshr[i]) mshr[i].active = 0;
+    foreach (wbuf[i]) wbuf[i].active = 0;
+    foreach (pipe[i]) pipe[i].valid = 0;
+    foreach (gmask[p]) gmask[p] = 4'((1 << groups) - 1);
+    expected.delete();
+    corrupt.delete();
+  endfunction
+
+  function void set_mask(int unsigned part, bit [3:0] mask);
+    gmask[part] = mask & 4'((1 << groups) - 1);
+  endfunction
+
+  function akg_repl_set set_state(int unsigned set);
+    if (!state.exists(set)) state[set] = new(ways);
+    return state[set];
+  endfunction
+
+  function int unsigned set_of(bit [33:0] line);
+    return int'(line % sets);
+  endfunction
+
+  // Nothing is left in flight in the model
+  function bit quiet();
+    foreach (mshr[i]) if (mshr[i].active) return 0;
+    foreach (wbuf[i]) if (wbuf[i].active) return 0;
+    foreach (pipe[i]) if (pipe[i].valid) return 0;
+    return 1;
+  endfunction
+
+  function int lookup(bit [33:0] line);
+    akg_repl_set s;
+    s = set_state(set_of(line));
+    foreach (s.pos[w]) if (s.valid[w] && !s.rsv[w] && s.tag[w] == line) return w;
+    return -1;
+  endfunction
+
+  function int unsigned bottom(akg_repl_set s, int unsigned group);
+    for (int unsigned i = 0; i < 4; i++) if (s.pos[4*group+i] == 0) return 4 * group + i;
+    return 4 * group;
+  endfunction
+
+  // Pick the bottom way of the first permitted group with a free bottom, from the counter on
+  function int victim(int unsigned set, bit [3:0] mask, output int unsigned group);
+    akg_repl_set s;
+    int unsigned g;
+    s = set_state(set);
+    group = 0;
+    for (int unsigned i = 0; i < groups; i++) begin
+      g = (s.counter + i) % groups;
+      if (mask[g] && !s.rsv[bottom(s, g)]) begin
+        group = g;
+        return int'(bottom(s, g));
+      end
+    end
+    return -1;
+  endfunction
+
+  function void promote(akg_repl_set s, int unsigned way);
+    int unsigned p;
+    p = s.pos[way];
+    if (p == 3) return;
+    for (int unsigned i = 0; i < 4; i++) begin
+      int unsigned other;
+      other = 4 * (way / 4) + i;
+      if (s.pos[other] == p + 1) begin
+        s.pos[other] = p;
+        s.pos[way] = p + 1;
+        return;
+      end
+    end
+  endfunction
+
+  function int mshr_of(bit [33:0] line);
+    foreach (mshr[i]) if (mshr[i].active && mshr[i].line == line) return i;
+    return -1;
+  endfunction
+
+  function bit evicted_line(bit [33:0] line);
+    foreach (wbuf[i]) if (wbuf[i].active && !wbuf[i].wthru && wbuf[i].line == line) return 1;
+    return 0;
+  endfunction
+
+  local function void fail(akg_commit_rec r, string text);
+    akg_report::fail($sformatf("replacement model, cycle %0d: %s", r.cycle, text));
+  endfunction
+
+  local function void check(bit condition, akg_commit_rec r, string text);
+    checked++;
+    if (condition) akg_report::pass();
+    else fail(r, text);
+  endfunction
+
+  static function void observe_reset();
+    if (current != null) current.reset();
+  endfunction
+
+  static function void observe(akg_commit_rec r);
+    if (current != null) current.step(r);
+  endfunction
+
+  // Advance the pipe shadow by one cycle and check what commits at T4
+  function void step(akg_commit_rec r);
+    akg_pipe_op entering;
+    cycles++;
+    for (int k = 4; k > 0; k--) pipe[k] = pipe[k-1];
+    entering = '{default: 0};
+    if (r.op_enter) begin
+      entering.valid = 1;
+      entering.qid = r.qid;
+      entering.line = r.line;
+      entering.write = r.write;
+      entering.part = r.part;
+      entering.alloc_part = r.alloc_part;
+      entering.stash = r.stash;
+      entering.full = r.write && r.half_full == 2'b11;
+    end else if (r.fill_enter) begin
+      entering.valid = 1;
+      entering.fill = 1;
+      entering.idx = r.fill_idx;
+    end
+    if (r.op_enter && r.fill_enter) fail(r, "a front op and a fill entered T0 together");
+    pipe[0] = entering;
+    if (r.t3_err) pipe[3].t3_err = 1;
+
+    // Free write-back entries on memory's answers
+    if (r.m_b_valid && r.m_b_id < wbuf.size() && wbuf[r.m_b_id].active) begin
+      if (wbuf[r.m_b_id].wthru || r.m_b_resp == 2'b00 || wbuf[r.m_b_id].errors != 0) wbuf[r.m_b_id].active = 0;
+      else wbuf[r.m_b_id].errors++;
+    end
+
+    if (r.cmt_valid) front_commit(r, pipe[4]);
+    else if (r.fill_cmt) fill_commit(r, pipe[4]);
+    else if (pipe[4].valid && !pipe[4].cancelled)
+      fail(r, $sformatf("%s left T4 without a commit report", pipe[4].fill ? "fill" : "front op"));
+    else if (r.dop_valid || r.ms_alloc || r.ms_merge || r.wb_alloc || r.upd_valid)
+      fail(r, "T4 updates in a cycle without a commit");
+
+    // A replay cancels every younger front op, including the one entering T0 now
+    if (r.cmt_valid && r.cmt_replay)
+      for (int k = 0; k < 4; k++) if (pipe[k].valid && !pipe[k].fill) pipe[k].cancelled = 1;
+    pipe[4].valid = 0;
+  endfunction
+
+  local function void apply_state_error(akg_commit_rec r, akg_pipe_op op, int unsigned set);
+    akg_repl_set s;
+    s = set_state(set);
+    if (op.t3_err) begin
+      state_errors++;
+      check(corrupt.exists(set), r, $sformatf("state error reported in set %0d, whose state no test disturbed", set));
+      s.way_order();
+      corrupt.delete(set);
+    end else if (corrupt.exists(set)) begin
+      fail(r, $sformatf("op in set %0d committed over corrupted replacement state without a state error", set));
+      s.way_order();
+      corrupt.delete(set);
+    end
+  endfunction
+
+  local function void front_commit(akg_commit_rec r, akg_pipe_op op);
+    akg_repl_set s;
+    akg_expected_op exp;
+    akg_outcome_e outcome;
+    int unsigned set;
+    int unsigned group;
+    int hit_way;
+    int victim_way;
+    int entry;
+    string what;
+    if (!op.valid || op.fill || op.cancelled || op.qid != r.cmt_qid) begin
+      fail(r, $sformatf("commit report for issue entry %0d does not match the op that entered T0 four cycles earlier",
+                        r.cmt_qid));
+      return;
+    end
+    if (r.cmt_replay) begin
+      replays++;
+      if (r.cmt_park) parks++;
+      if (r.dop_valid || r.ms_alloc || r.ms_merge || r.wb_alloc || (r.upd_valid && (r.upd_promote || r.upd_alloc)))
+        fail(r, $sformatf("replayed op on line %09h updated state", op.line));
+      return;
+    end
+    commits++;
+    set = set_of(op.line);
+    s = set_state(set);
+    what = $sformatf("%s of line %09h (set %0d, partition %0d allocating in %0d)", op.write ? "write" : "read",
+                     op.line, set, op.part, op.alloc_part);
+
+    // Compare with the op the test sent
+    if (strict) begin
+      if (expected.size() == 0) fail(r, $sformatf("%s committed, but no op was expected", what));
+      else begin
+        exp = expected.pop_front();
+        check(exp.line == op.line && exp.write == op.write && exp.alloc_part == op.alloc_part && exp.full == op.full,
+              r, $sformatf("%s%s committed, expected %s of line %09h allocating in %0d%s", what,
+                           op.full ? " (whole line)" : "", exp.write ? "write" : "read", exp.line, exp.alloc_part,
+                           exp.full ? " (whole line)" : ""));
+      end
+    end
+
+    apply_state_error(r, op, set);
+    hit_way = lookup(op.line);
+    victim_way = victim(set, gmask[op.alloc_part], group);
+    entry = mshr_of(op.line);
+
+    // Decide the outcome the model allows
+    if (hit_way >= 0) outcome = OUT_HIT;
+    else if (r.ms_merge) outcome = OUT_MERGE;
+    else if (r.dop_valid && r.dop_kind == AKG_DOP_FWD) outcome = OUT_FORWARD;
+    else if (strict) outcome = victim_way >= 0 ? OUT_ALLOC : OUT_NOALLOC;
+    else if (r.ms_alloc && !r.ms_alloc_noalloc) outcome = OUT_ALLOC;
+    else if ((r.ms_alloc && r.ms_alloc_noalloc) || (r.wb_alloc && r.wb_alloc_wthru)) outcome = OUT_NOALLOC;
+    else outcome = OUT_KILLED;
+
+    case (outcome)
+      OUT_HIT: begin
+        hits++;
+        check(r.dop_valid && r.dop_kind == (op.write ? AKG_DOP_WRITE : AKG_DOP_READ) && r.dop_set == set &&
+              r.dop_way == hit_way && !r.ms_alloc && !r.ms_merge && !r.wb_alloc, r,
+              $sformatf("%s should hit way %0d: data op %0d kind %0d way %0d, MSHR alloc %0d merge %0d, write-back %0d",
+                        what, hit_way, r.dop_valid, r.dop_kind, r.dop_way, r.ms_alloc, r.ms_merge, r.wb_alloc));
+        check(r.upd_valid && r.upd_promote && r.upd_way == hit_way && !r.upd_alloc, r,
+              $sformatf("%s hit way %0d: state update valid %0d promote %0d way %0d alloc %0d", what, hit_way,
+                        r.upd_valid, r.upd_promote, r.upd_way, r.upd_alloc));
+        promote(s, hit_way);
+        if (op.write) s.dirty[hit_way] = 1;
+        last_hit_cycle[set] = r.cycle;
+      end
+      OUT_MERGE: begin
+        misses++;
+        check(entry >= 0 && r.ms_merge_idx == entry && r.ms_merge_write == op.write && !r.ms_alloc && !r.wb_alloc
+              && !r.dop_valid, r, $sformatf("%s merged into MSHR %0d, the model holds the line in MSHR %0d", what,
+                                            r.ms_merge_idx, entry));
+        if (entry >= 0) begin
+          check(!(op.write && mshr[entry].has_read), r, $sformatf("%s merged behind a read target", what));
+          if (op.write) mshr[entry].has_write = 1;
+          else begin
+            mshr[entry].has_read = 1;
+            mshr[entry].merged_read = 1;
+          end
+          mshr[entry].targets++;
+          check(mshr[entry].targets <= 4, r, $sformatf("%s made a fifth target", what));
+        end
+      end
+      OUT_FORWARD: begin
+        misses++;
+        check(!op.write && evicted_line(op.line) && entry < 0 && !r.ms_alloc && !r.wb_alloc, r,
+              $sformatf("%s forwarded, but the model has no eviction of it in the write-back buffer", what));
+      end
+      OUT_ALLOC: begin
+        misses++;
+        check(entry < 0, r, $sformatf("%s allocated although MSHR %0d holds the line", what, entry));
+        check(victim_way >= 0 && r.ms_alloc && !r.ms_alloc_noalloc && r.ms_alloc_line == op.line &&
+              r.ms_alloc_way == victim_way && r.ms_alloc_fetch == !op.full && r.ms_alloc_write == op.write, r,
+              $sformatf("%s should allocate way %0d: MSHR alloc %0d noalloc %0d line %09h way %0d fetch %0d write %0d",
+                        what, victim_way, r.ms_alloc, r.ms_alloc_noalloc, r.ms_alloc_line, r.ms_alloc_way,
+                        r.ms_alloc_fetch, r.ms_alloc_write));
+        check(r.upd_valid && r.upd_alloc && !r.upd_promote, r,
+              $sformatf("%s allocated: state update valid %0d alloc %0d promote %0d", what, r.upd_valid,
+                        r.upd_alloc, r.upd_promote));
+        if (victim_way >= 0) begin
+          int unsigned v;
+          v = victim_way;
+          if (last_hit_cycle.exists(set)) hit_then_alloc_gap.push_back(int'(r.cycle - last_hit_cycle[set]));
+
+          // A dirty victim goes to the write-back buffer
+          if (s.valid[v] && s.dirty[v] != 0) begin
+            if (s.dirty[v] == 1 || r.wb_alloc)
+              check(r.wb_alloc && !r.wb_alloc_wthru && r.wb_alloc_line == s.tag[v] && r.dop_valid &&
+                    r.dop_kind == AKG_DOP_EVICT && r.dop_way == v && r.dop_set == set, r,
+                    $sformatf("%s should evict dirty line %09h from way %0d: write-back %0d line %09h, data op %0d kind %0d way %0d",
+                              what, s.tag[v], v, r.wb_alloc, r.wb_alloc_line, r.dop_valid, r.dop_kind, r.dop_way));
+          end else
+            check(!r.wb_alloc && !r.dop_valid, r,
+                  $sformatf("%s evicted the clean or empty way %0d (write-back %0d, data op %0d kind %0d)", what, v,
+                            r.wb_alloc, r.dop_valid, r.dop_kind));
+          if (r.wb_alloc && r.wb_alloc_idx < wbuf.size())
+            wbuf[r.wb_alloc_idx] = '{active: 1, line: r.wb_alloc_line, wthru: 0, errors: 0};
+          s.rsv[v] = 1;
+          s.valid[v] = 0;
+          s.dirty[v] = 0;
+          s.counter = (group + 1) % groups;
+        end
+        if (r.ms_alloc && r.ms_alloc_idx < mshr.size()) begin
+          check(!mshr[r.ms_alloc_idx].active, r, $sformatf("%s took MSHR %0d, which is still active", what,
+                                                           r.ms_alloc_idx));
+          mshr[r.ms_alloc_idx] = '{active: 1, line: op.line, set: set, way: r.ms_alloc_way, noalloc: 0,
+                                   has_write: op.write, has_read: !op.write, merged_read: 0, targets: 1};
+        end
+      end
+      OUT_NOALLOC: begin
+        misses++;
+        check(victim_way < 0 && entry < 0 && !r.upd_alloc, r,
+              $sformatf("%s was served without allocation, but the model selects way %0d (MSHR %0d)", what,
+                        victim_way, entry));
+        if (op.write) begin
+          check(r.wb_alloc && r.wb_alloc_wthru && r.wb_alloc_line == op.line && r.dop_valid &&
+                r.dop_kind == AKG_DOP_WTHRU && !r.ms_alloc, r,
+                $sformatf("%s should be written through: write-back %0d through %0d line %09h, data op %0d kind %0d, MSHR %0d",
+                          what, r.wb_alloc, r.wb_alloc_wthru, r.wb_alloc_line, r.dop_valid, r.dop_kind, r.ms_alloc));
+          if (r.wb_alloc && r.wb_alloc_idx < wbuf.size())
+            wbuf[r.wb_alloc_idx] = '{active: 1, line: op.line, wthru: 1, errors: 0};
+        end else begin
+          check(r.ms_alloc && r.ms_alloc_noalloc && r.ms_alloc_line == op.line && r.ms_alloc_fetch && !r.wb_alloc &&
+                !r.dop_valid, r,
+                $sformatf("%s should be fetched without allocation: MSHR %0d noalloc %0d line %09h, write-back %0d, data op %0d",
+                          what, r.ms_alloc, r.ms_alloc_noalloc, r.ms_alloc_line, r.wb_alloc, r.dop_valid));
+          if (r.ms_alloc && r.ms_alloc_idx < mshr.size())
+            mshr[r.ms_alloc_idx] = '{active: 1, line: op.line, set: set, way: 0, noalloc: 1, has_write: 0,
+                                     has_read: 1, merged_read: 0, targets: 1};
+        end
+      end
+      default: begin
+        check(!strict, r, $sformatf("%s committed with no outcome", what));
+      end
+    endcase
+    if (keep_log) log.push_back('{r.cycle, op.line, op.write, outcome, hit_way >= 0 ? hit_way : victim_way});
+  endfunction
+
+  local function void fill_commit(akg_commit_rec r, akg_pipe_op op);
+    akg_repl_set s;
+    akg_model_mshr m;
+    bit promoted;
+    if (!op.valid || !op.fill || op.idx != r.fill_cmt_idx) begin
+      fail(r, $sformatf("fill commit of MSHR %0d does not match the op that entered T0 four cycles earlier",
+                        r.fill_cmt_idx));
+      return;
+    end
+    fills++;
+    if (r.fill_cmt_idx >= mshr.size() || !mshr[r.fill_cmt_idx].active) begin
+      fail(r, $sformatf("fill of MSHR %0d, which the model holds as free", r.fill_cmt_idx));
+      return;
+    end
+    m = mshr[r.fill_cmt_idx];
+    mshr[r.fill_cmt_idx].active = 0;
+    s = set_state(m.set);
+    apply_state_error(r, op, m.set);
+    check(r.dop_valid && r.dop_kind == AKG_DOP_FILL && r.dop_noalloc == m.noalloc && r.dop_set == m.set &&
+          (m.noalloc || r.dop_way == m.way) && !r.ms_alloc && !r.ms_merge && !r.wb_alloc, r,
+          $sformatf("fill of MSHR %0d (line %09h, way %0d%s): data op %0d kind %0d set %0d way %0d noalloc %0d",
+                    r.fill_cmt_idx, m.line, m.way, m.noalloc ? ", no allocation" : "", r.dop_valid, r.dop_kind,
+                    r.dop_set, r.dop_way, r.dop_noalloc));
+    if (m.noalloc) begin
+      check(!(r.upd_valid && (r.upd_promote || r.upd_alloc)), r,
+            $sformatf("fill of line %09h without allocation updated the replacement state", m.line));
+      return;
+    end
+    s.rsv[m.way] = 0;
+    promoted = m.merged_read && r.dop_resp == 2'b00;
+    check((r.upd_valid && r.upd_promote) == promoted && !(r.upd_valid && r.upd_alloc) &&
+          (!promoted || r.upd_way == m.way), r,
+          $sformatf("fill of line %09h into way %0d%s: state update valid %0d promote %0d way %0d", m.line, m.way,
+                    promoted ? " after a merged read should promote it" : " should not promote it", r.upd_valid,
+                    r.upd_promote, r.upd_way));
+    if (r.dop_resp != 2'b00) begin
+      s.valid[m.way] = 0;
+      s.dirty[m.way] = 0;
+      return;
+    end
+    s.valid[m.way] = 1;
+    s.tag[m.way] = m.line;
+    s.dirty[m.way] = m.has_write ? 1 : (strict ? 0 : 2);
+    if (promoted) promote(s, m.way);
+  endfunction
+
+  // Position of each way of a set, for reports
+  function string describe_set(int unsigned set);
+    akg_repl_set s;
+    string text;
+    s = set_state(set);
+    text = $sformatf("set %0d counter %0d positions", set, s.counter);
+    foreach (s.pos[w]) text = {text, $sformatf(" %0d", s.pos[w])};
+    return text;
+  endfunction
+endclass
