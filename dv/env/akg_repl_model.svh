@@ -175,6 +175,7 @@ class akg_repl_model;
   longint unsigned misses = 0;
   longint unsigned checked = 0;
   longint unsigned state_errors = 0;
+  longint unsigned late_releases = 0;
   longint unsigned cycles = 0;
 
   // Outcome log for measurements, kept only while enabled
@@ -183,6 +184,7 @@ class akg_repl_model;
 
   // Gap in cycles between a hit and a victim choice in the same set, for the corner-case cover
   longint unsigned last_hit_cycle[int unsigned];
+  longint unsigned last_fill_cycle[int unsigned];
   int unsigned hit_then_alloc_gap[$];
 
   function new(int unsigned ways, int unsigned sets, int unsigned mshrs, int unsigned wbufs, int unsigned parts);
@@ -490,9 +492,10 @@ class akg_repl_model;
       end
       OUT_NOALLOC: begin
         misses++;
+        if (victim_way >= 0 && last_fill_cycle.exists(set) && r.cycle - last_fill_cycle[set] <= 3) late_releases++;
         check(victim_way < 0 && entry < 0 && !r.upd_alloc, r,
-              $sformatf("%s was served without allocation, but the model selects way %0d (MSHR %0d)", what,
-                        victim_way, entry));
+              $sformatf("%s was served without allocation, but the model selects way %0d (MSHR %0d, last fill in the set %0d cycles before)",
+                        what, victim_way, entry, last_fill_cycle.exists(set) ? r.cycle - last_fill_cycle[set] : 0));
         if (op.write) begin
           check(r.wb_alloc && r.wb_alloc_wthru && r.wb_alloc_line == op.line && r.dop_valid &&
                 r.dop_kind == AKG_DOP_WTHRU && !r.ms_alloc, r,
@@ -546,6 +549,7 @@ class akg_repl_model;
       return;
     end
     s.rsv[m.way] = 0;
+    last_fill_cycle[m.set] = r.cycle;
     promoted = m.merged_read && r.dop_resp == 2'b00;
     check((r.upd_valid && r.upd_promote) == promoted && !(r.upd_valid && r.upd_alloc) &&
           (!promoted || r.upd_way == m.way), r,

@@ -96,6 +96,9 @@ class akg_repl_test extends akg_model_case_test;
   function void summary();
     akg_report::info($sformatf("%s: model checked %0d outcomes (%0d hits, %0d misses, %0d fills, %0d replays)", name,
                                model.checked, model.hits, model.misses, model.fills, model.replays));
+    if (model.late_releases != 0)
+      akg_report::info($sformatf("%s: %0d misses served without allocation within three cycles of a fill that freed their victim",
+                                 name, model.late_releases));
   endfunction
 
   // Print a figure that has no target
@@ -189,11 +192,168 @@ class akg_test_repl_predict extends akg_repl_test;
   endtask
 endclass
 
+// Scan-resistance patterns
+typedef enum int {
+  VISIT_RANDOM_PAIRS,
+  VISIT_FIXED_PAIRS,
+  VISIT_FIXED_SWEEPS
+} akg_visit_e;
+
+class akg_scan_test extends akg_repl_test;
+  int unsigned sets_used = 8;
+  int unsigned passes = 40;
+  int unsigned warm_passes = 4;
+
+  function new(akg_env env);
+    super.new(env);
+  endfunction
+
+  // Build one pass over the working set of a set, each touch followed by a new scan line
+  function void build_pass(akg_visit_e visit, int unsigned set, bit [39:0] order[$], ref bit [39:0] pass[$]);
+    if (visit == VISIT_RANDOM_PAIRS) order.shuffle();
+    pass.delete();
+    if (visit == VISIT_FIXED_SWEEPS) begin
+      repeat (2)
+        foreach (order[i]) begin
+          pass.push_back(order[i]);
+          pass.push_back(fresh_line(set));
+        end
+    end else begin
+      foreach (order[i])
+        repeat (2) begin
+          pass.push_back(order[i]);
+          pass.push_back(fresh_line(set));
+        end
+    end
+  endfunction
+
+  // Run the pattern and return the share of working-set accesses after warm-up that hit, in percent
+  task measure_pattern(akg_visit_e visit, bit pipelined, output real share);
+    bit [39:0] working[int unsigned][$];
+    bit [39:0] order[int unsigned][$];
+    bit [39:0] pass[$];
+    bit in_working[bit [33:0]];
+    akg_axi_burst sent[$];
+    akg_axi_burst b;
+    int unsigned sets[$];
+    int unsigned first_log;
+    int unsigned accesses;
+    int unsigned hit_count;
+    int unsigned merged;
+    model.strict = !pipelined;
+    for (int i = 0; i < sets_used; i++) begin
+      sets.push_back(fresh_set());
+      for (int unsigned k = 0; k < 3 * env.ways / 4; k++) begin
+        working[sets[i]].push_back(fresh_line(sets[i]));
+        in_working[working[sets[i]][k][39:6]] = 1;
+      end
+      order[sets[i]] = working[sets[i]];
+      order[sets[i]].shuffle();
+    end
+    model.log.delete();
+    model.keep_log = 1;
+    first_log = 0;
+    for (int unsigned n = 0; n < passes; n++) begin
+      if (n == warm_passes) first_log = model.log.size();
+      sent.delete();
+      foreach (sets[i]) begin
+        build_pass(visit, sets[i], order[sets[i]], pass);
+        foreach (pass[k]) begin
+          b = line_op(0, pass[k], pipelined ? -1 : 0, 0);
+          if (pipelined) begin
+            send(b);
+            sent.push_back(b);
+          end else run_alone(b, 0);
+        end
+      end
+      foreach (sent[i]) env.axi.wait_done(sent[i], 50000);
+    end
+    wait_quiet();
+    model.keep_log = 0;
+
+    // Count the working-set accesses after warm-up
+    accesses = 0;
+    hit_count = 0;
+    merged = 0;
+    for (int unsigned i = first_log; i < model.log.size(); i++) begin
+      if (!in_working.exists(model.log[i].line)) continue;
+      accesses++;
+      if (model.log[i].outcome == OUT_HIT) hit_count++;
+      if (model.log[i].outcome == OUT_MERGE) merged++;
+    end
+    share = accesses == 0 ? 0.0 : 100.0 * real'(hit_count) / real'(accesses);
+    akg_report::info($sformatf("%s: %s, %s, %0d of %0d working-set accesses hit, %0d merged, %0d replays", name,
+                               visit.name(), pipelined ? "many outstanding" : "one outstanding", hit_count, accesses,
+                               merged, model.replays));
+    expect_true(accesses == sets_used * (passes - warm_passes) * 6 * env.ways / 4,
+                $sformatf("%s: %0d working-set accesses committed, expected %0d", name, accesses,
+                          sets_used * (passes - warm_passes) * 6 * env.ways / 4));
+    expect_all_committed();
+  endtask
+endclass
+
+// Scan resistance with one request outstanding
+class akg_test_scan_resist extends akg_scan_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "scan_resist";
+  endfunction
+
+  virtual task body();
+    real share;
+    measure_pattern(VISIT_RANDOM_PAIRS, 0, share);
+    measure($sformatf("scan resistance, one outstanding, %s build, working-set hits", build_name()), share, 95.0, 1,
+            "%");
+    summary();
+  endtask
+endclass
+
+// Scan resistance with the pattern sent a pass at a time
+class akg_test_scan_resist_pipelined extends akg_scan_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "scan_resist_pipelined";
+  endfunction
+
+  virtual task body();
+    real share;
+    measure_pattern(VISIT_RANDOM_PAIRS, 1, share);
+    measure($sformatf("scan resistance, many outstanding, %s build, working-set hits", build_name()), share, 95.0, 1,
+            "%");
+    summary();
+  endtask
+endclass
+
+// Fixed visit orders of the working set, reported beside the measured pattern
+class akg_test_scan_fixed_orders extends akg_scan_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "scan_fixed_orders";
+  endfunction
+
+  virtual task body();
+    real share;
+    measure_pattern(VISIT_FIXED_PAIRS, 0, share);
+    report_figure($sformatf("scan resistance, fixed pairs, one outstanding, %s build, working-set hits", build_name()),
+                  share, "%");
+    measure_pattern(VISIT_FIXED_SWEEPS, 0, share);
+    report_figure($sformatf("scan resistance, fixed sweeps, one outstanding, %s build, working-set hits", build_name()),
+                  share, "%");
+    summary();
+  endtask
+endclass
+
 // Return the replacement test of the given name, or null
 function automatic akg_test akg_create_repl_test(string name, akg_env env);
   akg_test_repl_predict repl_predict;
+  akg_test_scan_resist scan_resist;
+  akg_test_scan_resist_pipelined scan_resist_pipelined;
+  akg_test_scan_fixed_orders scan_fixed_orders;
   case (name)
     "repl_predict": begin repl_predict = new(env); return repl_predict; end
+    "scan_resist": begin scan_resist = new(env); return scan_resist; end
+    "scan_resist_pipelined": begin scan_resist_pipelined = new(env); return scan_resist_pipelined; end
+    "scan_fixed_orders": begin scan_fixed_orders = new(env); return scan_fixed_orders; end
     default: return null;
   endcase
 endfunction
