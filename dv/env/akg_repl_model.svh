@@ -454,12 +454,22 @@ class akg_repl_model;
         check(entry < 0, r, $sformatf("%s allocated although MSHR %0d holds the line", what, entry));
         check(victim_way >= 0 && r.ms_alloc && !r.ms_alloc_noalloc && r.ms_alloc_line == op.line &&
               r.ms_alloc_way == victim_way && r.ms_alloc_fetch == !op.full && r.ms_alloc_write == op.write, r,
-              $sformatf("%s should allocate way %0d: MSHR alloc %0d noalloc %0d line %09h way %0d fetch %0d write %0d",
+              $sformatf("%s should allocate way %0d: MSHR alloc %0d noalloc %0d line %09h way %0d fetch %0d write %0d (last fill in the set %0d cycles before)",
                         what, victim_way, r.ms_alloc, r.ms_alloc_noalloc, r.ms_alloc_line, r.ms_alloc_way,
-                        r.ms_alloc_fetch, r.ms_alloc_write));
+                        r.ms_alloc_fetch, r.ms_alloc_write,
+                        last_fill_cycle.exists(set) ? r.cycle - last_fill_cycle[set] : 0));
         check(r.upd_valid && r.upd_alloc && !r.upd_promote, r,
               $sformatf("%s allocated: state update valid %0d alloc %0d promote %0d", what, r.upd_valid,
                         r.upd_alloc, r.upd_promote));
+        if (victim_way >= 0 && r.ms_alloc && r.ms_alloc_way != victim_way && last_fill_cycle.exists(set) &&
+            r.cycle - last_fill_cycle[set] <= 3)
+          late_releases++;
+
+        // Follow the observed victim after a mismatch, so that one wrong choice is reported once
+        if (r.ms_alloc && !r.ms_alloc_noalloc && r.ms_alloc_way < ways) begin
+          victim_way = r.ms_alloc_way;
+          group = r.ms_alloc_way / 4;
+        end
         if (victim_way >= 0) begin
           int unsigned v;
           v = victim_way;

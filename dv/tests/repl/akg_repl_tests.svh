@@ -41,6 +41,7 @@ class akg_repl_test extends akg_model_case_test;
     int unsigned low;
     int unsigned high;
     bit open;
+    if (!model.strict) return;
     open = 0;
     covered = 0;
     for (int unsigned i = 0; i < b.beats(); i++) begin
@@ -87,6 +88,29 @@ class akg_repl_test extends akg_model_case_test;
     run_alone(line_op(0, addr, -1, part), 0);
   endtask
 
+  // Send a burst with its ops predicted, and return once they have committed, without waiting for
+  // the response
+  task send_predicted(akg_axi_burst b, int unsigned limit = 5000);
+    int unsigned waited = 0;
+    expect_ops(b);
+    if (b.write) note_write(b);
+    send(b);
+    while (model.expected.size() != 0 && waited < limit) begin
+      idle(1);
+      waited++;
+    end
+    if (model.expected.size() != 0)
+      akg_report::fail($sformatf("%s: ops of %s did not commit within %0d cycles", name, b.describe(), limit));
+  endtask
+
+  // Line that the model holds in a way of a set, or zero
+  function bit [39:0] line_in_way(int unsigned set, int unsigned way);
+    akg_repl_set s;
+    s = model.set_state(set);
+    if (!s.valid[way]) return 0;
+    return {s.tag[way], 6'd0};
+  endfunction
+
   // Check that every expected op committed
   function void expect_all_committed();
     expect_true(model.expected.size() == 0,
@@ -97,7 +121,7 @@ class akg_repl_test extends akg_model_case_test;
     akg_report::info($sformatf("%s: model checked %0d outcomes (%0d hits, %0d misses, %0d fills, %0d replays)", name,
                                model.checked, model.hits, model.misses, model.fills, model.replays));
     if (model.late_releases != 0)
-      akg_report::info($sformatf("%s: %0d misses served without allocation within three cycles of a fill that freed their victim",
+      akg_report::info($sformatf("%s: %0d misses that passed over a bottom way freed by a fill in the set one to three cycles earlier",
                                  name, model.late_releases));
   endfunction
 
@@ -343,14 +367,519 @@ class akg_test_scan_fixed_orders extends akg_scan_test;
   endtask
 endclass
 
+// Narrow reads streaming through consecutive half-lines
+class akg_test_narrow_stream extends akg_repl_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "narrow_stream";
+  endfunction
+
+  task stream(bit one_id, bit [39:0] base);
+    int unsigned reads = 2048;
+    int unsigned low;
+    int unsigned high;
+    longint unsigned replays_before;
+    akg_axi_burst list[$];
+    akg_axi_burst b;
+    real rate;
+    replays_before = model.replays;
+    for (int unsigned i = 0; i < reads; i++) begin
+      b = make(0, base + 40'(32 * i), 0, 5, BURST_INCR, one_id ? 0 : -1, 0);
+      list.push_back(b);
+      send(b);
+    end
+    foreach (list[i]) env.axi.wait_done(list[i], 100000);
+    foreach (list[i]) expect_true(list[i].done && list[i].rresp[0] == RESP_OKAY,
+                                  $sformatf("%s: %s failed", name, list[i].describe()));
+
+    // Measure between the first and last eighth
+    low = reads / 8;
+    high = reads - reads / 8;
+    rate = real'(high - low) * 32.0 / real'(list[high].done_cycle - list[low].done_cycle);
+    report_figure($sformatf("narrow stream, %s, %s build, 32-byte reads", one_id ? "one ID" : "random IDs",
+                            build_name()), rate, "bytes per cycle");
+    report_figure($sformatf("narrow stream, %s, %s build, replays", one_id ? "one ID" : "random IDs", build_name()),
+                  real'(model.replays - replays_before), "replays");
+    wait_quiet();
+  endtask
+
+  virtual task body();
+    env.mem.fixed_latency = 60;
+    stream(1, 40'h00_3000_0000);
+    stream(0, 40'h00_3100_0000);
+    summary();
+  endtask
+endclass
+
+// A hit on the bottom line of the group that a miss in the same set selects, a few cycles apart
+class akg_test_hit_bottom_race extends akg_repl_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "hit_bottom_race";
+  endfunction
+
+  task round(bit hit_first, int unsigned gap);
+    akg_axi_burst hit;
+    akg_axi_burst miss;
+    bit [39:0] bottom_line;
+    int unsigned set;
+    int unsigned group;
+    int way;
+
+    // Bring four lines into the set, so that every group's bottom holds one
+    set = fresh_set();
+    for (int unsigned g = 0; g < env.ways / 4; g++) read_alone(fresh_line(set));
+    wait_quiet();
+    way = model.victim(set, masks[0], group);
+    bottom_line = line_in_way(set, way);
+    if (way < 0 || bottom_line == 0) begin
+      akg_report::fail($sformatf("%s: set %0d has no line at the bottom of its next group", name, set));
+      return;
+    end
+
+    // Send the hit and the miss with the given gap between their addresses
+    hit = line_op(0, bottom_line, 1, 0);
+    miss = line_op(0, fresh_line(set), 2, 0);
+    if (hit_first) begin
+      expect_ops(hit);
+      expect_ops(miss);
+      send(hit);
+      idle(gap);
+      send(miss);
+    end else begin
+      expect_ops(miss);
+      expect_ops(hit);
+      send(miss);
+      idle(gap);
+      send(hit);
+    end
+    env.axi.wait_done(hit, 20000);
+    env.axi.wait_done(miss, 20000);
+    wait_quiet();
+    expect_all_committed();
+  endtask
+
+  virtual task body();
+    bit adjacent;
+    model.strict = 1;
+    for (int unsigned gap = 0; gap < 6; gap++) begin
+      round(1, gap);
+      round(0, gap);
+    end
+
+    // The hit must have been at T4 while the miss chose its victim at T3 at least once
+    adjacent = 0;
+    foreach (model.hit_then_alloc_gap[i]) if (model.hit_then_alloc_gap[i] == 1) adjacent = 1;
+    expect_true(adjacent, $sformatf("%s: no miss chose its victim while the hit was at T4 (gaps %p)", name,
+                                    model.hit_then_alloc_gap));
+    akg_report::info($sformatf("%s: commit gaps from a hit to a miss in its set: %p", name, model.hit_then_alloc_gap));
+    summary();
+  endtask
+endclass
+
+// Misses of a partition whose every permitted bottom way awaits a fill
+class akg_test_no_group_available extends akg_repl_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "no_group_available";
+  endfunction
+
+  task round(bit full_write);
+    akg_axi_burst held[$];
+    akg_axi_burst b;
+    bit [3:0] mask;
+    int unsigned set;
+    int unsigned part;
+    part = env.parts - 1;
+    mask = env.ways == 16 ? 4'b0101 : 4'b0011;
+    set_mask(part, mask);
+    set = fresh_set();
+
+    // Reserve every permitted bottom way with fetches that memory holds
+    env.mem.hold_reads = 1;
+    for (int unsigned g = 0; g < env.ways / 4; g++)
+      if (mask[g]) begin
+        b = line_op(0, fresh_line(set), -1, part);
+        send_predicted(b);
+        held.push_back(b);
+      end
+
+    // Every miss of the partition is now served without allocation
+    b = line_op(0, fresh_line(set), -1, part);
+    send_predicted(b);
+    held.push_back(b);
+    b = full_write ? line_op(1, fresh_line(set), -1, part) : make(1, fresh_line(set) + 40'(8), 1, 3, BURST_INCR, -1, part);
+    send_predicted(b);
+    env.axi.wait_done(b, 20000);
+    b = line_op(1, fresh_line(set), -1, 0);
+    b.user = {2'(part), 1'b1, 2'd0};
+    send_predicted(b);
+    env.axi.wait_done(b, 20000);
+
+    // A stash write from that partition into partition 0 still allocates
+    b = line_op(1, fresh_line(set), -1, part);
+    b.user = {2'd0, 1'b1, 2'(part)};
+    send_predicted(b);
+
+    // Merges into the held fetches still work
+    send_predicted(line_op(0, {held[0].addr[39:6], 6'd0}, -1, 0));
+    env.mem.hold_reads = 0;
+    wait_quiet();
+    expect_all_committed();
+    set_mask(part, 4'(all_groups()));
+  endtask
+
+  virtual task body();
+    model.strict = 1;
+    for (int i = 0; i < 4; i++) round(i % 2);
+    summary();
+  endtask
+endclass
+
+// Miss handling at its limits, with the model following every outcome
+class akg_test_miss_limits extends akg_repl_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "miss_limits";
+  endfunction
+
+  // More read misses than MSHRs while memory holds every fetch
+  task full_mshrs();
+    akg_axi_burst list[$];
+    longint unsigned parks_before;
+    parks_before = model.parks;
+    env.mem.hold_reads = 1;
+    for (int unsigned i = 0; i < env.mshrs + 8; i++) begin
+      list.push_back(line_op(0, fresh_line(fresh_set()), i % 16, 0));
+      send(list[i]);
+    end
+    idle(400);
+    env.mem.hold_reads = 0;
+    foreach (list[i]) env.axi.wait_done(list[i], 50000);
+    wait_quiet();
+    expect_true(model.parks > parks_before, $sformatf("%s: no op parked on a full MSHR file", name));
+    akg_report::info($sformatf("%s: full MSHR file, %0d parks", name, model.parks - parks_before));
+  endtask
+
+  // Five targets for one line: writes first, then reads, then one more that waits for the fill
+  task full_targets();
+    akg_axi_burst list[$];
+    akg_axi_burst b;
+    bit [39:0] line;
+    line = fresh_line(fresh_set());
+    env.mem.hold_reads = 1;
+    for (int k = 0; k < 5; k++) begin
+      if (k < 2) begin
+        b = make(1, line + 40'(8 * $urandom_range(7)), 0, 3, BURST_INCR, 8'h10, 0);
+        note_write(b);
+      end else b = line_op(0, line, 8'h20 + k, 0);
+      list.push_back(b);
+      send(b);
+      idle(2);
+    end
+    idle(200);
+    env.mem.hold_reads = 0;
+    foreach (list[i]) env.axi.wait_done(list[i], 50000);
+    wait_quiet();
+    check_line(line, $sformatf("%s: line with five targets", name));
+  endtask
+
+  // A partial write merged into a pending fill, then a read that promotes the line at the fill
+  task write_into_fill();
+    akg_axi_burst list[$];
+    akg_axi_burst b;
+    bit [39:0] line;
+    line = fresh_line(fresh_set());
+    env.mem.hold_reads = 1;
+    b = make(1, line + 40'(32), 0, 4, BURST_INCR, 8'h11, 0);
+    note_write(b);
+    list.push_back(b);
+    b = make(1, line + 40'(4), 1, 2, BURST_INCR, 8'h11, 0);
+    note_write(b);
+    list.push_back(b);
+    list.push_back(line_op(0, line, 8'h30, 0));
+    foreach (list[i]) begin
+      send(list[i]);
+      idle(20);
+    end
+    idle(100);
+    env.mem.hold_reads = 0;
+    foreach (list[i]) env.axi.wait_done(list[i], 50000);
+    wait_quiet();
+    check_line(line, $sformatf("%s: partial writes merged into a fill", name));
+  endtask
+
+  virtual task body();
+    model.strict = 0;
+    full_mshrs();
+    for (int i = 0; i < 4; i++) full_targets();
+    for (int i = 0; i < 4; i++) write_into_fill();
+    summary();
+  endtask
+endclass
+
+// More dirty evictions than write-back entries
+class akg_test_full_write_back extends akg_repl_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "full_write_back";
+  endfunction
+
+  // Evict more dirty lines than there are write-back entries while memory holds every write response
+  task full_write_back();
+    akg_axi_burst list[$];
+    akg_axi_burst b;
+    bit [39:0] dirty[$];
+    int unsigned sets[$];
+    bit [3:0] saved;
+    saved = masks[0];
+    set_mask(0, 4'b0001);
+    for (int unsigned i = 0; i < env.wbufs + 6; i++) begin
+      sets.push_back(fresh_set());
+      dirty.push_back(fresh_line(sets[i]));
+      b = line_op(1, dirty[i], -1, 0);
+      note_write(b);
+      run_alone(b);
+    end
+    env.mem.hold_writes = 1;
+    foreach (sets[i]) begin
+      list.push_back(line_op(0, fresh_line(sets[i]), i % 16, 0));
+      send(list[i]);
+    end
+    idle(400);
+    env.mem.hold_writes = 0;
+    foreach (list[i]) env.axi.wait_done(list[i], 50000);
+    wait_quiet();
+    set_mask(0, saved);
+    akg_report::info($sformatf("%s: %0d dirty evictions through %0d write-back entries", name, dirty.size(),
+                               env.wbufs));
+  endtask
+
+  virtual task body();
+    model.strict = 0;
+    full_write_back();
+    summary();
+  endtask
+endclass
+
+// Error fills whose victim was clean, with the victim's line written meanwhile and afterwards
+class akg_test_error_fill_clean_victim extends akg_repl_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "error_fill_clean_victim";
+  endfunction
+
+  task round(bit [1:0] resp, bit through);
+    akg_axi_burst fetch;
+    akg_axi_burst b;
+    bit [39:0] victim_line;
+    bit [39:0] line_y;
+    int unsigned set;
+    int unsigned other;
+    int way;
+    other = env.parts - 1;
+
+    // Leave the clean victim at the bottom of group 0, the only group of partition 0
+    set = fresh_set();
+    victim_line = fresh_line(set);
+    read_alone(victim_line);
+    wait_quiet();
+    way = model.lookup(victim_line[39:6]);
+
+    // Miss on Y, which takes the victim's way, and hold its fetch
+    line_y = fresh_line(set);
+    env.mem.r_error_line[line_y[39:6]] = resp;
+    env.mem.hold_reads = 1;
+    fetch = line_op(0, line_y, 5, 0);
+    send_predicted(fetch);
+
+    // Write the victim's line elsewhere while the fetch waits
+    if (through) b = make(1, victim_line + 40'(16), 0, 3, BURST_INCR, 6, 0);
+    else b = line_op(1, victim_line, 6, other);
+    send_predicted(b);
+    env.axi.wait_done(b, 20000);
+    expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: write of the victim %s answered %0d", name,
+                                                          b.describe(), b.bresp));
+
+    // Fail the fill, then write and read the victim's line
+    env.mem.hold_reads = 0;
+    env.axi.wait_done(fetch, 20000);
+    expect_true(fetch.done && fetch.rresp[0] == resp && fetch.rresp[1] == resp,
+                $sformatf("%s: read of Y %010h answered %p, memory gave %0d", name, line_y, fetch.rresp, resp));
+    wait_quiet();
+    env.mem.r_error_line.delete(line_y[39:6]);
+    expect_true(way >= 0 && line_in_way(set, way) == 0,
+                $sformatf("%s: way %0d of set %0d is not empty after the failed fill", name, way, set));
+    b = make(1, victim_line + 40'(40), 1, 3, BURST_INCR, 7, 0);
+    note_write(b);
+    run_alone(b);
+    check_line(victim_line, $sformatf("%s: victim %010h after a %s fill (%s)", name, victim_line,
+                                      resp == RESP_SLVERR ? "SLVERR" : "DECERR",
+                                      through ? "written through" : "allocated elsewhere"));
+    check_line(victim_line, $sformatf("%s: victim %010h from partition %0d", name, victim_line, other), other);
+    akg_report::info($sformatf("%s: %s fill, victim way %0d, victim line %s", name,
+                               resp == RESP_SLVERR ? "SLVERR" : "DECERR", way,
+                               through ? "written through" : "allocated elsewhere"));
+  endtask
+
+  // Keep the model's expectations in step with the reads check_line sends
+  virtual task check_line(bit [39:0] addr, string what, int part = 0);
+    model.expected.push_back('{line: addr[39:6], write: 0, alloc_part: part, full: 0});
+    super.check_line(addr, what, part);
+    wait_quiet();
+  endtask
+
+  virtual task body();
+    model.strict = 1;
+    set_mask(0, 4'b0001);
+    foreach (masks[p]) if (p != 0) set_mask(p, 4'(all_groups()));
+    round(RESP_SLVERR, 0);
+    round(RESP_DECERR, 0);
+    round(RESP_SLVERR, 1);
+    round(RESP_DECERR, 1);
+    restore_masks();
+    expect_all_committed();
+    summary();
+  endtask
+endclass
+
+// Two flipped bits in a set's replacement state, which keep its parity
+class akg_test_state_double_flip extends akg_repl_test;
+  akg_ram_access state_ram;
+  int unsigned group_bits;
+  bit odd_parity;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "state_double_flip";
+  endfunction
+
+  // Row the model expects, positions of way w in bits 2w+1:2w, the counter above them and the
+  // parity bit on top
+  function bit [AKG_RAM_MAX_W-1:0] expected_row(int unsigned set);
+    akg_repl_set st;
+    bit [AKG_RAM_MAX_W-1:0] row;
+    st = model.set_state(set);
+    row = 0;
+    foreach (st.pos[w]) row[2*w+:2] = 2'(st.pos[w]);
+    row[2*env.ways+:2] = 2'(st.counter);
+    if (group_bits == 1) row[2*env.ways+1] = 0;
+    row[2*env.ways+group_bits] = (^row) ^ odd_parity;
+    return row;
+  endfunction
+
+  task compare_row(int unsigned set, string when, output bit same);
+    bit [AKG_RAM_MAX_W-1:0] row;
+    state_ram.peek(set, row);
+    same = row == expected_row(set);
+    expect_true(same, $sformatf("%s: state row of set %0d %s is %0h, the model gives %0h (%s)", name, set, when, row,
+                                expected_row(set), model.describe_set(set)));
+  endtask
+
+  task round(int unsigned kind, bit hit_first);
+    bit [39:0] lines[$];
+    int unsigned set;
+    int unsigned way;
+    int unsigned bits[$];
+    bit same;
+    string what;
+
+    // Give the set an order other than way order
+    set = fresh_set();
+    for (int unsigned i = 0; i < env.ways / 2; i++) begin
+      lines.push_back(fresh_line(set));
+      read_alone(lines[i]);
+      if (i % 2 == 0) read_alone(lines[i]);
+    end
+    wait_quiet();
+    compare_row(set, "before the flips", same);
+    if (!same) return;
+
+    // Pick two bits whose flips keep the parity
+    way = 4 * $urandom_range(env.ways / 4 - 1) + $urandom_range(3);
+    case (kind)
+      0: begin
+        bits = '{2 * way, 2 * env.ways};
+        what = "a position bit and the counter bit";
+      end
+      1: begin
+        bits = '{2 * way, 2 * way + 1};
+        what = "both position bits of one way";
+      end
+      2: begin
+        bits = '{2 * way + $urandom_range(1), 2 * ((way + 4) % env.ways) + $urandom_range(1)};
+        what = "a position bit in two groups";
+      end
+      default: begin
+        bits = '{2 * way + 1, 2 * env.ways + group_bits};
+        what = "a position bit and the parity bit";
+      end
+    endcase
+    foreach (bits[i]) state_ram.flip_bit(set, bits[i]);
+    model.corrupt[set] = 1;
+
+    // The next op in the set finds the error and resets the set before its own update
+    if (hit_first) read_alone(lines[$urandom_range(lines.size() - 1)]);
+    else read_alone(fresh_line(set));
+    expect_true(!model.corrupt.exists(set), $sformatf("%s: set %0d still marked corrupted", name, set));
+    for (int unsigned i = 0; i < env.ways / 2; i++) begin
+      if ($urandom_range(1)) read_alone(lines[$urandom_range(lines.size() - 1)]);
+      else read_alone(fresh_line(set));
+    end
+    wait_quiet();
+    compare_row(set, $sformatf("after flipping %s", what), same);
+    akg_report::info($sformatf("%s: flipped %s (bits %p) of set %0d, first access a %s", name, what, bits, set,
+                               hit_first ? "hit" : "miss"));
+  endtask
+
+  virtual task body();
+    bit [AKG_RAM_MAX_W-1:0] row;
+    int unsigned errors_before;
+    model.strict = 1;
+    group_bits = env.ways == 16 ? 2 : 1;
+    state_ram = ram("u_repl.u_state_ram");
+    if (state_ram == null) return;
+    expect_true(state_ram.width == 2 * env.ways + group_bits + 1,
+                $sformatf("%s: state RAM is %0d bits wide, expected %0d", name, state_ram.width,
+                          2 * env.ways + group_bits + 1));
+
+    // Take the parity sense from a row in way order
+    state_ram.peek(fresh_set(), row);
+    odd_parity = row[2*env.ways+group_bits];
+    errors_before = model.state_errors;
+    for (int unsigned kind = 0; kind < 4; kind++) begin
+      round(kind, 1);
+      round(kind, 0);
+    end
+    expect_true(model.state_errors - errors_before == 8,
+                $sformatf("%s: %0d state errors reported for 8 corrupted sets", name, model.state_errors - errors_before));
+    expect_all_committed();
+    summary();
+  endtask
+endclass
+
 // Return the replacement test of the given name, or null
 function automatic akg_test akg_create_repl_test(string name, akg_env env);
   akg_test_repl_predict repl_predict;
   akg_test_scan_resist scan_resist;
   akg_test_scan_resist_pipelined scan_resist_pipelined;
   akg_test_scan_fixed_orders scan_fixed_orders;
+  akg_test_narrow_stream narrow_stream;
+  akg_test_hit_bottom_race hit_bottom_race;
+  akg_test_no_group_available no_group_available;
+  akg_test_miss_limits miss_limits;
+  akg_test_full_write_back full_write_back;
+  akg_test_error_fill_clean_victim error_fill_clean_victim;
+  akg_test_state_double_flip state_double_flip;
   case (name)
     "repl_predict": begin repl_predict = new(env); return repl_predict; end
+    "narrow_stream": begin narrow_stream = new(env); return narrow_stream; end
+    "hit_bottom_race": begin hit_bottom_race = new(env); return hit_bottom_race; end
+    "no_group_available": begin no_group_available = new(env); return no_group_available; end
+    "miss_limits": begin miss_limits = new(env); return miss_limits; end
+    "full_write_back": begin full_write_back = new(env); return full_write_back; end
+    "error_fill_clean_victim": begin error_fill_clean_victim = new(env); return error_fill_clean_victim; end
+    "state_double_flip": begin state_double_flip = new(env); return state_double_flip; end
     "scan_resist": begin scan_resist = new(env); return scan_resist; end
     "scan_resist_pipelined": begin scan_resist_pipelined = new(env); return scan_resist_pipelined; end
     "scan_fixed_orders": begin scan_fixed_orders = new(env); return scan_fixed_orders; end
