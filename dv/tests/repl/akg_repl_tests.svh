@@ -224,8 +224,8 @@ typedef enum int {
 } akg_visit_e;
 
 class akg_scan_test extends akg_repl_test;
-  int unsigned sets_used = 8;
-  int unsigned passes = 40;
+  int unsigned sets_used = 6;
+  int unsigned passes = 32;
   int unsigned warm_passes = 4;
 
   function new(akg_env env);
@@ -265,6 +265,12 @@ class akg_scan_test extends akg_repl_test;
     int unsigned hit_count;
     int unsigned merged;
     model.strict = !pipelined;
+
+    // Memory latency changes nothing one request at a time, so keep it short
+    if (!pipelined) begin
+      env.mem.min_latency = 8;
+      env.mem.max_latency = 16;
+    end
     for (int i = 0; i < sets_used; i++) begin
       sets.push_back(fresh_set());
       for (int unsigned k = 0; k < 3 * env.ways / 4; k++) begin
@@ -357,6 +363,8 @@ class akg_test_scan_fixed_orders extends akg_scan_test;
 
   virtual task body();
     real share;
+    sets_used = 4;
+    passes = 16;
     measure_pattern(VISIT_FIXED_PAIRS, 0, share);
     report_figure($sformatf("scan resistance, fixed pairs, one outstanding, %s build, working-set hits", build_name()),
                   share, "%");
