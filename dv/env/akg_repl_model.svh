@@ -176,6 +176,11 @@ class akg_repl_model;
   longint unsigned checked = 0;
   longint unsigned state_errors = 0;
   longint unsigned late_releases = 0;
+  longint unsigned allocations = 0;
+  longint unsigned no_allocations = 0;
+  longint unsigned evictions = 0;
+  longint unsigned error_fills = 0;
+  longint unsigned merges = 0;
   longint unsigned cycles = 0;
 
   // Outcome log for measurements, kept only while enabled
@@ -430,6 +435,7 @@ class akg_repl_model;
       end
       OUT_MERGE: begin
         misses++;
+        merges++;
         check(entry >= 0 && r.ms_merge_idx == entry && r.ms_merge_write == op.write && !r.ms_alloc && !r.wb_alloc
               && !r.dop_valid, r, $sformatf("%s merged into MSHR %0d, the model holds the line in MSHR %0d", what,
                                             r.ms_merge_idx, entry));
@@ -451,6 +457,7 @@ class akg_repl_model;
       end
       OUT_ALLOC: begin
         misses++;
+        allocations++;
         check(entry < 0, r, $sformatf("%s allocated although MSHR %0d holds the line", what, entry));
         check(victim_way >= 0 && r.ms_alloc && !r.ms_alloc_noalloc && r.ms_alloc_line == op.line &&
               r.ms_alloc_way == victim_way && r.ms_alloc_fetch == !op.full && r.ms_alloc_write == op.write, r,
@@ -486,8 +493,10 @@ class akg_repl_model;
             check(!r.wb_alloc && !r.dop_valid, r,
                   $sformatf("%s evicted the clean or empty way %0d (write-back %0d, data op %0d kind %0d)", what, v,
                             r.wb_alloc, r.dop_valid, r.dop_kind));
-          if (r.wb_alloc && r.wb_alloc_idx < wbuf.size())
+          if (r.wb_alloc && r.wb_alloc_idx < wbuf.size()) begin
             wbuf[r.wb_alloc_idx] = '{active: 1, line: r.wb_alloc_line, wthru: 0, errors: 0};
+            evictions++;
+          end
           s.rsv[v] = 1;
           s.valid[v] = 0;
           s.dirty[v] = 0;
@@ -502,6 +511,7 @@ class akg_repl_model;
       end
       OUT_NOALLOC: begin
         misses++;
+        no_allocations++;
         if (victim_way >= 0 && last_fill_cycle.exists(set) && r.cycle - last_fill_cycle[set] <= 3) late_releases++;
         check(victim_way < 0 && entry < 0 && !r.upd_alloc, r,
               $sformatf("%s was served without allocation, but the model selects way %0d (MSHR %0d, last fill in the set %0d cycles before)",
@@ -567,6 +577,7 @@ class akg_repl_model;
                     promoted ? " after a merged read should promote it" : " should not promote it", r.upd_valid,
                     r.upd_promote, r.upd_way));
     if (r.dop_resp != 2'b00) begin
+      error_fills++;
       s.valid[m.way] = 0;
       s.dirty[m.way] = 0;
       return;

@@ -120,6 +120,9 @@ class akg_repl_test extends akg_model_case_test;
   function void summary();
     akg_report::info($sformatf("%s: model checked %0d outcomes (%0d hits, %0d misses, %0d fills, %0d replays)", name,
                                model.checked, model.hits, model.misses, model.fills, model.replays));
+    akg_report::info($sformatf("%s: %0d allocations, %0d without allocation, %0d merges, %0d dirty evictions, %0d error fills",
+                               name, model.allocations, model.no_allocations, model.merges, model.evictions,
+                               model.error_fills));
     if (model.late_releases != 0)
       akg_report::info($sformatf("%s: %0d misses that passed over a bottom way freed by a fill in the set one to three cycles earlier",
                                  name, model.late_releases));
@@ -188,6 +191,10 @@ class akg_test_repl_predict extends akg_repl_test;
     int unsigned base;
     model.strict = 1;
     tags_per_set = env.ways + env.ways / 2;
+
+    // Fail a few fetches and writes, so that error fills leave empty ways
+    env.mem.r_error_pct = 2;
+    env.mem.b_error_pct = 2;
 
     // Pick pairs of neighbouring sets, so that two-line bursts stay in the pool
     for (int i = 0; i < 3; i++) begin
