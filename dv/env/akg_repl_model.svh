@@ -410,13 +410,14 @@ class akg_repl_model;
     victim_way = victim(set, gmask[op.alloc_part], group);
     entry = mshr_of(op.line);
 
-    // Decide the outcome the model allows
+    // Decide the outcome to check. A miss takes the class it shows, allocation or none, so that a
+    // wrong decision is reported once and the model then follows the slice.
     if (hit_way >= 0) outcome = OUT_HIT;
     else if (r.ms_merge) outcome = OUT_MERGE;
     else if (r.dop_valid && r.dop_kind == AKG_DOP_FWD) outcome = OUT_FORWARD;
-    else if (strict) outcome = victim_way >= 0 ? OUT_ALLOC : OUT_NOALLOC;
     else if (r.ms_alloc && !r.ms_alloc_noalloc) outcome = OUT_ALLOC;
     else if ((r.ms_alloc && r.ms_alloc_noalloc) || (r.wb_alloc && r.wb_alloc_wthru)) outcome = OUT_NOALLOC;
+    else if (strict) outcome = victim_way >= 0 ? OUT_ALLOC : OUT_NOALLOC;
     else outcome = OUT_KILLED;
 
     case (outcome)

@@ -873,6 +873,57 @@ class akg_test_state_double_flip extends akg_repl_test;
   endtask
 endclass
 
+// A miss in the cycles around the fill that frees the only permitted bottom way
+class akg_test_fill_release_race extends akg_repl_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "fill_release_race";
+  endfunction
+
+  task round(int unsigned delay);
+    akg_axi_burst first;
+    akg_axi_burst second;
+    longint unsigned allocations_before;
+    longint unsigned late_before;
+    int unsigned set;
+    set = fresh_set();
+
+    // Reserve the bottom way of group 0 with a held fetch
+    env.mem.hold_reads = 1;
+    first = line_op(0, fresh_line(set), 1, 0);
+    send_predicted(first);
+    idle(30);
+
+    // Release the fetch and miss in the set a given number of cycles later
+    allocations_before = model.allocations;
+    late_before = model.late_releases;
+    env.mem.hold_reads = 0;
+    idle(delay);
+    second = line_op(0, fresh_line(set), 2, 0);
+    expect_ops(second);
+    send(second);
+    env.axi.wait_done(first, 20000);
+    env.axi.wait_done(second, 20000);
+    wait_quiet();
+    if (model.late_releases != late_before)
+      akg_report::info($sformatf("%s: miss sent %0d cycles after the release passed over the way the fill freed",
+                                 name, delay));
+    else
+      akg_report::debug($sformatf("%s: miss sent %0d cycles after the release %s", name, delay,
+                                  model.allocations > allocations_before ? "allocated" : "went without allocation"));
+  endtask
+
+  virtual task body();
+    model.strict = 1;
+    env.mem.fixed_latency = 8;
+    set_mask(0, 4'b0001);
+    for (int unsigned delay = 0; delay < 40; delay++) round(delay);
+    restore_masks();
+    expect_all_committed();
+    summary();
+  endtask
+endclass
+
 // Return the replacement test of the given name, or null
 function automatic akg_test akg_create_repl_test(string name, akg_env env);
   akg_test_repl_predict repl_predict;
@@ -886,6 +937,7 @@ function automatic akg_test akg_create_repl_test(string name, akg_env env);
   akg_test_full_write_back full_write_back;
   akg_test_error_fill_clean_victim error_fill_clean_victim;
   akg_test_state_double_flip state_double_flip;
+  akg_test_fill_release_race fill_release_race;
   case (name)
     "repl_predict": begin repl_predict = new(env); return repl_predict; end
     "narrow_stream": begin narrow_stream = new(env); return narrow_stream; end
@@ -895,6 +947,7 @@ function automatic akg_test akg_create_repl_test(string name, akg_env env);
     "full_write_back": begin full_write_back = new(env); return full_write_back; end
     "error_fill_clean_victim": begin error_fill_clean_victim = new(env); return error_fill_clean_victim; end
     "state_double_flip": begin state_double_flip = new(env); return state_double_flip; end
+    "fill_release_race": begin fill_release_race = new(env); return fill_release_race; end
     "scan_resist": begin scan_resist = new(env); return scan_resist; end
     "scan_resist_pipelined": begin scan_resist_pipelined = new(env); return scan_resist_pipelined; end
     "scan_fixed_orders": begin scan_fixed_orders = new(env); return scan_fixed_orders; end
