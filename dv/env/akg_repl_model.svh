@@ -163,7 +163,7 @@ class akg_repl_model;
   akg_model_wbuf wbuf[];
   akg_pipe_op pipe[5];
 
-  // Sets whose state a test corrupted; the next op in the set must see a state error
+  // Sets whose state a test corrupted, where the next op must see a state error
   bit corrupt[int unsigned];
 
   // Counts
