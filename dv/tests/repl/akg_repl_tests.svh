@@ -397,6 +397,9 @@ class akg_test_narrow_stream extends akg_repl_test;
     akg_axi_burst list[$];
     akg_axi_burst b;
     real rate;
+    string ids;
+    if (one_id) ids = "one ID";
+    else ids = "random IDs";
     replays_before = model.replays;
     for (int unsigned i = 0; i < reads; i++) begin
       b = make(0, base + 40'(32 * i), 0, 5, BURST_INCR, one_id ? 0 : -1, 0);
@@ -411,9 +414,8 @@ class akg_test_narrow_stream extends akg_repl_test;
     low = reads / 8;
     high = reads - reads / 8;
     rate = real'(high - low) * 32.0 / real'(list[high].done_cycle - list[low].done_cycle);
-    report_figure($sformatf("narrow stream, %s, %s build, 32-byte reads", one_id ? "one ID" : "random IDs",
-                            build_name()), rate, "bytes per cycle");
-    report_figure($sformatf("narrow stream, %s, %s build, replays", one_id ? "one ID" : "random IDs", build_name()),
+    report_figure($sformatf("narrow stream, %s, %s build, 32-byte reads", ids, build_name()), rate, "bytes per cycle");
+    report_figure($sformatf("narrow stream, %s, %s build, replays", ids, build_name()),
                   real'(model.replays - replays_before), "replays");
     wait_quiet();
   endtask
