@@ -11,6 +11,9 @@ package akg_dv_pkg;
   `include "akg_apb_agent.svh"
   `include "akg_env.svh"
 
+  // Replacement model and its commit records
+  `include "akg_repl_model.svh"
+
   // Register, placement and counter models
   `include "akg_reg_model.svh"
 endpackage
