@@ -45,6 +45,12 @@ class akg_maint_test extends akg_directed_test;
     regs.set(AKG_SLC_STATUS_OFFSET, AKG_SLC_STATUS_INIT_DONE_MASK);
   endtask
 
+  // Choose between two words of a message. Verilator pads the shorter of two literals in a ?:.
+  function string pick(bit condition, string yes, string no);
+    if (condition) return yes;
+    return no;
+  endfunction
+
   // Register access checked against the model
 
   task reg_read(bit [11:0] addr, output bit [31:0] data);
@@ -62,8 +68,8 @@ class akg_maint_test extends akg_directed_test;
     env.apb.read(addr, data, slverr);
     expect_true(slverr == (r == null) && data == value,
                 $sformatf("%s: %s read %03h (%s) gave %08h%s, expected %08h%s", name, what, addr,
-                          r == null ? "unmapped" : r.name, data, slverr ? " with PSLVERR" : "", value,
-                          r == null ? " with PSLVERR" : ""));
+                          pick(r == null, "unmapped", r == null ? "" : r.name), data, pick(slverr, " with PSLVERR", ""),
+                          value, pick(r == null, " with PSLVERR", "")));
   endtask
 
   task reg_check(bit [11:0] addr, string what);
@@ -82,7 +88,7 @@ class akg_maint_test extends akg_directed_test;
     if (started) regs.maint_busy = 1;
     expect_true(slverr == expected,
                 $sformatf("%s: %s write %08h (strobes %b) to %03h (%s) answered PSLVERR %0d, expected %0d", name, what,
-                          data, strb, addr, r == null ? "unmapped" : r.name, slverr, expected));
+                          data, strb, addr, pick(r == null, "unmapped", r == null ? "" : r.name), slverr, expected));
   endtask
 
   // Check irq against IRQ_STATUS and IRQ_ENABLE while nothing raises a cause
@@ -122,8 +128,8 @@ class akg_maint_test extends akg_directed_test;
       if (ops[i].write) continue;
       expect_true((fetches_of({ops[i].line, 6'd0}) != earlier[i]) == miss[i],
                   $sformatf("%s: read of line %09h by partition %0d was %s, the placement model has it %s", name,
-                            ops[i].line, ops[i].part, fetches_of({ops[i].line, 6'd0}) != earlier[i] ? "fetched" : "a hit",
-                            miss[i] ? "miss" : "hit"));
+                            ops[i].line, ops[i].part, pick(fetches_of({ops[i].line, 6'd0}) != earlier[i], "fetched", "a hit"),
+                            pick(miss[i], "miss", "hit")));
     end
   endtask
 
@@ -392,7 +398,7 @@ class akg_maint_test extends akg_directed_test;
     settle();
     expect_true((fetches_of({line, 6'd0}) != earlier) == !resident,
                 $sformatf("%s: %s line %09h was %s, expected %s", name, what, line,
-                          fetches_of({line, 6'd0}) != earlier ? "fetched" : "hit", resident ? "a hit" : "a fetch"));
+                          pick(fetches_of({line, 6'd0}) != earlier, "fetched", "hit"), pick(resident, "a hit", "a fetch")));
   endtask
 
   // Compare the counters of every partition with the model

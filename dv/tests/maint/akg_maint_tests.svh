@@ -695,7 +695,7 @@ class akg_test_reset_maint extends akg_maint_test;
           apb_first_access(0, AKG_SLC_MAINT_STATUS_OFFSET, 0, data, slverr);
           expect_true(!slverr && data == 0,
                       $sformatf("reset_maint: MAINT_STATUS read %08h%s in the first cycle after reset", data,
-                                slverr ? " with PSLVERR" : ""));
+                                pick(slverr, " with PSLVERR", "")));
         end
         1: begin
           apb_first_access(1, AKG_SLC_IRQ_ENABLE_OFFSET, AKG_SLC_IRQ_MAINT_DONE_MASK, data, slverr);
