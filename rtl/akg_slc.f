@@ -13,6 +13,9 @@ rtl/akg_front.v
 rtl/akg_tagpipe_array.v
 rtl/akg_tagpipe_decide.v
 rtl/akg_tagpipe_events.v
+rtl/akg_tagpipe_flt.v
+rtl/akg_tagpipe_sysop.v
+rtl/akg_tagpipe_mswait.v
 rtl/akg_tagpipe.v
 rtl/akg_repl.v
 rtl/akg_mshr_queue.v

@@ -250,6 +250,12 @@ module akg_slc #(
   wire [`AKG_ERR_W-1:0] wb_err_code;
   wire [`AKG_ADDR_W-1:0] wb_err_addr;
 
+  // Tie the old tag pipe event ports of akg_regs, which reads none of them
+  assign tp_evt_kind = `AKG_EVT_HIT;
+  assign tp_err_valid = 1'b0;
+  assign tp_err_code = `AKG_ERR_NONE;
+  assign tp_err_addr = {`AKG_ADDR_W{1'b0}};
+
   // Combine initialization status
   assign init_done = tp_init_done && dt_init_done;
 
@@ -329,6 +335,8 @@ module akg_slc #(
       .fe_err_addr(fe_err_addr)
   );
 
+  // Tag pipe outputs that no unit takes yet are left open
+  /* verilator lint_off PINCONNECTEMPTY */
   akg_tagpipe #(
       .WAYS(WAYS),
       .SETS(SETS),
@@ -424,16 +432,59 @@ module akg_slc #(
       .tp_dop_mshr(tp_dop_mshr),
       .tp_dop_wbuf(tp_dop_wbuf),
       .tp_dop_noalloc(tp_dop_noalloc),
+      .tp_dop_tag(),
+      .tp_dop_dirty(),
       .dt_hold_req(dt_hold_req),
       .tp_init_done(tp_init_done),
       .rg_gmask(rg_gmask),
+      .rg_mt_valid(1'b0),
+      .rg_mt_op(2'd0),
+      .rg_mt_set({SET_W{1'b0}}),
+      .rg_mt_ways({WAYS{1'b0}}),
+      .rg_mt_range(1'b0),
+      .rg_mt_lo({`AKG_LINE_W{1'b0}}),
+      .rg_mt_hi({`AKG_LINE_W{1'b0}}),
+      .rg_mt_wb_claim(1'b0),
+      .tp_mt_ready(),
+      .tp_mt_done_valid(),
+      .tp_mt_done_acted(),
+      .tp_mt_done_wback(),
+      .tp_mt_done_more(),
+      .tp_mt_done_wait_wb(),
+      .tp_mt_done_ms(),
+      .dt_rt_valid(1'b0),
+      .dt_rt_set({SET_W{1'b0}}),
+      .dt_rt_way({WAY_W{1'b0}}),
+      .dt_rt_tag({(`AKG_LINE_W - SET_W) {1'b0}}),
+      .dt_rt_any(1'b0),
+      .dt_rt_clean(1'b0),
+      .tp_rt_ready(),
+      .tp_rt_done_valid(),
+      .tp_rt_done_retry(),
+      .wb_fail_valid(1'b0),
+      .wb_fail_line({`AKG_LINE_W{1'b0}}),
+      .rg_flt_clear(4'd0),
+      .rg_flt_ovf_clear(1'b0),
+      .tp_flt_valid(),
+      .tp_flt_line(),
+      .tp_flt_ovf(),
+      .tp_flt_drop_line(),
       .tp_evt_valid(tp_evt_valid),
-      .tp_evt_kind(tp_evt_kind),
       .tp_evt_part(tp_evt_part),
-      .tp_err_valid(tp_err_valid),
-      .tp_err_code(tp_err_code),
-      .tp_err_addr(tp_err_addr)
+      .tp_evt_hit(),
+      .tp_evt_evict(),
+      .tp_evt_wback(),
+      .tp_tag_err_valid(),
+      .tp_tag_err_code(),
+      .tp_tag_err_addr(),
+      .tp_state_err_valid(),
+      .tp_state_err_code(),
+      .tp_state_err_addr(),
+      .tp_flt_err_valid(),
+      .tp_flt_err_code(),
+      .tp_flt_err_addr()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   akg_repl #(
       .WAYS(WAYS),

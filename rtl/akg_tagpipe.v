@@ -11,7 +11,8 @@ module akg_tagpipe #(
     parameter WAY_W  = $clog2(WAYS),
     parameter GROUPS = WAYS / 4,
     parameter MSHR_W = $clog2(MSHRS),
-    parameter WBUF_W = $clog2(WBUFS)
+    parameter WBUF_W = $clog2(WBUFS),
+    parameter FLT_ENTRIES = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -101,15 +102,57 @@ module akg_tagpipe #(
     output wire [MSHR_W-1:0] tp_dop_mshr,
     output wire [WBUF_W-1:0] tp_dop_wbuf,
     output wire tp_dop_noalloc,
+    output wire [`AKG_LINE_W-SET_W-1:0] tp_dop_tag,
+    output wire tp_dop_dirty,
     input wire dt_hold_req,
     output wire tp_init_done,
     input wire [PARTS*GROUPS-1:0] rg_gmask,
+    input wire rg_mt_valid,
+    input wire [1:0] rg_mt_op,
+    input wire [SET_W-1:0] rg_mt_set,
+    input wire [WAYS-1:0] rg_mt_ways,
+    input wire rg_mt_range,
+    input wire [`AKG_LINE_W-1:0] rg_mt_lo,
+    input wire [`AKG_LINE_W-1:0] rg_mt_hi,
+    input wire rg_mt_wb_claim,
+    output wire tp_mt_ready,
+    output wire tp_mt_done_valid,
+    output wire tp_mt_done_acted,
+    output wire tp_mt_done_wback,
+    output wire tp_mt_done_more,
+    output wire tp_mt_done_wait_wb,
+    output wire [MSHRS-1:0] tp_mt_done_ms,
+    input wire dt_rt_valid,
+    input wire [SET_W-1:0] dt_rt_set,
+    input wire [WAY_W-1:0] dt_rt_way,
+    input wire [`AKG_LINE_W-SET_W-1:0] dt_rt_tag,
+    input wire dt_rt_any,
+    input wire dt_rt_clean,
+    output wire tp_rt_ready,
+    output wire tp_rt_done_valid,
+    output wire tp_rt_done_retry,
+    input wire wb_fail_valid,
+    input wire [`AKG_LINE_W-1:0] wb_fail_line,
+    input wire [FLT_ENTRIES-1:0] rg_flt_clear,
+    input wire rg_flt_ovf_clear,
+    output wire [FLT_ENTRIES-1:0] tp_flt_valid,
+    output wire [FLT_ENTRIES*`AKG_LINE_W-1:0] tp_flt_line,
+    output wire tp_flt_ovf,
+    output wire [`AKG_LINE_W-1:0] tp_flt_drop_line,
     output wire tp_evt_valid,
-    output wire [`AKG_EVT_W-1:0] tp_evt_kind,
     output wire [`AKG_PART_W-1:0] tp_evt_part,
-    output wire tp_err_valid,
-    output wire [`AKG_ERR_W-1:0] tp_err_code,
-    output wire [`AKG_ADDR_W-1:0] tp_err_addr
+    output wire tp_evt_hit,
+    output wire tp_evt_evict,
+    output wire tp_evt_wback,
+    output wire tp_tag_err_valid,
+    output wire [`AKG_ERR_W-1:0] tp_tag_err_code,
+    output wire [`AKG_ADDR_W-1:0] tp_tag_err_addr,
+    output wire tp_state_err_valid,
+    output wire [`AKG_ERR_W-1:0] tp_state_err_code,
+    output wire [`AKG_ADDR_W-1:0] tp_state_err_addr,
+    output wire tp_flt_err_valid,
+    output wire [`AKG_ERR_W-1:0] tp_flt_err_code,
+    output wire [`AKG_ADDR_W-1:0] tp_flt_err_addr
 );
 
 
@@ -118,6 +161,8 @@ module akg_tagpipe #(
   localparam RECS = 3;
   localparam HOLD_W = 4;
   localparam DT_HOLD_W = 3;
+  localparam TURN_W = 2;
+  localparam [TURN_W-1:0] TURN_LAST = {TURN_W{1'b1}};
   localparam LINE_W = `AKG_LINE_W;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
@@ -152,6 +197,14 @@ module akg_tagpipe #(
   wire hold;
   wire grant_fill;
   wire grant_front;
+  wire grant_sys;
+  wire grant_step;
+  wire grant_retire;
+  wire sys_valid;
+  wire sys_first;
+  wire [SET_W-1:0] t0_read_set;
+  reg [TURN_W-1:0] sys_wait_reg;
+  reg sys_turn_reg;
   wire cancel;
 
   // Fill tag write
@@ -163,6 +216,10 @@ module akg_tagpipe #(
   wire [OP_W-1:0] t0_op;
   reg t1_front;
   reg t1_fill;
+  reg t1_sys;
+  reg t2_sys;
+  reg t3_sys;
+  wire t4_sys;
   reg [OP_W-1:0] t1_op;
   reg t2_front;
   reg t2_fill;
@@ -184,6 +241,8 @@ module akg_tagpipe #(
   reg t3_wb_hit;
   reg [WBUF_W-1:0] t3_wb_idx;
   reg t3_wb_fwd;
+  wire t2_flt_hit;
+  reg t3_flt_hit;
   wire [WAYS*ENTRY_W-1:0] t3_entry;
   wire [WAYS-1:0] t3_ce;
   wire [WAYS-1:0] t3_ue;
@@ -214,15 +273,21 @@ module akg_tagpipe #(
   wire [RECS*WAY_W-1:0] rec_dirty_way;
   wire [RECS-1:0] rec_fix_valid;
   wire [RECS-1:0] rec_fix_inval;
+  wire [RECS-1:0] rec_fix_clean;
+  wire [RECS-1:0] rec_fix_evict;
   wire [RECS*WAY_W-1:0] rec_fix_way;
   wire [RECS-1:0] rec_wb_valid;
   wire [RECS*WBUF_W-1:0] rec_wb_idx;
   wire [WAYS-1:0] t3_rsv;
-  // The bound checker reads the match vector and the overflow flags
+  wire [WAYS-1:0] t3_way_valid;
+  wire [WAYS-1:0] t3_way_dirty;
+  wire [WAYS-1:0] t3_sys_rsv;
+  wire t3_sys_hazard;
+  wire t3_front_hazard;
+  // The bound checker reads the match vector and the reserved ways a system op saw
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WAYS-1:0] t3_match;
-  wire evt_overflow;
-  wire err_overflow;
+  wire [WAYS-1:0] t3_rsv_seen;
   /* verilator lint_on UNUSEDSIGNAL */
   wire d_kill;
   wire d_replay;
@@ -234,6 +299,7 @@ module akg_tagpipe #(
   wire d_noalloc;
   wire d_wthru;
   wire [WAY_W-1:0] d_hit_way;
+  wire d_hit_dirty;
   wire d_victim_line_valid;
   wire d_victim_dirty;
   wire d_dirty_set;
@@ -257,6 +323,7 @@ module akg_tagpipe #(
   reg t4_noalloc;
   reg t4_wthru;
   reg [WAY_W-1:0] t4_hit_way;
+  reg t4_hit_dirty;
   reg [WAY_W-1:0] t4_victim_way;
   reg t4_victim_line_valid;
   reg t4_victim_dirty;
@@ -286,6 +353,25 @@ module akg_tagpipe #(
   wire t4_fill_promote;
   reg [1:0] fill_done_reg;
 
+  // System op at T4
+  wire [SET_W-1:0] step_set;
+  wire [WAYS-1:0] step_ways;
+  wire step_range;
+  wire [LINE_W-1:0] step_lo;
+  wire [LINE_W-1:0] step_hi;
+  wire sys_may_write;
+  wire sys_may_wback;
+  wire sys_tag_write;
+  wire [WAY_W-1:0] sys_tag_way;
+  wire sys_tag_inval;
+  wire sys_tag_clean;
+  wire [ENTRY_W-1:0] sys_tag_entry;
+  wire sys_wback;
+  wire [TAG_W-1:0] sys_wback_tag;
+  wire [MSHRS-1:0] step_wait_mask;
+  wire flt_drop_valid;
+  wire [`AKG_ADDR_W-1:0] flt_drop_addr;
+
   // Commit history of the two previous cycles
   reg [LINE_W-1:0] h1_line;
   reg h1_line_hazard;
@@ -295,7 +381,10 @@ module akg_tagpipe #(
   reg [WAY_W-1:0] h1_dirty_way;
   reg h1_fix_valid;
   reg h1_fix_inval;
+  reg h1_fix_clean;
+  reg h1_fix_evict;
   reg [WAY_W-1:0] h1_fix_way;
+  reg h1_fill;
   reg h1_wb_valid;
   reg [WBUF_W-1:0] h1_wb_idx;
   reg h2_line_hazard;
@@ -303,7 +392,10 @@ module akg_tagpipe #(
   reg [WAY_W-1:0] h2_dirty_way;
   reg h2_fix_valid;
   reg h2_fix_inval;
+  reg h2_fix_clean;
+  reg h2_fix_evict;
   reg [WAY_W-1:0] h2_fix_way;
+  reg h2_fill;
   reg h2_wb_valid;
   reg [WBUF_W-1:0] h2_wb_idx;
 
@@ -347,16 +439,40 @@ module akg_tagpipe #(
   assign tp_init_done = walk_done_reg && rp_init_done;
 
   // Arbitrate T0
-  assign t4_tag_write = t4_dirty_set || t4_fix_valid;
+  // A system op waits while another is in T1 to T3, so one set of operands
+  // covers it. It goes ahead of front ops when no front op waits, or once the
+  // front has won three arbitrations over it.
+  assign t4_tag_write = t4_dirty_set || t4_fix_valid || sys_may_write;
   assign hold = !tp_init_done || t4_tag_write || (fill_hold_reg != {HOLD_W{1'b0}}) ||
       write_hold_reg || (dt_hold_reg != {DT_HOLD_W{1'b0}});
+  assign sys_valid = (dt_rt_valid || rg_mt_valid) && !(t1_sys || t2_sys || t3_sys);
+  assign sys_first = sys_valid && (sys_turn_reg || !fe_op_valid);
   assign grant_fill = ms_fill_valid && !hold;
-  assign grant_front = fe_op_valid && !hold && !ms_fill_valid;
+  assign grant_sys = sys_first && !hold && !ms_fill_valid;
+  assign grant_retire = grant_sys && dt_rt_valid;
+  assign grant_step = grant_sys && !dt_rt_valid;
+  assign grant_front = fe_op_valid && !hold && !ms_fill_valid && !sys_first;
   assign tp_op_ready = grant_front;
+  assign tp_mt_ready = grant_step;
+  assign tp_rt_ready = grant_retire;
   assign tp_fill_grant = grant_fill;
   assign tp_unpark = grant_fill;
   assign tp_rp_rd_valid = grant_fill || grant_front;
   assign tp_rp_rd_set = grant_fill ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
+
+  // Count the arbitrations a waiting system op lost
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sys_wait_reg <= {TURN_W{1'b0}};
+      sys_turn_reg <= 1'b0;
+    end else if (grant_sys) begin
+      sys_wait_reg <= {TURN_W{1'b0}};
+      sys_turn_reg <= 1'b0;
+    end else if (grant_front && sys_valid && (sys_wait_reg != TURN_LAST)) begin
+      sys_wait_reg <= sys_wait_reg + 1'b1;
+      sys_turn_reg <= (sys_wait_reg + 1'b1) == TURN_LAST;
+    end
+  end
 
   // Count bubbles owed after fills and to akg_data
   always @* begin
@@ -412,6 +528,13 @@ module akg_tagpipe #(
       array_wr_en   = {WAYS{1'b1}};
       array_wr_set  = walk_set_reg;
       array_entry_a = {ENTRY_W{1'b0}};
+    end else if (t4_sys) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (sys_tag_write && (sys_tag_way == w[WAY_W-1:0])) begin
+          array_wr_en[w]  = 1'b1;
+          array_wr_sel[w] = 1'b1;
+        end
+      end
     end else if (t4_tag_write) begin
       for (w = 0; w < WAYS; w = w + 1) begin
         if (t4_dirty_set && (t4_hit_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
@@ -434,20 +557,26 @@ module akg_tagpipe #(
       .TAG_W(TAG_W)
   ) u_array (
       .clk       (clk),
-      .rd_en     (grant_front),
-      .rd_set    (fe_op_line[SET_W-1:0]),
+      .rd_en     (grant_front || grant_sys),
+      .rd_set    (t0_read_set),
       .wr_en     (array_wr_en),
       .wr_sel    (array_wr_sel),
       .wr_set    (array_wr_set),
       .wr_entry_a(array_entry_a),
-      .wr_entry_b(t4_fix_entry),
+      .wr_entry_b(t4_sys ? sys_tag_entry : t4_fix_entry),
       .t3_entry  (t3_entry),
       .t3_ce     (t3_ce),
       .t3_ue     (t3_ue)
   );
 
   // Pack the op entering T0
-  assign t0_op = grant_fill ?
+  // A system op carries only its line, and its set is all that the lookup
+  // and the bypass compares use. Its operands stay in akg_tagpipe_sysop.
+  assign t0_read_set = sys_first ? (dt_rt_valid ? dt_rt_set : rg_mt_set) : fe_op_line[SET_W-1:0];
+  assign t0_op = grant_sys ?
+      {(dt_rt_valid ? {dt_rt_tag, dt_rt_set} : {rg_mt_lo[LINE_W-1:SET_W], rg_mt_set}),
+       {(OP_W - LINE_W) {1'b0}}} :
+      grant_fill ?
       {ms_fill_line, ms_fill_noalloc, ms_fill_resp, ms_fill_way, ms_fill_idx, 2'b00, 2'b00,
        {`AKG_SLOT_W{1'b0}}, 1'b0, {`AKG_PART_W{1'b0}}, {`AKG_PART_W{1'b0}}, 1'b0,
        {`AKG_QID_W{1'b0}}} :
@@ -461,6 +590,9 @@ module akg_tagpipe #(
     if (!rst_n) begin
       t1_front <= 1'b0;
       t1_fill <= 1'b0;
+      t1_sys <= 1'b0;
+      t2_sys <= 1'b0;
+      t3_sys <= 1'b0;
       t2_front <= 1'b0;
       t2_fill <= 1'b0;
       t3_front <= 1'b0;
@@ -470,6 +602,9 @@ module akg_tagpipe #(
     end else begin
       t1_front <= grant_front && !cancel;
       t1_fill <= grant_fill;
+      t1_sys <= grant_sys;
+      t2_sys <= t1_sys;
+      t3_sys <= t2_sys;
       t2_front <= t1_front && !cancel;
       t2_fill <= t1_fill;
       t3_front <= t2_front && !cancel;
@@ -485,8 +620,29 @@ module akg_tagpipe #(
     t3_op <= t2_op;
   end
 
-  assign tp_t1_valid = t1_front;
+  assign tp_t1_valid = t1_front || t1_sys;
   assign tp_t1_line = t1_line;
+
+  // Look the line up in the failed-line table
+  akg_tagpipe_flt #(
+      .ENTRIES(FLT_ENTRIES)
+  ) u_flt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wb_fail_valid   (wb_fail_valid),
+      .wb_fail_line    (wb_fail_line),
+      .rg_flt_clear    (rg_flt_clear),
+      .rg_flt_ovf_clear(rg_flt_ovf_clear),
+      .t1_valid        (t1_front),
+      .t1_line         (t1_line),
+      .t2_hit          (t2_flt_hit),
+      .tp_flt_valid    (tp_flt_valid),
+      .tp_flt_line     (tp_flt_line),
+      .tp_flt_ovf      (tp_flt_ovf),
+      .tp_flt_drop_line(tp_flt_drop_line),
+      .drop_valid      (flt_drop_valid),
+      .drop_addr       (flt_drop_addr)
+  );
 
   // Compare the T2 op with the ops it will meet at T3
   assign t2_same_set[0] = t2_line[SET_W-1:0] == t3_line[SET_W-1:0];
@@ -526,6 +682,7 @@ module akg_tagpipe #(
     t3_wb_hit      <= wb_t2_hit;
     t3_wb_idx      <= wb_t2_idx;
     t3_wb_fwd      <= wb_t2_fwd;
+    t3_flt_hit     <= t2_flt_hit;
   end
 
   // Decode the allocating partition a stage ahead
@@ -557,9 +714,17 @@ module akg_tagpipe #(
   assign rec_dirty_way = {h2_dirty_way, h1_dirty_way, t4_hit_way};
   assign rec_fix_valid = {h2_fix_valid, h1_fix_valid, t4_fix_valid};
   assign rec_fix_inval = {h2_fix_inval, h1_fix_inval, t4_fix_inval};
+  assign rec_fix_clean = {h2_fix_clean, h1_fix_clean, 1'b0};
+  assign rec_fix_evict = {h2_fix_evict, h1_fix_evict, 1'b0};
   assign rec_fix_way = {h2_fix_way, h1_fix_way, t4_fix_way};
-  assign rec_wb_valid = {h2_wb_valid, h1_wb_valid, t4_front && need_wbuf};
+  assign rec_wb_valid = {h2_wb_valid, h1_wb_valid, (t4_front && need_wbuf) || (t4_sys && sys_may_wback)};
   assign rec_wb_idx = {h2_wb_idx, h1_wb_idx, wb_free_idx};
+
+  // Replay a front op behind a system op at T4 in its set
+  // The system op's tag write waits on a free write-back entry at T4, which
+  // is too late to bypass, so the front op goes round again.
+  assign t3_sys_hazard = t3_same_set[0] && t4_sys && sys_may_write;
+  assign t3_front_hazard = t3_fill_hazard || (grant_fill && fill_meets_t3) || t3_sys_hazard;
 
   akg_tagpipe_decide #(
       .WAYS  (WAYS),
@@ -574,7 +739,9 @@ module akg_tagpipe #(
       .op_write         (t3_op[P_WRITE]),
       .op_tag           (t3_line[LINE_W-1:SET_W]),
       .op_kill          (t3_kill),
-      .op_fill_hazard   (t3_fill_hazard || (grant_fill && fill_meets_t3)),
+      .op_hazard        (t3_front_hazard),
+      .flt_hit          (t3_flt_hit),
+      .flt_ovf          (tp_flt_ovf),
       .entry            (t3_entry),
       .entry_ce         (t3_ce),
       .entry_ue         (t3_ue),
@@ -595,6 +762,8 @@ module akg_tagpipe #(
       .rec_dirty_way    (rec_dirty_way),
       .rec_fix_valid    (rec_fix_valid),
       .rec_fix_inval    (rec_fix_inval),
+      .rec_fix_clean    (rec_fix_clean),
+      .rec_fix_evict    (rec_fix_evict),
       .rec_fix_way      (rec_fix_way),
       .rec_wb_valid     (rec_wb_valid),
       .rec_wb_idx       (rec_wb_idx),
@@ -612,6 +781,9 @@ module akg_tagpipe #(
       .out_noalloc      (d_noalloc),
       .out_wthru        (d_wthru),
       .hit_way          (d_hit_way),
+      .hit_dirty        (d_hit_dirty),
+      .way_valid        (t3_way_valid),
+      .way_dirty        (t3_way_dirty),
       .victim_line_valid(d_victim_line_valid),
       .victim_dirty     (d_victim_dirty),
       .dirty_set        (d_dirty_set),
@@ -620,6 +792,96 @@ module akg_tagpipe #(
       .fix_way          (d_fix_way),
       .fix_entry        (d_fix_entry)
   );
+
+  // Reserve for a system op only what older commits really allocated
+  // A system op is not cancelled by a replay at T4, so the victim of an op
+  // that replays there must not hide a way from it.
+  assign t3_sys_rsv = t3_ms_rsv | t3_old_rsv |
+      ({WAYS{t3_same_set[0] && t4_commit && t4_alloc}} & t4_victim_sel);
+  assign t3_rsv_seen = t3_sys ? t3_sys_rsv : t3_rsv;
+
+  // Act on maintenance steps and retires
+  akg_tagpipe_sysop #(
+      .WAYS (WAYS),
+      .SETS (SETS),
+      .SET_W(SET_W),
+      .WAY_W(WAY_W),
+      .TAG_W(TAG_W)
+  ) u_sysop (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .grant_step        (grant_step),
+      .grant_retire      (grant_retire),
+      .rg_mt_op          (rg_mt_op),
+      .rg_mt_set         (rg_mt_set),
+      .rg_mt_ways        (rg_mt_ways),
+      .rg_mt_range       (rg_mt_range),
+      .rg_mt_lo          (rg_mt_lo),
+      .rg_mt_hi          (rg_mt_hi),
+      .dt_rt_way         (dt_rt_way),
+      .dt_rt_tag         (dt_rt_tag),
+      .dt_rt_any         (dt_rt_any),
+      .dt_rt_clean       (dt_rt_clean),
+      .t3_valid          (t3_sys),
+      .t3_set            (t3_line[SET_W-1:0]),
+      .t3_entry          (t3_entry),
+      .t3_way_valid      (t3_way_valid),
+      .t3_way_dirty      (t3_way_dirty),
+      .t3_rsv            (t3_sys_rsv),
+      .t3_fill_hazard    (|(t3_same_set & {h2_fill, h1_fill, t4_fill && !t4_op[P_FNOAL]})),
+      .t4_way_tag        (t4_way_tag),
+      .wb_free_valid     (wb_free_valid),
+      .step_set          (step_set),
+      .step_ways         (step_ways),
+      .step_range        (step_range),
+      .step_lo           (step_lo),
+      .step_hi           (step_hi),
+      .t4_valid          (t4_sys),
+      .t4_may_write      (sys_may_write),
+      .t4_may_wback      (sys_may_wback),
+      .tag_write         (sys_tag_write),
+      .tag_way           (sys_tag_way),
+      .tag_inval         (sys_tag_inval),
+      .tag_clean         (sys_tag_clean),
+      .tag_entry         (sys_tag_entry),
+      .wback             (sys_wback),
+      .wback_tag         (sys_wback_tag),
+      .tp_mt_done_valid  (tp_mt_done_valid),
+      .tp_mt_done_acted  (tp_mt_done_acted),
+      .tp_mt_done_wback  (tp_mt_done_wback),
+      .tp_mt_done_more   (tp_mt_done_more),
+      .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_rt_done_valid  (tp_rt_done_valid),
+      .tp_rt_done_retry  (tp_rt_done_retry)
+  );
+
+  // Find the MSHR entries a step must wait for
+  akg_tagpipe_mswait #(
+      .WAYS  (WAYS),
+      .SETS  (SETS),
+      .MSHRS (MSHRS),
+      .SET_W (SET_W),
+      .WAY_W (WAY_W),
+      .MSHR_W(MSHR_W)
+  ) u_mswait (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (tp_ms_alloc_valid),
+      .alloc_idx    (tp_ms_alloc_idx),
+      .alloc_line   (tp_ms_alloc_line),
+      .alloc_way    (tp_ms_alloc_way),
+      .alloc_noalloc(tp_ms_alloc_noalloc),
+      .free_valid   (tp_fill_cmt_valid),
+      .free_idx     (tp_fill_cmt_idx),
+      .step_set     (step_set),
+      .step_ways    (step_ways),
+      .step_range   (step_range),
+      .step_lo      (step_lo),
+      .step_hi      (step_hi),
+      .wait_mask    (step_wait_mask)
+  );
+
+  assign tp_mt_done_ms = tp_mt_done_valid ? step_wait_mask : {MSHRS{1'b0}};
 
   // Register the T4 plan
   always @(posedge clk) begin
@@ -663,6 +925,7 @@ module akg_tagpipe #(
   always @(posedge clk) begin
     t4_op                <= t3_op;
     t4_hit_way           <= d_hit_way;
+    t4_hit_dirty         <= d_hit_dirty;
     t4_victim_way        <= rp_t3_victim_way;
     t4_victim_sel        <= {{(WAYS - 1) {1'b0}}, 1'b1} << rp_t3_victim_way;
     t4_victim_line_valid <= d_victim_line_valid;
@@ -689,7 +952,7 @@ module akg_tagpipe #(
   assign need_mshr = t4_alloc || t4_noalloc;
   assign need_wbuf = (t4_alloc && t4_victim_dirty) || t4_wthru;
   assign no_mshr = need_mshr && !ms_free_valid;
-  assign no_wbuf = need_wbuf && !wb_free_valid;
+  assign no_wbuf = need_wbuf && (!wb_free_valid || rg_mt_wb_claim);
 
   // Park only when no granted fill is still to free an entry
   assign fill_soon = t1_fill || t2_fill || t3_fill || (|fill_done_reg);
@@ -718,14 +981,14 @@ module akg_tagpipe #(
   assign tp_ms_merge_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
 
   // Allocate a write-back entry
-  assign tp_wb_alloc_valid = t4_commit && need_wbuf;
+  assign tp_wb_alloc_valid = (t4_commit && need_wbuf) || sys_wback;
   assign tp_wb_alloc_idx = wb_free_idx;
-  assign tp_wb_alloc_line = t4_wthru ? t4_line : {t4_victim_tag, t4_set};
+  assign tp_wb_alloc_line = t4_wthru ? t4_line : {t4_sys ? sys_wback_tag : t4_victim_tag, t4_set};
   assign tp_wb_alloc_wthru = t4_wthru;
   assign tp_wb_alloc_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
 
   // Issue the data op
-  assign tp_dop_valid = t4_fill ||
+  assign tp_dop_valid = t4_fill || sys_wback ||
       (t4_commit && (t4_hit || t4_fwd || t4_resp || t4_wthru || (t4_alloc && t4_victim_dirty)));
   assign tp_dop_kind = t4_fill ? `AKG_DOP_FILL :
       t4_hit ? (t4_write ? `AKG_DOP_WRITE : `AKG_DOP_READ) :
@@ -733,7 +996,8 @@ module akg_tagpipe #(
       t4_resp ? `AKG_DOP_RESP :
       t4_wthru ? `AKG_DOP_WTHRU : `AKG_DOP_EVICT;
   assign tp_dop_set = t4_set;
-  assign tp_dop_way = t4_fill ? t4_op[P_FWAY+:WAY_W] : t4_hit ? t4_hit_way : t4_victim_way;
+  assign tp_dop_way = t4_fill ? t4_op[P_FWAY+:WAY_W] : t4_sys ? sys_tag_way :
+      t4_hit ? t4_hit_way : t4_victim_way;
   assign tp_dop_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
   assign tp_dop_write = t4_write;
   assign tp_dop_half = t4_op[P_HALF+:2];
@@ -742,6 +1006,8 @@ module akg_tagpipe #(
   assign tp_dop_mshr = t4_op[P_MIDX+:MSHR_W];
   assign tp_dop_wbuf = t4_fwd ? t4_wb_idx : wb_free_idx;
   assign tp_dop_noalloc = t4_op[P_FNOAL];
+  assign tp_dop_tag = t4_sys ? sys_wback_tag : (t4_alloc ? t4_victim_tag : t4_line[LINE_W-1:SET_W]);
+  assign tp_dop_dirty = t4_hit_dirty;
 
   // Commit the fill
   assign tp_fill_cmt_valid = t4_fill;
@@ -766,16 +1032,20 @@ module akg_tagpipe #(
       h2_fix_valid   <= 1'b0;
       h1_wb_valid    <= 1'b0;
       h2_wb_valid    <= 1'b0;
+      h1_fill        <= 1'b0;
+      h2_fill        <= 1'b0;
     end else begin
       h1_line_hazard <= t4_commit && (t4_alloc || t4_noalloc || t4_merge || t4_wthru);
       h1_rsv_valid   <= t4_commit && t4_alloc;
       h1_dirty_valid <= t4_dirty_set;
-      h1_fix_valid   <= t4_fix_valid;
+      h1_fix_valid   <= t4_fix_valid || sys_tag_write;
       h2_line_hazard <= h1_line_hazard;
       h2_dirty_valid <= h1_dirty_valid;
       h2_fix_valid   <= h1_fix_valid;
       h1_wb_valid    <= tp_wb_alloc_valid;
       h2_wb_valid    <= h1_wb_valid;
+      h1_fill        <= t4_fill && !t4_op[P_FNOAL];
+      h2_fill        <= h1_fill;
     end
   end
 
@@ -783,39 +1053,49 @@ module akg_tagpipe #(
     h1_line      <= t4_line;
     h1_rsv_way   <= t4_victim_way;
     h1_dirty_way <= t4_hit_way;
-    h1_fix_inval <= t4_fix_inval;
-    h1_fix_way   <= t4_fix_way;
+    h1_fix_inval <= t4_sys ? sys_tag_inval : t4_fix_inval;
+    h1_fix_clean <= t4_sys && sys_tag_clean;
+    h1_fix_evict <= t4_sys && sys_wback;
+    h1_fix_way   <= t4_sys ? sys_tag_way : t4_fix_way;
     h2_dirty_way <= h1_dirty_way;
     h2_fix_inval <= h1_fix_inval;
+    h2_fix_clean <= h1_fix_clean;
+    h2_fix_evict <= h1_fix_evict;
     h2_fix_way   <= h1_fix_way;
     h1_wb_idx    <= wb_free_idx;
     h2_wb_idx    <= h1_wb_idx;
   end
 
   // Report counter and error events
-  akg_tagpipe_events #(
-      .PARTS(PARTS)
-  ) u_events (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .access_valid   (t4_commit),
-      .access_hit     (t4_hit),
-      .evict_valid    (t4_commit && t4_alloc && t4_victim_line_valid),
-      .wback_valid    (t4_commit && t4_alloc && t4_victim_dirty),
-      .part           (t4_op[P_PART+:`AKG_PART_W]),
-      .tag_err_valid  (t4_fix_valid),
-      .tag_err_code   (t4_fix_inval ? `AKG_ERR_TAG_UE : `AKG_ERR_TAG_CE),
-      .tag_err_addr   (set_way_addr(t4_set, t4_fix_way)),
-      .state_err_valid(t4_state_err && t4_done),
-      .state_err_addr (set_way_addr(t4_set, {WAY_W{1'b0}})),
-      .tp_evt_valid   (tp_evt_valid),
-      .tp_evt_kind    (tp_evt_kind),
-      .tp_evt_part    (tp_evt_part),
-      .tp_err_valid   (tp_err_valid),
-      .tp_err_code    (tp_err_code),
-      .tp_err_addr    (tp_err_addr),
-      .evt_overflow   (evt_overflow),
-      .err_overflow   (err_overflow)
+  akg_tagpipe_events u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .access_valid      (t4_commit),
+      .access_hit        (t4_hit),
+      .access_evict      (t4_alloc && t4_victim_line_valid),
+      .access_wback      (t4_alloc && t4_victim_dirty),
+      .access_part       (t4_op[P_PART+:`AKG_PART_W]),
+      .tag_err_valid     (t4_fix_valid),
+      .tag_err_code      (t4_fix_inval ? `AKG_ERR_TAG_UE : `AKG_ERR_TAG_CE),
+      .tag_err_addr      (set_way_addr(t4_set, t4_fix_way)),
+      .state_err_valid   (t4_state_err && t4_done),
+      .state_err_addr    (set_way_addr(t4_set, {WAY_W{1'b0}})),
+      .flt_err_valid     (flt_drop_valid),
+      .flt_err_addr      (flt_drop_addr),
+      .tp_evt_valid      (tp_evt_valid),
+      .tp_evt_part       (tp_evt_part),
+      .tp_evt_hit        (tp_evt_hit),
+      .tp_evt_evict      (tp_evt_evict),
+      .tp_evt_wback      (tp_evt_wback),
+      .tp_tag_err_valid  (tp_tag_err_valid),
+      .tp_tag_err_code   (tp_tag_err_code),
+      .tp_tag_err_addr   (tp_tag_err_addr),
+      .tp_state_err_valid(tp_state_err_valid),
+      .tp_state_err_code (tp_state_err_code),
+      .tp_state_err_addr (tp_state_err_addr),
+      .tp_flt_err_valid  (tp_flt_err_valid),
+      .tp_flt_err_code   (tp_flt_err_code),
+      .tp_flt_err_addr   (tp_flt_err_addr)
   );
 
 endmodule

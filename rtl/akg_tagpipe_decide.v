@@ -15,7 +15,9 @@ module akg_tagpipe_decide #(
     input wire op_write,
     input wire [TAG_W-1:0] op_tag,
     input wire op_kill,
-    input wire op_fill_hazard,
+    input wire op_hazard,
+    input wire flt_hit,
+    input wire flt_ovf,
     input wire [WAYS*ENTRY_W-1:0] entry,
     input wire [WAYS-1:0] entry_ce,
     input wire [WAYS-1:0] entry_ue,
@@ -36,6 +38,8 @@ module akg_tagpipe_decide #(
     input wire [RECS*WAY_W-1:0] rec_dirty_way,
     input wire [RECS-1:0] rec_fix_valid,
     input wire [RECS-1:0] rec_fix_inval,
+    input wire [RECS-1:0] rec_fix_clean,
+    input wire [RECS-1:0] rec_fix_evict,
     input wire [RECS*WAY_W-1:0] rec_fix_way,
     input wire [RECS-1:0] rec_wb_valid,
     input wire [RECS*WBUF_W-1:0] rec_wb_idx,
@@ -53,6 +57,9 @@ module akg_tagpipe_decide #(
     output wire out_noalloc,
     output wire out_wthru,
     output reg [WAY_W-1:0] hit_way,
+    output wire hit_dirty,
+    output reg [WAYS-1:0] way_valid,
+    output reg [WAYS-1:0] way_dirty,
     output wire victim_line_valid,
     output wire victim_dirty,
     output wire dirty_set,
@@ -67,10 +74,10 @@ module akg_tagpipe_decide #(
 
   wire [WAYS-1:0] bypass_rsv;
   reg [WAYS-1:0] bypass_dirty;
+  reg [WAYS-1:0] bypass_clean;
   reg [WAYS-1:0] bypass_inval;
+  reg [WAYS-1:0] bypass_evict;
   reg [WAYS-1:0] bypass_written;
-  reg [WAYS-1:0] entry_valid;
-  reg [WAYS-1:0] entry_dirty;
   reg [WAYS-1:0] tag_equal;
   reg [WAY_W-1:0] ue_way;
   reg [WAY_W-1:0] ce_way;
@@ -79,28 +86,39 @@ module akg_tagpipe_decide #(
   wire [WAYS-1:0] ue_live;
   wire line_hazard;
   wire victim_hazard;
+  wire evict_hazard;
   wire front;
   wire blocked;
+  wire flt_resp;
   wire lookup_done;
   wire ms_refuse;
   reg wb_reused;
   integer k;
   integer w;
 
-  // Apply tag writes of older commits in the same set
+  // Apply tag writes of older commits in the same set, oldest first
+  // A clean and a later write hit can meet on one way, so the order decides the dirty bit.
   always @* begin
     bypass_dirty   = {WAYS{1'b0}};
+    bypass_clean   = {WAYS{1'b0}};
     bypass_inval   = {WAYS{1'b0}};
+    bypass_evict   = {WAYS{1'b0}};
     bypass_written = {WAYS{1'b0}};
-    for (k = 0; k < RECS; k = k + 1) begin
+    for (k = RECS - 1; k >= 0; k = k - 1) begin
       for (w = 0; w < WAYS; w = w + 1) begin
-        if (rec_same_set[k] && rec_dirty_valid[k] && (rec_dirty_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0])) begin
-          bypass_dirty[w]   = 1'b1;
-          bypass_written[w] = 1'b1;
-        end
         if (rec_same_set[k] && rec_fix_valid[k] && (rec_fix_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0])) begin
           bypass_written[w] = 1'b1;
           if (rec_fix_inval[k]) bypass_inval[w] = 1'b1;
+          if (rec_fix_evict[k]) bypass_evict[w] = 1'b1;
+          if (rec_fix_clean[k]) begin
+            bypass_clean[w] = 1'b1;
+            bypass_dirty[w] = 1'b0;
+          end
+        end
+        if (rec_same_set[k] && rec_dirty_valid[k] && (rec_dirty_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0])) begin
+          bypass_dirty[w]   = 1'b1;
+          bypass_clean[w]   = 1'b0;
+          bypass_written[w] = 1'b1;
         end
       end
     end
@@ -112,14 +130,14 @@ module akg_tagpipe_decide #(
   // Compare tags of every way
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
-      entry_valid[w] = entry[w*ENTRY_W+VALID_BIT] && !bypass_inval[w] &&
+      way_valid[w] = entry[w*ENTRY_W+VALID_BIT] && !bypass_inval[w] &&
           !(entry_ue[w] && !bypass_written[w]);
-      entry_dirty[w] = entry[w*ENTRY_W+DIRTY_BIT] || bypass_dirty[w];
+      way_dirty[w] = (entry[w*ENTRY_W+DIRTY_BIT] && !bypass_clean[w]) || bypass_dirty[w];
       tag_equal[w] = entry[w*ENTRY_W+:TAG_W] == op_tag;
     end
   end
 
-  assign raw_match = tag_equal & entry_valid;
+  assign raw_match = tag_equal & way_valid;
   assign match = raw_match & ~rsv;
 
   // Errors outside reserved ways
@@ -148,17 +166,21 @@ module akg_tagpipe_decide #(
   // Hazards against older commits not yet in the RAMs or CAMs
   assign line_hazard = |(rec_same_line & rec_line_hazard);
   assign victim_hazard = |(raw_match & bypass_rsv);
+  assign evict_hazard = |(tag_equal & bypass_evict);
 
   // Pick the outcome
+  // A line in the failed-line table is answered SLVERR, and so is every miss
+  // while the table has overflowed. Neither touches the tags or the buffers.
   assign front = op_valid;
   assign out_kill = front && op_kill;
-  assign blocked = op_fill_hazard || line_hazard || victim_hazard;
-  assign out_hit = front && !op_kill && !blocked && (|match);
-  assign lookup_done = front && !op_kill && !blocked && !(|match);
+  assign blocked = op_hazard || line_hazard || victim_hazard || evict_hazard;
+  assign flt_resp = front && !op_kill && !blocked && (flt_hit || (flt_ovf && !(|match)));
+  assign out_hit = front && !op_kill && !blocked && !flt_hit && (|match);
+  assign lookup_done = front && !op_kill && !blocked && !flt_hit && !flt_ovf && !(|match);
   assign out_fwd = lookup_done && wb_hit && !op_write && wb_fwd && !wb_reused;
   assign ms_refuse = ms_closed || ms_full || (op_write && (ms_has_read || ms_noalloc));
   assign out_merge = lookup_done && !wb_hit && ms_hit && !ms_refuse;
-  assign out_resp = lookup_done && !wb_hit && !ms_hit && (|ue_live);
+  assign out_resp = flt_resp || (lookup_done && !wb_hit && !ms_hit && (|ue_live));
   assign out_alloc = lookup_done && !wb_hit && !ms_hit && !(|ue_live) && victim_valid;
   assign out_noalloc = lookup_done && !wb_hit && !ms_hit && !(|ue_live) && !victim_valid &&
       !op_write;
@@ -167,18 +189,19 @@ module akg_tagpipe_decide #(
       (blocked || (lookup_done && wb_hit && !out_fwd) || (lookup_done && !wb_hit && ms_hit && ms_refuse));
 
   // Describe the victim
-  assign victim_line_valid = entry_valid[victim_way];
-  assign victim_dirty = entry_valid[victim_way] && entry_dirty[victim_way];
+  assign victim_line_valid = way_valid[victim_way];
+  assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
 
   // Set the dirty bit of a clean write hit
-  assign dirty_set = out_hit && op_write && !entry_dirty[hit_way];
+  assign hit_dirty = way_dirty[hit_way];
+  assign dirty_set = out_hit && op_write && !way_dirty[hit_way];
 
   // Invalidate a way with both copies bad, else repair one copy
-  assign fix_valid = (out_hit || out_fwd || out_merge || out_resp || out_alloc || out_noalloc ||
-                      out_wthru) && ((|ue_live) || (|ce_live));
+  assign fix_valid = (out_hit || out_fwd || out_merge || (out_resp && !flt_resp) || out_alloc ||
+                      out_noalloc || out_wthru) && ((|ue_live) || (|ce_live));
   assign fix_inval = |ue_live;
   assign fix_way = (|ue_live) ? ue_way : ce_way;
   assign fix_entry = (|ue_live) ? {ENTRY_W{1'b0}} :
-      {entry_dirty[ce_way], entry_valid[ce_way], entry[ce_way*ENTRY_W+:TAG_W]};
+      {way_dirty[ce_way], way_valid[ce_way], entry[ce_way*ENTRY_W+:TAG_W]};
 
 endmodule

@@ -27,20 +27,36 @@ module akg_tagpipe_chk #(
     input wire tp_rp_upd_valid,
     input wire tp_rp_upd_alloc,
     input wire tp_evt_valid,
-    input wire tp_err_valid,
+    input wire tp_tag_err_valid,
+    input wire tp_state_err_valid,
+    input wire tp_flt_err_valid,
+    input wire t4_commit,
+    input wire tag_err_raised,
+    input wire state_err_raised,
+    input wire flt_err_raised,
+    input wire rg_mt_valid,
+    input wire tp_mt_ready,
+    input wire tp_mt_done_valid,
+    input wire tp_mt_done_acted,
+    input wire tp_mt_done_wback,
+    input wire tp_mt_done_wait_wb,
+    input wire dt_rt_valid,
+    input wire tp_rt_ready,
+    input wire tp_rt_done_valid,
+    input wire tp_rt_done_retry,
+    input wire sys_valid,
+    input wire rg_mt_wb_claim,
+    input wire t4_sys,
     input wire t3_front,
     input wire [WAYS-1:0] t3_match,
     input wire [WAYS-1:0] t3_rsv,
+    input wire [WAYS-1:0] t3_rsv_seen,
     input wire t4_tag_write,
     input wire [WAYS-1:0] array_wr_en,
     input wire walk_busy,
-    input wire evt_overflow,
-    input wire err_overflow,
     input wire dt_hold_req,
     input wire [DT_HOLD_W-1:0] dt_hold_reg
 );
-
-  wire t4_commit = tp_cmt_valid && !tp_cmt_replay;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -48,6 +64,7 @@ module akg_tagpipe_chk #(
   default disable iff (!rst_n);
 
   reg hold_asked_reg;
+  reg [2:0] sys_lost_reg;
 
   // Note the first bubble request after reset
   always @(posedge clk) begin
@@ -64,6 +81,12 @@ module akg_tagpipe_chk #(
   assert property (tp_op_ready |-> fe_op_valid && tp_init_done);
   a_grant_needs_request :
   assert property (tp_fill_grant |-> ms_fill_valid && !tp_op_ready && tp_init_done);
+  a_step_needs_valid :
+  assert property (tp_mt_ready |-> rg_mt_valid && tp_init_done && !tp_op_ready && !tp_fill_grant);
+  a_retire_needs_valid :
+  assert property (tp_rt_ready |-> dt_rt_valid && tp_init_done && !tp_op_ready && !tp_fill_grant);
+  a_one_system_grant :
+  assert property (!(tp_mt_ready && tp_rt_ready));
   a_unpark_at_grant :
   assert property (tp_unpark == tp_fill_grant);
   a_no_grant_on_tag_write :
@@ -85,7 +108,37 @@ module akg_tagpipe_chk #(
   a_fill_commit_granted :
   assert property (tp_fill_cmt_valid |-> $past(tp_fill_grant, 4));
   a_one_op_at_t4 :
-  assert property (!(tp_fill_cmt_valid && tp_cmt_valid));
+  assert property ($onehot0({tp_fill_cmt_valid, tp_cmt_valid, tp_mt_done_valid, tp_rt_done_valid}));
+
+  // System ops report at T4 four cycles after their grant
+  a_step_done :
+  assert property (tp_mt_ready |-> ##4 tp_mt_done_valid);
+  a_step_done_granted :
+  assert property (tp_mt_done_valid |-> $past(tp_mt_ready, 4));
+  a_retire_done :
+  assert property (tp_rt_ready |-> ##4 tp_rt_done_valid);
+  a_retire_done_granted :
+  assert property (tp_rt_done_valid |-> $past(tp_rt_ready, 4));
+  a_step_outcome :
+  assert property (tp_mt_done_valid |-> !(tp_mt_done_acted && tp_mt_done_wait_wb));
+  a_step_wback_acted :
+  assert property (tp_mt_done_wback |-> tp_mt_done_acted && tp_wb_alloc_valid && tp_dop_valid);
+  a_retire_retry_quiet :
+  assert property (tp_rt_done_retry |-> !tp_wb_alloc_valid && !tp_dop_valid && array_wr_en == '0);
+
+  // Count arbitrations a waiting system op lost to front ops
+  always @(posedge clk) begin
+    if (!rst_n) sys_lost_reg <= '0;
+    else if (tp_mt_ready || tp_rt_ready) sys_lost_reg <= '0;
+    else if (sys_valid && tp_op_ready) sys_lost_reg <= sys_lost_reg + 1'b1;
+  end
+
+  a_system_op_turn :
+  assert property (sys_lost_reg <= 3'd3);
+
+  // A step waiting for a write-back entry keeps front ops off it
+  a_claim_kept :
+  assert property (rg_mt_wb_claim && tp_cmt_valid |-> !tp_wb_alloc_valid);
 
   // Commit reports and their side effects
   a_park_is_replay :
@@ -93,13 +146,13 @@ module akg_tagpipe_chk #(
   a_alloc_needs_free_mshr :
   assert property (tp_ms_alloc_valid |-> ms_free_valid && t4_commit);
   a_alloc_needs_free_wbuf :
-  assert property (tp_wb_alloc_valid |-> wb_free_valid && t4_commit);
+  assert property (tp_wb_alloc_valid |-> wb_free_valid && (t4_commit || t4_sys));
   a_alloc_or_merge :
   assert property (!(tp_ms_alloc_valid && tp_ms_merge_valid));
   a_merge_on_commit :
   assert property (tp_ms_merge_valid |-> t4_commit);
   a_dop_on_commit :
-  assert property (tp_dop_valid |-> t4_commit || tp_fill_cmt_valid);
+  assert property (tp_dop_valid |-> t4_commit || tp_fill_cmt_valid || t4_sys);
   a_state_on_commit :
   assert property (tp_rp_upd_valid |-> t4_commit || tp_fill_cmt_valid);
   a_state_alloc_on_mshr :
@@ -113,13 +166,17 @@ module akg_tagpipe_chk #(
 
   // T4 tag writes leave reserved ways to their fills
   a_tag_write_not_reserved :
-  assert property (t4_tag_write |-> (array_wr_en & $past(t3_rsv)) == '0);
+  assert property (t4_tag_write |-> (array_wr_en & $past(t3_rsv_seen)) == '0);
 
-  // Event queues never overflow
-  a_event_queue :
-  assert property (!evt_overflow);
-  a_error_queue :
-  assert property (!err_overflow);
+  // Every event leaves on its own source in the next cycle
+  a_counter_event :
+  assert property (tp_evt_valid == $past(t4_commit));
+  a_tag_error_kept :
+  assert property (tp_tag_err_valid == $past(tag_err_raised));
+  a_state_error_kept :
+  assert property (tp_state_err_valid == $past(state_err_raised));
+  a_flt_error_kept :
+  assert property (tp_flt_err_valid == $past(flt_err_raised));
 
   // Outputs are known outside reset
   a_known :
@@ -131,7 +188,13 @@ module akg_tagpipe_chk #(
         tp_fill_cmt_valid,
         tp_dop_valid,
         tp_evt_valid,
-        tp_err_valid
+        tp_tag_err_valid,
+        tp_state_err_valid,
+        tp_flt_err_valid,
+        tp_mt_ready,
+        tp_rt_ready,
+        tp_mt_done_valid,
+        tp_rt_done_valid
       }
   ));
   a_known_commit :

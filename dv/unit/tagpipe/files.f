@@ -5,6 +5,9 @@ rtl/akg_secded_dec.v
 rtl/akg_tagpipe_array.v
 rtl/akg_tagpipe_decide.v
 rtl/akg_tagpipe_events.v
+rtl/akg_tagpipe_flt.v
+rtl/akg_tagpipe_sysop.v
+rtl/akg_tagpipe_mswait.v
 rtl/akg_tagpipe.v
 dv/checkers/akg_tagpipe_chk.sv
 dv/checkers/akg_tagpipe_bind.sv

@@ -125,12 +125,54 @@ module tb_tagpipe;
   reg dt_hold_req;
   wire tp_init_done;
   reg [PARTS*GROUPS-1:0] rg_gmask;
+  wire [TAG_W-1:0] tp_dop_tag;
+  wire tp_dop_dirty;
+  reg rg_mt_valid;
+  reg [1:0] rg_mt_op;
+  reg [SET_W-1:0] rg_mt_set;
+  reg [WAYS-1:0] rg_mt_ways;
+  reg rg_mt_range;
+  reg [`AKG_LINE_W-1:0] rg_mt_lo;
+  reg [`AKG_LINE_W-1:0] rg_mt_hi;
+  reg rg_mt_wb_claim;
+  wire tp_mt_ready;
+  wire tp_mt_done_valid;
+  wire tp_mt_done_acted;
+  wire tp_mt_done_wback;
+  wire tp_mt_done_more;
+  wire tp_mt_done_wait_wb;
+  wire [MSHRS-1:0] tp_mt_done_ms;
+  reg dt_rt_valid;
+  reg [SET_W-1:0] dt_rt_set;
+  reg [WAY_W-1:0] dt_rt_way;
+  reg [TAG_W-1:0] dt_rt_tag;
+  reg dt_rt_any;
+  reg dt_rt_clean;
+  wire tp_rt_ready;
+  wire tp_rt_done_valid;
+  wire tp_rt_done_retry;
+  reg wb_fail_valid;
+  reg [`AKG_LINE_W-1:0] wb_fail_line;
+  reg [3:0] rg_flt_clear;
+  reg rg_flt_ovf_clear;
+  wire [3:0] tp_flt_valid;
+  wire [4*`AKG_LINE_W-1:0] tp_flt_line;
+  wire tp_flt_ovf;
+  wire [`AKG_LINE_W-1:0] tp_flt_drop_line;
   wire tp_evt_valid;
-  wire [`AKG_EVT_W-1:0] tp_evt_kind;
   wire [`AKG_PART_W-1:0] tp_evt_part;
-  wire tp_err_valid;
-  wire [`AKG_ERR_W-1:0] tp_err_code;
-  wire [`AKG_ADDR_W-1:0] tp_err_addr;
+  wire tp_evt_hit;
+  wire tp_evt_evict;
+  wire tp_evt_wback;
+  wire tp_tag_err_valid;
+  wire [`AKG_ERR_W-1:0] tp_tag_err_code;
+  wire [`AKG_ADDR_W-1:0] tp_tag_err_addr;
+  wire tp_state_err_valid;
+  wire [`AKG_ERR_W-1:0] tp_state_err_code;
+  wire [`AKG_ADDR_W-1:0] tp_state_err_addr;
+  wire tp_flt_err_valid;
+  wire [`AKG_ERR_W-1:0] tp_flt_err_code;
+  wire [`AKG_ADDR_W-1:0] tp_flt_err_addr;
 
   assign ms_cmt_promote = ms_promote_vec[tp_fill_cmt_idx];
   assign ms_cmt_ntgt = ms_ntgt_vec[tp_fill_cmt_idx*3+:3];
@@ -230,15 +272,57 @@ module tb_tagpipe;
       .tp_dop_mshr(tp_dop_mshr),
       .tp_dop_wbuf(tp_dop_wbuf),
       .tp_dop_noalloc(tp_dop_noalloc),
+      .tp_dop_tag(tp_dop_tag),
+      .tp_dop_dirty(tp_dop_dirty),
       .dt_hold_req(dt_hold_req),
       .tp_init_done(tp_init_done),
       .rg_gmask(rg_gmask),
+      .rg_mt_valid(rg_mt_valid),
+      .rg_mt_op(rg_mt_op),
+      .rg_mt_set(rg_mt_set),
+      .rg_mt_ways(rg_mt_ways),
+      .rg_mt_range(rg_mt_range),
+      .rg_mt_lo(rg_mt_lo),
+      .rg_mt_hi(rg_mt_hi),
+      .rg_mt_wb_claim(rg_mt_wb_claim),
+      .tp_mt_ready(tp_mt_ready),
+      .tp_mt_done_valid(tp_mt_done_valid),
+      .tp_mt_done_acted(tp_mt_done_acted),
+      .tp_mt_done_wback(tp_mt_done_wback),
+      .tp_mt_done_more(tp_mt_done_more),
+      .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_ms(tp_mt_done_ms),
+      .dt_rt_valid(dt_rt_valid),
+      .dt_rt_set(dt_rt_set),
+      .dt_rt_way(dt_rt_way),
+      .dt_rt_tag(dt_rt_tag),
+      .dt_rt_any(dt_rt_any),
+      .dt_rt_clean(dt_rt_clean),
+      .tp_rt_ready(tp_rt_ready),
+      .tp_rt_done_valid(tp_rt_done_valid),
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .wb_fail_valid(wb_fail_valid),
+      .wb_fail_line(wb_fail_line),
+      .rg_flt_clear(rg_flt_clear),
+      .rg_flt_ovf_clear(rg_flt_ovf_clear),
+      .tp_flt_valid(tp_flt_valid),
+      .tp_flt_line(tp_flt_line),
+      .tp_flt_ovf(tp_flt_ovf),
+      .tp_flt_drop_line(tp_flt_drop_line),
       .tp_evt_valid(tp_evt_valid),
-      .tp_evt_kind(tp_evt_kind),
       .tp_evt_part(tp_evt_part),
-      .tp_err_valid(tp_err_valid),
-      .tp_err_code(tp_err_code),
-      .tp_err_addr(tp_err_addr)
+      .tp_evt_hit(tp_evt_hit),
+      .tp_evt_evict(tp_evt_evict),
+      .tp_evt_wback(tp_evt_wback),
+      .tp_tag_err_valid(tp_tag_err_valid),
+      .tp_tag_err_code(tp_tag_err_code),
+      .tp_tag_err_addr(tp_tag_err_addr),
+      .tp_state_err_valid(tp_state_err_valid),
+      .tp_state_err_code(tp_state_err_code),
+      .tp_state_err_addr(tp_state_err_addr),
+      .tp_flt_err_valid(tp_flt_err_valid),
+      .tp_flt_err_code(tp_flt_err_code),
+      .tp_flt_err_addr(tp_flt_err_addr)
   );
 
   // Report a mismatch
@@ -613,6 +697,12 @@ module tb_tagpipe;
       dt_hold_req   <= 1'b0;
       rp_t3_err     <= 1'b0;
       fe_kill       <= '0;
+      rg_mt_valid   <= 1'b0;
+      rg_mt_wb_claim <= 1'b0;
+      dt_rt_valid   <= 1'b0;
+      wb_fail_valid <= 1'b0;
+      rg_flt_clear  <= '0;
+      rg_flt_ovf_clear <= 1'b0;
     end else begin
       // CAMs see commits up to the previous cycle
       cam_ms  = tp_t1_valid ? find_mshr(tp_t1_line) : -1;
@@ -723,10 +813,22 @@ module tb_tagpipe;
         void'(freed_cycle.pop_front());
       end
 
-      // Collect events
-      if (tp_evt_valid) got_evt[tp_evt_part][tp_evt_kind]++;
-      if (tp_err_valid)
-        got_err.push_back(err_key(tp_err_code, tp_err_addr[6+:SET_W], tp_err_addr[6+SET_W+:WAY_W]));
+      // Collect events, tag errors ahead of state errors of the same commit
+      if (tp_evt_valid) begin
+        got_evt[tp_evt_part][tp_evt_hit ? `AKG_EVT_HIT : `AKG_EVT_MISS]++;
+        if (tp_evt_evict) got_evt[tp_evt_part][`AKG_EVT_EVICT]++;
+        if (tp_evt_wback) got_evt[tp_evt_part][`AKG_EVT_WBACK]++;
+      end
+      check(!((tp_evt_evict || tp_evt_wback) && (!tp_evt_valid || tp_evt_hit)) &&
+                !(tp_evt_wback && !tp_evt_evict), "eviction counted without an allocating miss");
+      if (tp_tag_err_valid)
+        got_err.push_back(err_key(tp_tag_err_code, tp_tag_err_addr[6+:SET_W],
+                                  tp_tag_err_addr[6+SET_W+:WAY_W]));
+      if (tp_state_err_valid) begin
+        check(tp_state_err_code == `AKG_ERR_STATE, "state error source carries another class");
+        got_err.push_back(err_key(tp_state_err_code, tp_state_err_addr[6+:SET_W],
+                                  tp_state_err_addr[6+SET_W+:WAY_W]));
+      end
 
       // Drive the CAM results for the T1 op
       ms_t2_hit      <= cam_ms >= 0;

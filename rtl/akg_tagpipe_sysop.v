@@ -1,0 +1,218 @@
+// Tag pipeline maintenance steps and retires
+`include "akg_defs.vh"
+
+module akg_tagpipe_sysop #(
+    parameter WAYS = 16,
+    parameter SETS = 2048,
+    parameter SET_W = $clog2(SETS),
+    parameter WAY_W = $clog2(WAYS),
+    parameter TAG_W = `AKG_LINE_W - SET_W,
+    parameter ENTRY_W = TAG_W + 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire grant_step,
+    input wire grant_retire,
+    input wire [1:0] rg_mt_op,
+    input wire [SET_W-1:0] rg_mt_set,
+    input wire [WAYS-1:0] rg_mt_ways,
+    input wire rg_mt_range,
+    input wire [`AKG_LINE_W-1:0] rg_mt_lo,
+    input wire [`AKG_LINE_W-1:0] rg_mt_hi,
+    input wire [WAY_W-1:0] dt_rt_way,
+    input wire [TAG_W-1:0] dt_rt_tag,
+    input wire dt_rt_any,
+    input wire dt_rt_clean,
+    input wire t3_valid,
+    input wire [SET_W-1:0] t3_set,
+    input wire [WAYS*ENTRY_W-1:0] t3_entry,
+    input wire [WAYS-1:0] t3_way_valid,
+    input wire [WAYS-1:0] t3_way_dirty,
+    input wire [WAYS-1:0] t3_rsv,
+    input wire t3_fill_hazard,
+    input wire [WAYS*TAG_W-1:0] t4_way_tag,
+    input wire wb_free_valid,
+    output wire [SET_W-1:0] step_set,
+    output wire [WAYS-1:0] step_ways,
+    output wire step_range,
+    output wire [`AKG_LINE_W-1:0] step_lo,
+    output wire [`AKG_LINE_W-1:0] step_hi,
+    output wire t4_valid,
+    output wire t4_may_write,
+    output wire t4_may_wback,
+    output wire tag_write,
+    output wire [WAY_W-1:0] tag_way,
+    output wire tag_inval,
+    output wire tag_clean,
+    output wire [ENTRY_W-1:0] tag_entry,
+    output wire wback,
+    output wire [TAG_W-1:0] wback_tag,
+    output wire tp_mt_done_valid,
+    output wire tp_mt_done_acted,
+    output wire tp_mt_done_wback,
+    output wire tp_mt_done_more,
+    output wire tp_mt_done_wait_wb,
+    output wire tp_rt_done_valid,
+    output wire tp_rt_done_retry
+);
+
+  localparam LINE_W = `AKG_LINE_W;
+  localparam [1:0] OP_CLEAN = 2'd1;
+  localparam [1:0] OP_INVAL = 2'd2;
+
+  // Step and retire held from the grant
+  reg retire_reg;
+  reg [1:0] mt_op_reg;
+  reg [SET_W-1:0] mt_set_reg;
+  reg [WAYS-1:0] mt_ways_reg;
+  reg mt_range_reg;
+  reg [LINE_W-1:0] mt_lo_reg;
+  reg [LINE_W-1:0] mt_hi_reg;
+  reg [WAY_W-1:0] rt_way_reg;
+  reg [TAG_W-1:0] rt_tag_reg;
+  reg rt_any_reg;
+
+  // T3 qualification
+  reg [WAYS-1:0] t3_in_range;
+  wire [WAYS-1:0] t3_qual;
+  wire t3_rt_ok;
+  wire [TAG_W-1:0] t3_rt_entry_tag;
+
+  // T4 plan
+  reg t4_valid_reg;
+  reg t4_retire;
+  reg [WAYS-1:0] t4_qual;
+  reg [WAYS-1:0] t4_dirty;
+  reg t4_hazard;
+  reg t4_rt_ok;
+  reg t4_rt_dirty;
+  wire [WAYS-1:0] pick;
+  reg [WAY_W-1:0] pick_way;
+  wire pick_any;
+  wire pick_dirty;
+  wire step_needs_wb;
+  wire step_wait_wb;
+  wire step_acts;
+  wire rt_needs_wb;
+  wire rt_retry;
+  wire rt_acts;
+  reg [TAG_W-1:0] pick_tag;
+  integer w;
+
+  // Hold the operands of the granted op
+  always @(posedge clk) begin
+    if (grant_step) begin
+      mt_op_reg    <= rg_mt_op;
+      mt_set_reg   <= rg_mt_set;
+      mt_ways_reg  <= rg_mt_ways;
+      mt_range_reg <= rg_mt_range;
+      mt_lo_reg    <= rg_mt_lo;
+      mt_hi_reg    <= rg_mt_hi;
+    end
+    if (grant_retire) begin
+      rt_way_reg <= dt_rt_way;
+      rt_tag_reg <= dt_rt_tag;
+      rt_any_reg <= dt_rt_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) retire_reg <= 1'b0;
+    else if (grant_step || grant_retire) retire_reg <= grant_retire;
+  end
+
+  assign step_set = mt_set_reg;
+  assign step_ways = mt_ways_reg;
+  assign step_range = mt_range_reg;
+  assign step_lo = mt_lo_reg;
+  assign step_hi = mt_hi_reg;
+
+  // Compare every way's line with the range
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      t3_in_range[w] = ({t3_entry[w*ENTRY_W+:TAG_W], t3_set} >= mt_lo_reg) &&
+          ({t3_entry[w*ENTRY_W+:TAG_W], t3_set} <= mt_hi_reg);
+    end
+  end
+
+  // Qualify the ways a step may act on
+  assign t3_qual = t3_way_valid & ~t3_rsv & mt_ways_reg & (mt_range_reg ? t3_in_range : {WAYS{1'b1}}) &
+      ((mt_op_reg == OP_CLEAN) ? t3_way_dirty : {WAYS{1'b1}});
+
+  // Check the retire's way and tag
+  assign t3_rt_entry_tag = t3_entry[rt_way_reg*ENTRY_W+:TAG_W];
+  assign t3_rt_ok = t3_way_valid[rt_way_reg] && !t3_rsv[rt_way_reg] &&
+      (rt_any_reg || (t3_rt_entry_tag == rt_tag_reg));
+
+  // Register the T4 plan
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t4_valid_reg <= 1'b0;
+      t4_retire    <= 1'b0;
+      t4_qual      <= {WAYS{1'b0}};
+      t4_hazard    <= 1'b0;
+      t4_rt_ok     <= 1'b0;
+    end else begin
+      t4_valid_reg <= t3_valid;
+      t4_retire    <= t3_valid && retire_reg;
+      t4_qual      <= (t3_valid && !retire_reg) ? t3_qual : {WAYS{1'b0}};
+      t4_hazard    <= t3_valid && !retire_reg && t3_fill_hazard;
+      t4_rt_ok     <= t3_valid && retire_reg && t3_rt_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    t4_dirty    <= t3_way_dirty;
+    t4_rt_dirty <= t3_way_dirty[rt_way_reg];
+  end
+
+  assign t4_valid = t4_valid_reg;
+
+  // Pick the lowest qualifying way of a step
+  assign pick = t4_qual & (~t4_qual + 1'b1);
+  assign pick_any = |t4_qual;
+  assign pick_dirty = |(pick & t4_dirty);
+
+  always @* begin
+    pick_way = {WAY_W{1'b0}};
+    pick_tag = {TAG_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (pick[w]) pick_way = pick_way | w[WAY_W-1:0];
+      if (pick[w]) pick_tag = pick_tag | t4_way_tag[w*TAG_W+:TAG_W];
+    end
+  end
+
+  // Decide the step
+  // A fill that committed in this set while the step was in T1 to T3 may have
+  // put a covered line into a way the step saw reserved, so the step does
+  // nothing and asks to be issued again.
+  assign step_needs_wb = pick_dirty && (mt_op_reg != OP_INVAL);
+  assign step_wait_wb = t4_hazard || (pick_any && step_needs_wb && !wb_free_valid);
+  assign step_acts = pick_any && !step_wait_wb;
+
+  // Decide the retire
+  assign rt_needs_wb = t4_rt_dirty && !dt_rt_clean;
+  assign rt_retry = t4_rt_ok && rt_needs_wb && !wb_free_valid;
+  assign rt_acts = t4_rt_ok && !rt_retry;
+
+  // Plan the tag write and the write-back
+  assign t4_may_write = pick_any || t4_rt_ok;
+  assign t4_may_wback = (pick_any && step_needs_wb) || (t4_rt_ok && t4_rt_dirty);
+  assign tag_write = step_acts || rt_acts;
+  assign tag_way = t4_retire ? rt_way_reg : pick_way;
+  assign tag_inval = t4_retire || (mt_op_reg != OP_CLEAN);
+  assign tag_clean = !tag_inval;
+  assign tag_entry = tag_inval ? {ENTRY_W{1'b0}} : {1'b0, 1'b1, pick_tag};
+  assign wback = (step_acts && step_needs_wb) || (rt_acts && rt_needs_wb);
+  assign wback_tag = t4_retire ? t4_way_tag[rt_way_reg*TAG_W+:TAG_W] : pick_tag;
+
+  // Report the step and the retire
+  assign tp_mt_done_valid = t4_valid_reg && !t4_retire;
+  assign tp_mt_done_acted = tp_mt_done_valid && step_acts;
+  assign tp_mt_done_wback = tp_mt_done_valid && step_acts && step_needs_wb;
+  assign tp_mt_done_more = tp_mt_done_valid && |(t4_qual & ~pick);
+  assign tp_mt_done_wait_wb = tp_mt_done_valid && step_wait_wb;
+  assign tp_rt_done_valid = t4_retire;
+  assign tp_rt_done_retry = t4_retire && rt_retry;
+
+endmodule
