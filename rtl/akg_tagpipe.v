@@ -528,7 +528,7 @@ module akg_tagpipe #(
       array_wr_en   = {WAYS{1'b1}};
       array_wr_set  = walk_set_reg;
       array_entry_a = {ENTRY_W{1'b0}};
-    end else if (t4_sys) begin
+    end else if (sys_may_write) begin
       for (w = 0; w < WAYS; w = w + 1) begin
         if (sys_tag_write && (sys_tag_way == w[WAY_W-1:0])) begin
           array_wr_en[w]  = 1'b1;

@@ -424,7 +424,57 @@ module tb_tagpipe;
   typedef struct {
     op_t op;
     longint accepted;
+    bit flt_hit;
+    bit flt_ovf;
   } flight_t;
+
+  // Failed-line table model
+  longint flt_line[4];
+  bit [3:0] flt_valid = '0;
+  bit flt_ovf = 0;
+  longint flt_drop = 0;
+  longint exp_flt_err[$];
+  int n_flt_resp = 0;
+  int n_flt_drop = 0;
+
+  // Maintenance steps and retires
+  typedef struct {
+    int op;
+    int set;
+    bit [WAYS-1:0] ways;
+    bit range;
+    longint lo;
+    longint hi;
+  } step_t;
+
+  typedef struct {
+    int set;
+    int way;
+    longint tag;
+    bit any;
+    bit clean;
+  } retire_t;
+
+  step_t step_offer;
+  retire_t rt_offer;
+  bit step_busy = 0;
+  bit rt_busy = 0;
+  int sys_pct = 0;
+  int claim_pct = 0;
+  int fill_set_q[$];
+  int ms_way_at_fill[$];
+  longint fill_cycle_q[$];
+  int n_step = 0;
+  int n_step_acted = 0;
+  int n_step_wback = 0;
+  int n_step_wait = 0;
+  int n_step_more = 0;
+  int n_step_ms = 0;
+  int n_rt = 0;
+  bit debug = 0;
+  int n_rt_acted = 0;
+  int n_rt_wback = 0;
+  int n_rt_retry = 0;
 
   op_t oq[$];
   flight_t inflight[$];
@@ -510,7 +560,7 @@ module tb_tagpipe;
     busy = 0;
     for (int b = 0; b < WBUFS; b++) busy += wb[b].active;
     foreach (freed_line[i]) if (freed_line[i] == o.line) return 1;
-    return find_wbuf(o.line) >= 0 || find_mshr(o.line) >= 0 || busy == WBUFS;
+    return find_wbuf(o.line) >= 0 || find_mshr(o.line) >= 0 || busy == WBUFS || rg_mt_wb_claim;
   endfunction
 
   // Build a random op
@@ -536,7 +586,8 @@ module tb_tagpipe;
 
   // ---------------------------------------------------------------------------
   // Check a front op that commits
-  task automatic check_commit(input op_t o, input longint accepted);
+  task automatic check_commit(input op_t o, input longint accepted, input bit seen_flt,
+                              input bit seen_ovf);
     int set;
     longint tag;
     int hitw;
@@ -546,6 +597,7 @@ module tb_tagpipe;
     int cew;
     bit [WAYS-1:0] rsv;
     string who;
+    if (debug) $display("[%0d] commit qid %0d line %0h write %0d dut hit %0d fwd %0d merge %0d resp %0d alloc %0d noalloc %0d wthru %0d flt %0d/%0d dop %0d kind %0d way %0d", cycle, o.qid, o.line, o.write, dut.t4_hit, dut.t4_fwd, dut.t4_merge, dut.t4_resp, dut.t4_alloc, dut.t4_noalloc, dut.t4_wthru, seen_flt, seen_ovf, tp_dop_valid, tp_dop_kind, tp_dop_way);
     set  = o.line % SETS;
     tag  = o.line / SETS;
     rsv  = model_rsv(set);
@@ -573,11 +625,24 @@ module tb_tagpipe;
     check(tp_rp_upd_valid, {who, ": no state update"});
 
     // Expect the outcome from the model
-    if (hitw >= 0) begin
+    if (seen_flt || (seen_ovf && hitw < 0)) begin
+      n_flt_resp++;
+      exp_evt[o.part][`AKG_EVT_MISS]++;
+      check(tp_dop_valid && tp_dop_kind == `AKG_DOP_RESP && tp_dop_resp == `AKG_RESP_SLVERR &&
+                tp_dop_write == o.write && !tp_ms_alloc_valid && !tp_ms_merge_valid &&
+                !tp_wb_alloc_valid && !tp_rp_upd_promote && !tp_rp_upd_alloc,
+            {who, seen_flt ? ": expected SLVERR for a failed line" : ": expected SLVERR after overflow"});
+      if (state_err_at.exists(accepted + 3)) begin
+        exp_err.push_back(err_key(`AKG_ERR_STATE, set, 0));
+        n_state_err++;
+      end
+      return;
+    end else if (hitw >= 0) begin
       n_hit++;
       exp_evt[o.part][`AKG_EVT_HIT]++;
       check(tp_dop_valid && tp_dop_kind == (o.write ? `AKG_DOP_WRITE : `AKG_DOP_READ) &&
-                tp_dop_way == hitw && tp_dop_set == set && tp_dop_slot == o.slot,
+                tp_dop_way == hitw && tp_dop_set == set && tp_dop_slot == o.slot &&
+                tp_dop_tag == TAG_W'(tag) && (!o.write || tp_dop_dirty == mtag[set][hitw].dirty),
             {who, $sformatf(": expected hit in way %0d", hitw)});
       check(tp_rp_upd_promote && tp_rp_upd_way == hitw && !tp_rp_upd_alloc,
             {who, ": hit not promoted"});
@@ -620,7 +685,8 @@ module tb_tagpipe;
           exp_evt[o.part][`AKG_EVT_WBACK]++;
           check(tp_wb_alloc_valid && !tp_wb_alloc_wthru &&
                     tp_wb_alloc_line == mtag[set][v].tag * SETS + set && tp_dop_valid &&
-                    tp_dop_kind == `AKG_DOP_EVICT && tp_dop_way == v,
+                    tp_dop_kind == `AKG_DOP_EVICT && tp_dop_way == v &&
+                    tp_dop_tag == TAG_W'(mtag[set][v].tag),
                 {who, ": dirty victim not written back"});
         end else begin
           check(!tp_wb_alloc_valid && !tp_dop_valid, {who, ": clean victim written back"});
@@ -670,6 +736,11 @@ module tb_tagpipe;
       else mtag[set][ms[m].way] = '{default: 0};
     end
     if (ms[m].resp != 2'b00) n_fill_err++;
+    if (!ms[m].noalloc) begin
+      fill_set_q.push_back(set);
+      fill_cycle_q.push_back(cycle);
+      ms_way_at_fill.push_back(ms[m].way);
+    end
     if (state_err_at.exists(ms[m].granted_at + 3)) begin
       exp_err.push_back(err_key(`AKG_ERR_STATE, set, 0));
       n_state_err++;
@@ -680,6 +751,151 @@ module tb_tagpipe;
     freed_line.push_back(ms[m].line);
     freed_cycle.push_back(cycle);
   endtask
+
+  // Tell whether a fill committed in a set during the last three cycles
+  function automatic bit fill_in_window(input int set);
+    foreach (fill_cycle_q[i])
+      if (fill_set_q[i] == set && fill_cycle_q[i] >= cycle - 3 && fill_cycle_q[i] < cycle) return 1;
+    return 0;
+  endfunction
+
+  // Check a maintenance step at T4
+  task automatic check_step(input step_t st);
+    bit [WAYS-1:0] rsv;
+    bit [WAYS-1:0] qual;
+    bit [MSHRS-1:0] wait_ms;
+    int pick;
+    int count;
+    bit needs_wb;
+    string who;
+    who = $sformatf("step op %0d set %0d ways %h range %0d [%0h, %0h]", st.op, st.set, st.ways,
+                    st.range, st.lo, st.hi);
+    n_step++;
+    if (debug) $display("[%0d] %s", cycle, who);
+    rsv = model_rsv(st.set);
+    qual = '0;
+    pick = -1;
+    count = 0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      longint line;
+      line = mtag[st.set][w].tag * SETS + st.set;
+      if (mtag[st.set][w].valid && !mtag[st.set][w].ue && !rsv[w] && st.ways[w] &&
+          (!st.range || (line >= st.lo && line <= st.hi)) && (st.op != 1 || mtag[st.set][w].dirty)) begin
+        qual[w] = 1'b1;
+        pick = w;
+        count++;
+      end
+    end
+    wait_ms = '0;
+    for (int m = 0; m < MSHRS; m++)
+      if (ms[m].active && ms[m].line % SETS == st.set &&
+          (st.range ? (ms[m].line >= st.lo && ms[m].line <= st.hi) : (!ms[m].noalloc && st.ways[ms[m].way])))
+        wait_ms[m] = 1'b1;
+    if (wait_ms != 0) n_step_ms++;
+    check(tp_mt_done_ms == wait_ms, {who, $sformatf(": MSHR mask %h, expected %h", tp_mt_done_ms, wait_ms)});
+    needs_wb = pick >= 0 && mtag[st.set][pick].dirty && st.op != 2;
+    if (fill_in_window(st.set)) begin
+      n_step_wait++;
+      check(tp_mt_done_wait_wb && !tp_mt_done_acted && !tp_wb_alloc_valid && !tp_dop_valid,
+            {who, ": a fill in the set during the step must send it round again"});
+    end else if (pick < 0) begin
+      check(!tp_mt_done_acted && !tp_mt_done_wait_wb && !tp_mt_done_more && !tp_mt_done_wback &&
+                !tp_wb_alloc_valid && !tp_dop_valid, {who, ": acted with no qualifying way"});
+    end else if (needs_wb && !wb_free_valid) begin
+      n_step_wait++;
+      check(tp_mt_done_wait_wb && !tp_mt_done_acted && !tp_wb_alloc_valid && !tp_dop_valid,
+            {who, ": expected a wait for a write-back entry"});
+    end else begin
+      n_step_acted++;
+      if (count > 1) n_step_more++;
+      check(tp_mt_done_acted && !tp_mt_done_wait_wb && tp_mt_done_wback == needs_wb &&
+                tp_mt_done_more == (count > 1), {who, $sformatf(
+            ": report acted %0d wback %0d more %0d, expected way %0d of %0d", tp_mt_done_acted,
+            tp_mt_done_wback, tp_mt_done_more, pick, count)});
+      if (needs_wb) begin
+        n_step_wback++;
+        check(tp_wb_alloc_valid && !tp_wb_alloc_wthru &&
+                  tp_wb_alloc_line == mtag[st.set][pick].tag * SETS + st.set && tp_dop_valid &&
+                  tp_dop_kind == `AKG_DOP_EVICT && tp_dop_way == pick && tp_dop_set == st.set &&
+                  tp_dop_tag == TAG_W'(mtag[st.set][pick].tag) && tp_dop_wbuf == tp_wb_alloc_idx,
+              {who, ": dirty line not written back"});
+      end else begin
+        check(!tp_wb_alloc_valid && !tp_dop_valid, {who, ": clean line written back"});
+      end
+      if (st.op == 1) mtag[st.set][pick].dirty = 1'b0;
+      else mtag[st.set][pick] = '{default: 0};
+    end
+  endtask
+
+  // Check a retire at T4
+  task automatic check_retire(input retire_t rt);
+    bit [WAYS-1:0] rsv;
+    bit ok;
+    bit needs_wb;
+    string who;
+    who = $sformatf("retire set %0d way %0d tag %0h any %0d clean %0d", rt.set, rt.way, rt.tag,
+                    rt.any, rt.clean);
+    n_rt++;
+    if (debug) $display("[%0d] %s", cycle, who);
+    rsv = model_rsv(rt.set);
+    ok = mtag[rt.set][rt.way].valid && !mtag[rt.set][rt.way].ue && !rsv[rt.way] &&
+        (rt.any || mtag[rt.set][rt.way].tag == rt.tag);
+    foreach (fill_cycle_q[i])
+      if (fill_set_q[i] == rt.set && fill_cycle_q[i] >= cycle - 3 && fill_cycle_q[i] < cycle &&
+          ms_way_at_fill[i] == rt.way)
+        ok = 0;
+    needs_wb = ok && mtag[rt.set][rt.way].dirty && !rt.clean;
+    if (!ok) begin
+      check(!tp_rt_done_retry && !tp_wb_alloc_valid && !tp_dop_valid, {who, ": acted on another line"});
+    end else if (needs_wb && !wb_free_valid) begin
+      n_rt_retry++;
+      check(tp_rt_done_retry && !tp_wb_alloc_valid && !tp_dop_valid, {who, ": expected a retry"});
+    end else begin
+      n_rt_acted++;
+      check(!tp_rt_done_retry, {who, ": retried with a free entry"});
+      if (needs_wb) begin
+        n_rt_wback++;
+        check(tp_wb_alloc_valid && !tp_wb_alloc_wthru &&
+                  tp_wb_alloc_line == mtag[rt.set][rt.way].tag * SETS + rt.set && tp_dop_valid &&
+                  tp_dop_kind == `AKG_DOP_EVICT && tp_dop_way == rt.way &&
+                  tp_dop_tag == TAG_W'(mtag[rt.set][rt.way].tag), {who, ": dirty line not written back"});
+      end else begin
+        check(!tp_wb_alloc_valid && !tp_dop_valid, {who, ": written back without need"});
+      end
+      mtag[rt.set][rt.way] = '{default: 0};
+    end
+  endtask
+
+  // Build a random step
+  function automatic step_t new_step();
+    step_t st;
+    int kind;
+    st.op = $urandom_range(1, 3);
+    st.set = $urandom_range(SETS_USED - 1);
+    kind = $urandom_range(2);
+    st.ways = ($urandom_range(1) == 0) ? '1 : WAYS'($urandom());
+    st.range = kind != 0;
+    if (kind == 1) begin
+      st.lo = longint'($urandom_range(TAGS_USED - 1)) * SETS + st.set;
+      st.hi = st.lo;
+      st.ways = '1;
+    end else begin
+      st.lo = longint'($urandom_range(TAGS_USED - 1)) * SETS + $urandom_range(SETS - 1);
+      st.hi = st.lo + $urandom_range(8 * SETS);
+    end
+    return st;
+  endfunction
+
+  // Build a random retire, mostly of a line the model holds
+  function automatic retire_t new_retire();
+    retire_t rt;
+    rt.set = $urandom_range(SETS_USED - 1);
+    rt.way = $urandom_range(WAYS - 1);
+    rt.tag = ($urandom_range(3) != 0) ? mtag[rt.set][rt.way].tag : $urandom_range(TAGS_USED - 1);
+    rt.any = $urandom_range(4) == 0;
+    rt.clean = $urandom_range(2) == 0;
+    return rt;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // One clock of the stubs, the front and the model
@@ -710,8 +926,71 @@ module tb_tagpipe;
       cam_rsv = model_rsv(tp_t1_line % SETS);
 
       // Bubble rules
-      if (cycle <= no_grant_until && (tp_op_ready || tp_fill_grant))
+      if (cycle <= no_grant_until && (tp_op_ready || tp_fill_grant || tp_mt_ready || tp_rt_ready))
         fail("T0 granted in a cycle owed as a bubble");
+
+      // Note what the failed-line table shows ops at T1 and T3
+      foreach (inflight[i]) begin
+        if (inflight[i].accepted == cycle - 1) begin
+          for (int e = 0; e < 4; e++)
+            if (flt_valid[e] && flt_line[e] == inflight[i].op.line) inflight[i].flt_hit = 1'b1;
+          if (wb_fail_valid && wb_fail_line == inflight[i].op.line) inflight[i].flt_hit = 1'b1;
+        end
+        if (inflight[i].accepted == cycle - 3) inflight[i].flt_ovf = flt_ovf;
+      end
+
+      // Compare the exported table, then apply clears and inserts
+      for (int e = 0; e < 4; e++)
+        check(tp_flt_valid[e] == flt_valid[e] &&
+                  (!flt_valid[e] || tp_flt_line[e*`AKG_LINE_W+:`AKG_LINE_W] == flt_line[e]),
+              $sformatf("failed-line entry %0d differs from the model", e));
+      check(tp_flt_ovf == flt_ovf && (!flt_ovf || tp_flt_drop_line == flt_drop),
+            "failed-line overflow differs from the model");
+      begin
+        bit [3:0] free;
+        bit kept;
+        kept = flt_ovf && !rg_flt_ovf_clear;
+        flt_valid = flt_valid & ~rg_flt_clear;
+        free = ~flt_valid;
+        if (rg_flt_ovf_clear) flt_ovf = 0;
+        if (wb_fail_valid) begin
+          if (free == 0) begin
+            n_flt_drop++;
+            exp_flt_err.push_back(wb_fail_line);
+            if (!kept) flt_drop = wb_fail_line;
+            flt_ovf = 1;
+          end else begin
+            int lowest;
+            lowest = -1;
+            for (int e = 3; e >= 0; e--) if (free[e]) lowest = e;
+            flt_valid[lowest] = 1'b1;
+            flt_line[lowest]  = wb_fail_line;
+          end
+        end
+      end
+      if (tp_flt_err_valid) begin
+        if (exp_flt_err.size() == 0) fail("unexpected FLT_OVF event");
+        else
+          check(tp_flt_err_code == `AKG_ERR_FLT_OVF && tp_flt_err_addr == {exp_flt_err.pop_front(), 6'd0},
+                "FLT_OVF event carries the wrong line");
+      end
+
+      // Check system ops at T4
+      while (fill_cycle_q.size() > 0 && fill_cycle_q[0] + 4 < cycle) begin
+        void'(fill_set_q.pop_front());
+        void'(fill_cycle_q.pop_front());
+        void'(ms_way_at_fill.pop_front());
+      end
+      if (tp_mt_done_valid) begin
+        check(step_busy, "step report without a step");
+        check_step(step_offer);
+        step_busy = 0;
+      end
+      if (tp_rt_done_valid) begin
+        check(rt_busy, "retire report without a retire");
+        check_retire(rt_offer);
+        rt_busy = 0;
+      end
 
       // Fill grant: the tag is written now with the dirty bit of older writes
       if (tp_fill_grant) begin
@@ -729,7 +1008,7 @@ module tb_tagpipe;
       // Accept the offered op
       if (tp_op_ready) begin
         check(fe_op_valid, "ready without an offer");
-        inflight.push_back('{oq[issue_idx], cycle});
+        inflight.push_back('{oq[issue_idx], cycle, 0, 0});
         issue_idx++;
       end
 
@@ -758,7 +1037,7 @@ module tb_tagpipe;
           inflight.delete();
           issue_idx = 0;
         end else begin
-          check_commit(oq[0], inflight[0].accepted);
+          check_commit(oq[0], inflight[0].accepted, inflight[0].flt_hit, inflight[0].flt_ovf);
           qid_busy[oq[0].qid] = 1'b0;
           void'(oq.pop_front());
           void'(inflight.pop_front());
@@ -871,6 +1150,32 @@ module tb_tagpipe;
         ms_ntgt_vec[m*3+:3] <= 3'(ms[m].ntgt);
       end
 
+      // Offer maintenance steps and retires
+      if (tp_mt_ready) rg_mt_valid <= 1'b0;
+      if (tp_rt_ready) dt_rt_valid <= 1'b0;
+      if (!step_busy && !stop_issue && $urandom_range(99) < sys_pct) begin
+        step_offer = new_step();
+        step_busy = 1;
+        rg_mt_valid <= 1'b1;
+        rg_mt_op    <= step_offer.op[1:0];
+        rg_mt_set   <= step_offer.set[SET_W-1:0];
+        rg_mt_ways  <= step_offer.ways;
+        rg_mt_range <= step_offer.range;
+        rg_mt_lo    <= step_offer.lo;
+        rg_mt_hi    <= step_offer.hi;
+      end
+      if (!rt_busy && !stop_issue && $urandom_range(99) < sys_pct) begin
+        rt_offer = new_retire();
+        rt_busy = 1;
+        dt_rt_valid <= 1'b1;
+        dt_rt_set   <= rt_offer.set[SET_W-1:0];
+        dt_rt_way   <= rt_offer.way[WAY_W-1:0];
+        dt_rt_tag   <= TAG_W'(rt_offer.tag);
+        dt_rt_any   <= rt_offer.any;
+        dt_rt_clean <= rt_offer.clean;
+      end
+      if ($urandom_range(99) < 5) rg_mt_wb_claim <= $urandom_range(99) < claim_pct;
+
       // Data hold requests and state errors at T3
       dt_hold_req <= ($urandom_range(99) < hold_pct);
       begin
@@ -971,7 +1276,7 @@ module tb_tagpipe;
   task automatic drain();
     stop_issue = 1;
     while (oq.size() != 0 || ms[0].active || ms[1].active || ms[2].active || ms[3].active ||
-           wb[0].active || wb[1].active)
+           wb[0].active || wb[1].active || step_busy || rt_busy)
       @(posedge clk);
     repeat (8) @(posedge clk);
     stop_issue = 0;
@@ -1007,6 +1312,37 @@ module tb_tagpipe;
     repeat (3) @(posedge clk);
   endtask
 
+  // Pulse one failed write-back
+  task automatic flt_insert(input longint line);
+    wb_fail_valid <= 1'b1;
+    wb_fail_line  <= line;
+    @(posedge clk);
+    wb_fail_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Offer one op and insert its line while the op is at T1
+  task automatic directed_insert_at_t1(input bit write, input longint line);
+    op_t o;
+    int target;
+    o = new_op(free_qid());
+    o.write = write;
+    o.line = line;
+    o.kill = 0;
+    o.stash = 0;
+    o.apart = o.part;
+    qid_busy[o.qid] = 1'b1;
+    oq.push_back(o);
+    target = n_commit + 1;
+    do @(posedge clk); while (!(tp_op_ready && fe_op_line == line));
+    wb_fail_valid <= 1'b1;
+    wb_fail_line  <= line;
+    @(posedge clk);
+    wb_fail_valid <= 1'b0;
+    while (n_commit < target) @(posedge clk);
+    repeat (3) @(posedge clk);
+  endtask
+
   // Compare error events
   task automatic compare_errors(input string when);
     check(exp_err.size() == got_err.size(), $sformatf(
@@ -1022,6 +1358,7 @@ module tb_tagpipe;
 
   // ---------------------------------------------------------------------------
   initial begin
+    debug = $test$plusargs("DEBUG");
     rp_init_done = 1'b0;
     rg_gmask = '1;
     for (int m = 0; m < MSHRS; m++) ms[m] = '{default: 0};
@@ -1120,11 +1457,101 @@ module tb_tagpipe;
 
     // Partition 1 owns no group, so its misses allocate nothing
     $display("[%0d] phase 4: no group for partition 1", cycle);
+    drain();
     rg_gmask[GROUPS+:GROUPS] = '0;
     run_ops(1500);
     drain();
     rg_gmask = '1;
     compare_tags("after phase 4");
+
+    // Failed lines, one op at a time
+    $display("[%0d] phase 5: failed-line table", cycle);
+    single_mode = 1;
+    kill_pct = 0;
+    hold_pct = 0;
+    fill_err_pct = 0;
+    stop_issue = 1;
+    begin
+      int s;
+      int w;
+      longint hit_line;
+      longint miss_line;
+      int resp_before;
+      s = 2;
+      w = find_valid(s, -1);
+      hit_line = (w >= 0) ? mtag[s][w].tag * SETS + s : longint'(5) * SETS + s;
+      miss_line = longint'(TAGS_USED + 5) * SETS + s;
+      resp_before = n_flt_resp;
+      flt_insert(hit_line);
+      directed(0, hit_line);
+      flt_insert(miss_line);
+      directed(1, miss_line);
+      check(n_flt_resp == resp_before + 2, "ops on failed lines were not answered SLVERR");
+      directed_insert_at_t1(0, miss_line + SETS);
+      check(n_flt_resp == resp_before + 3, "a line inserted while its op was at T1 was missed");
+      directed(1, miss_line + 2 * SETS);
+      check(n_flt_resp == resp_before + 3, "an op on a line outside the table was answered SLVERR");
+
+      // Fill the table and drop two lines
+      flt_insert(miss_line + 3 * SETS);
+      flt_insert(miss_line + 4 * SETS);
+      flt_insert(miss_line + 5 * SETS);
+      check(n_flt_drop == 2, "lines dropped before the table was full");
+      directed(0, miss_line + 6 * SETS);
+      check(n_flt_resp == resp_before + 4, "a miss after overflow was not answered SLVERR");
+      w = find_valid(s, (w >= 0) ? w : -1);
+      if (w >= 0 && mtag[s][w].tag * SETS + s != hit_line) begin
+        directed(0, mtag[s][w].tag * SETS + s);
+        check(n_flt_resp == resp_before + 4, "a hit after overflow was answered SLVERR");
+      end
+
+      // Clear one entry and the flag, then insert again
+      rg_flt_clear <= 4'b0001;
+      rg_flt_ovf_clear <= 1'b1;
+      @(posedge clk);
+      rg_flt_clear <= 4'b0000;
+      rg_flt_ovf_clear <= 1'b0;
+      @(posedge clk);
+      directed(0, hit_line);
+      check(n_flt_resp == resp_before + 4, "a cleared line was still answered SLVERR");
+      flt_insert(miss_line + 7 * SETS);
+      rg_flt_clear <= 4'b1111;
+      wb_fail_valid <= 1'b1;
+      wb_fail_line <= miss_line + 8 * SETS;
+      @(posedge clk);
+      rg_flt_clear <= 4'b0000;
+      wb_fail_valid <= 1'b0;
+      repeat (2) @(posedge clk);
+      check(flt_valid == 4'b0001, "an insert beside a clear of every entry");
+      rg_flt_clear <= 4'b1111;
+      @(posedge clk);
+      rg_flt_clear <= 4'b0000;
+      repeat (2) @(posedge clk);
+      check(exp_flt_err.size() == 0, "FLT_OVF events missing");
+    end
+    drain();
+    compare_tags("after phase 5");
+
+    // System ops beside pipelined traffic
+    $display("[%0d] phase 6: maintenance steps and retires under traffic", cycle);
+    single_mode = 0;
+    stop_issue = 0;
+    hold_pct = 5;
+    fill_err_pct = 4;
+    sys_pct = 25;
+    claim_pct = 20;
+    run_ops(3000);
+    sys_pct = 0;
+    claim_pct = 0;
+    rg_mt_wb_claim <= 1'b0;
+    drain();
+    compare_tags("after phase 6");
+    $display("steps %0d: acted %0d write-back %0d more %0d wait %0d mask %0d; retires %0d: acted %0d write-back %0d retry %0d",
+             n_step, n_step_acted, n_step_wback, n_step_more, n_step_wait, n_step_ms, n_rt,
+             n_rt_acted, n_rt_wback, n_rt_retry);
+    check(n_step_acted > 20 && n_step_wback > 5 && n_step_more > 5 && n_step_wait > 0 &&
+              n_step_ms > 0 && n_rt_acted > 20 && n_rt_wback > 5 && n_rt_retry > 0,
+          "system ops did not reach every outcome");
 
     // Event counts
     for (int p = 0; p < PARTS; p++)
