@@ -94,8 +94,13 @@ D2      c+6     data SECDED correction; ``ms_dt_fill_*`` for a fill committed at
 D3      c+7     ``dt_ret_*`` for a read hit committed at D0
 ======  ======  ============================================================================
 
-T0 grants, in priority order, a fill op, then a front op. T0 is left empty (a bubble) in a cycle
-in which an op at T4 writes a tag, in the cycle after a write hit commits, for k-1 cycles after a
+T0 grants, in priority order, a fill op, then a system op (a retire before a maintenance step) or
+a front op. A system op goes first when no front op is offered, or when front ops have won the
+last three arbitrations in which it waited, so it is granted at least once in every four such
+cycles. A system op is not granted while another is in T1 to T3, because one set of operands is
+held for it. T0 is left empty (a bubble) in a cycle
+in which an op at T4 writes a tag or a system op at T4 may write one, in the cycle after a write
+hit commits, for k-1 cycles after a
 fill with k targets commits, and once for each pulse of ``dt_hold_req``. A bubble reaches akg_data
 four cycles later as a cycle with no data op, in which both banks, the WDB read port and the return
 port are free for queued work. A bubble grants
@@ -144,7 +149,7 @@ FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, appl
              With an error response, write nothing and return the response to every target.
 RESP         Return ``tp_dop_resp`` to the slot without touching the array (read or write by
              ``tp_dop_write``).
-RETIRE       Reserved for retire ops.
+RETIRE       Reserved. A retire that writes a line back issues EVICT.
 ===========  =========================================================================================
 
 akg_data lands writes to a row in commit order. A read of a row that has a write pending returns
@@ -190,10 +195,38 @@ T3 or has committed in the last two cycles, so the front never waits for an unpa
 already passed. An MSHR accepts a merge at T4 in the same cycle as its fill grant, and the fill
 counts it.
 
-Counter events go to the requester's partition. Hits and misses are sent one cycle after T4, and
-evictions and write-backs are sent in cycles without a hit or miss event. A merge, a forward, a
-write-through and an SLVERR answer count as misses. Error events for tags and state carry the set
-in ``err_addr[6 +: SET_W]`` and the way above it, in ``err_addr[6 + SET_W +: WAY_W]``.
+The failed-line table is compared with the line at T1, beside the write-back CAM, and a line
+inserted in that cycle is counted. The overflow flag is read at T3.
+
+Counter events go to the requester's partition. One bundle (``tp_evt_*``) is sent one cycle after
+a front op commits, with the hit, eviction and write-back flags of that op. A merge, a forward, a
+write-through and an SLVERR answer count as misses. Tag errors, state errors and failed-line
+overflows leave one cycle after T4 on three sources of their own, at most one event each per
+cycle, so none is held or dropped. Error events for tags and state carry the set in
+``err_addr[6 +: SET_W]`` and the way above it, in ``err_addr[6 + SET_W +: WAY_W]``.
+
+System ops
+----------
+
+A maintenance step or a retire enters T0 with its set and reads every way. Its operands are held
+from the grant. At T3 the ways are qualified from the corrected entries with the same-set bypass
+of older commits applied, and a range step compares each way's line with its bounds there. The
+reserved ways a system op sees count only victims of older ops that commit, because a front
+replay at T4 does not cancel the system op. At T4 the lowest qualifying way is picked, its tag
+is written, and a dirty line that leaves takes the free write-back entry with an EVICT data op.
+
+A system op never replays. A front op at T3 in the set of a system op at T4 that may write a tag
+replays instead of bypassing, because the write depends on ``wb_free_valid`` in that same cycle.
+The commits one and two cycles older reach the bypass with their tag writes (clean, invalidate,
+or invalidate after a write-back), and a front op whose tag matches a way that a system op
+evicted there replays until the write-back CAM shows the entry. A step whose set saw a fill
+commit while the step was in T1 to T3 reports ``tp_mt_done_wait_wb`` and does nothing, because
+the filled way was reserved when the step looked at it.
+
+The tag pipe keeps a copy of the active MSHR entries (line, reserved way, non-allocating flag)
+from its own allocations and fill commits. Every cycle it marks the entries that the held step
+covers, so ``tp_mt_done_ms`` includes an allocation made one cycle before the step's T4 and
+leaves out an entry whose fill has just committed.
 
 Unit interface
 --------------
@@ -429,6 +462,10 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_noalloc       | 1            | tagpipe | data        | Fill of a non-allocating entry                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_tag           | TAG_W        | tagpipe | data        | Tag of the line a READ, WRITE or EVICT acts on                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_dirty         | 1            | tagpipe | data        | The line was dirty before this WRITE                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_hold_req          | 1            | data    | tagpipe     | Request one T0 bubble (pulse per bubble)                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_init_done         | 1            | data    | top         | Data initialization walk finished                                                        |
@@ -461,17 +498,33 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | rg_gmask             | PARTS*GROUPS | regs    | tagpipe     | Group mask of each partition, partition p in bits [p*GROUPS +: GROUPS]                   |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_evt_valid         | 1            | tagpipe | regs        | Counter event                                                                            |
+| tp_evt_valid         | 1            | tagpipe | regs        | A front op committed, one cycle after its T4                                             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_evt_kind          | EVT_W        | tagpipe | regs        | Event kind                                                                               |
+| tp_evt_part          | PART_W       | tagpipe | regs        | Requester partition                                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_evt_part          | PART_W       | tagpipe | regs        | Partition charged                                                                        |
+| tp_evt_hit           | 1            | tagpipe | regs        | HIT (else MISS)                                                                          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_err_valid         | 1            | tagpipe | regs        | Error event                                                                              |
+| tp_evt_evict         | 1            | tagpipe | regs        | The allocation evicted a valid line                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_err_code          | ERR_W        | tagpipe | regs        | Error class                                                                              |
+| tp_evt_wback         | 1            | tagpipe | regs        | That line was dirty                                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_err_addr          | ADDR_W       | tagpipe | regs        | Address, or set and way                                                                  |
+| tp_tag_err_valid     | 1            | tagpipe | regs        | Error event (TAG_CE or TAG_UE), one cycle after T4 or the drop                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_tag_err_code      | ERR_W        | tagpipe | regs        | Error class                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_tag_err_addr      | ADDR_W       | tagpipe | regs        | Set and way                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_state_err_valid   | 1            | tagpipe | regs        | Error event (STATE), one cycle after T4 or the drop                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_state_err_code    | ERR_W        | tagpipe | regs        | Error class                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_state_err_addr    | ADDR_W       | tagpipe | regs        | Set                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_flt_err_valid     | 1            | tagpipe | regs        | Error event (FLT_OVF), one cycle after T4 or the drop                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_flt_err_code      | ERR_W        | tagpipe | regs        | Error class                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_flt_err_addr      | ADDR_W       | tagpipe | regs        | Dropped line's byte address                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_err_valid         | 1            | data    | regs        | Error event                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -484,4 +537,68 @@ Unit interface
 | wb_err_code          | ERR_W        | wbuf    | regs        | Error class                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_err_addr          | ADDR_W       | wbuf    | regs        | Address                                                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_valid          | 1            | regs    | tagpipe     | A maintenance step is offered, held until tp_mt_ready                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_op             | 2            | regs    | tagpipe     | 1 clean, 2 invalidate, 3 clean and invalidate                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_set            | SET_W        | regs    | tagpipe     | Set to look up                                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_ways           | WAYS         | regs    | tagpipe     | Ways the step may act on                                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_range          | 1            | regs    | tagpipe     | Act only on lines in [rg_mt_lo, rg_mt_hi]                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_lo             | LINE_W       | regs    | tagpipe     | Lowest line address of the range                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_hi             | LINE_W       | regs    | tagpipe     | Highest line address of the range                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_mt_wb_claim       | 1            | regs    | tagpipe     | A step waits for a write-back entry; front ops needing one replay                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_ready          | 1            | tagpipe | regs        | The step enters T0 this cycle                                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_valid     | 1            | tagpipe | regs        | The step is at T4, four cycles after tp_mt_ready                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_acted     | 1            | tagpipe | regs        | It wrote the tag of one way                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_wback     | 1            | tagpipe | regs        | That way's dirty line was written back (EVICT issued)                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_more      | 1            | tagpipe | regs        | Another way of the set still qualifies                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_wait_wb   | 1            | tagpipe | regs        | Nothing done; issue the step again                                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_ms        | MSHRS        | tagpipe | regs        | Active MSHR entries the step covers, at T4                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_valid          | 1            | data    | tagpipe     | A retire is offered, held until tp_rt_ready                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_set            | SET_W        | data    | tagpipe     | Set                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_way            | WAY_W        | data    | tagpipe     | Way                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_tag            | TAG_W        | data    | tagpipe     | Tag the retire was raised for                                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_any            | 1            | data    | tagpipe     | Act on whatever line the way holds (scrubber)                                            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_clean          | 1            | data    | tagpipe     | Live, sampled at T4: the line may be dropped without a write-back                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_ready          | 1            | tagpipe | data        | The retire enters T0 this cycle                                                          |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4, four cycles after tp_rt_ready                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free; nothing done, offer it again                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fail_valid        | 1            | wbuf    | tagpipe     | An eviction's second write-back failed; its entry frees now                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fail_line         | LINE_W       | wbuf    | tagpipe     | Its line                                                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_flt_clear         | 4            | regs    | tagpipe     | Clear failed-line entry i (pulse per bit)                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rg_flt_ovf_clear     | 1            | regs    | tagpipe     | Clear the overflow flag and the dropped line (pulse)                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_flt_valid         | 4            | tagpipe | regs        | Failed-line entry i is valid                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_flt_line          | 4*LINE_W     | tagpipe | regs        | Line of entry i in bits [i*LINE_W +: LINE_W]                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_flt_ovf           | 1            | tagpipe | regs        | A line was dropped while the table was full                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_flt_drop_line     | LINE_W       | tagpipe | regs        | First line dropped since the flag was clear                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

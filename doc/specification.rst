@@ -85,8 +85,8 @@ The tag pipe takes one operation per cycle and commits operations in the order t
 ======  ========================================================================================
 stage   work
 ======  ========================================================================================
-T0      arbitration (a fill first, then a front operation); tag and state RAM addresses; the
-        fill's tag write
+T0      arbitration (a fill first, then a system operation or a front operation); tag and state
+        RAM addresses; the fill's tag write
 T1      RAM access; the line address goes to the MSHR and write-back CAMs
 T2      tag SECDED correction and copy selection; CAM results; state parity and permutation check
 T3      way compare; pending-way mask; hazards against older commits; victim choice
@@ -285,11 +285,21 @@ Failed lines
 ~~~~~~~~~~~~
 
 A line whose write-back fails twice enters a four-entry failed-line table, and every operation on
-a line in the table is answered SLVERR until software clears the entry. When the table is full,
-the error log keeps the first dropped line's address and counts the others, and an overflow flag
-is set. While that flag is set, every operation that misses is answered SLVERR and allocates
-nothing, in every partition, until software clears the flag, because a dropped line's stale copy
-in memory would otherwise be returned with OKAY.
+a line in the table is answered SLVERR until software clears the entry. The line takes the lowest
+free entry. An operation answered this way changes nothing: it touches no tag, replacement state,
+MSHR or write-back entry, and it repairs no tag. When the table is full, the line is dropped, the
+overflow flag is set and an FLT_OVF event carries the dropped line's address. The first line
+dropped while the flag was clear is kept until the flag is cleared. While that flag is set, every
+operation that does not hit is answered SLVERR and allocates nothing, in every partition, until
+software clears the flag, because a dropped line's stale copy in memory would otherwise be
+returned with OKAY. A merge, a forward and a write-through do not hit, so they are answered SLVERR
+too.
+
+The tag pipe compares an operation's line with the table at T1, in the same cycle as the
+write-back buffer's CAM, and counts a line that enters the table in that cycle. The write-back
+entry that held the line frees in that same cycle, so an operation always finds the line in one
+of the two. The overflow flag is read at T3. A clear and an insertion in the same cycle are
+applied in that order, so the new line can take an entry that is being cleared.
 
 Retired lines
 ~~~~~~~~~~~~~
@@ -320,6 +330,55 @@ way; it records those MSHRs at its first wait and waits only for them, so misses
 arriving in the set cannot starve it. A command completes when every step has committed and
 every write-back entry occupied at the last step's commit has had its B response. Steps get at
 least one T0 slot in four while front operations also wait.
+
+System operations
+~~~~~~~~~~~~~~~~~
+
+Maintenance steps from akg_regs and retires from akg_data are system operations. T0 grants a fill
+first, then a system operation or a front operation, and a retire goes before a step. A system
+operation goes first when no front operation waits, and also after front operations have won
+three arbitrations in which it waited, so it is granted at least once in every four cycles in
+which both wait. One system operation is between T1 and T3 at a time.
+
+A system operation looks its set up like a front operation and acts at T4. It never replays and
+is never cancelled by a front replay. Younger front operations see its tag write and its
+write-back allocation as they see those of a front operation, through the same-set bypass or by
+a replay. Like every tag write, the system operation's write leaves T0 empty in its cycle, and it
+never touches a reserved way. A line that a system operation writes back takes a write-back entry
+as an eviction and is read by an EVICT data operation.
+
+A way qualifies for a step when it is valid, not reserved, in the step's way mask, within the
+step's line range for a range step, and dirty for a clean. A step acts on the lowest qualifying
+way and reports whether another way still qualifies.
+
+=====================================  =========================================================
+case at T4                             step action
+=====================================  =========================================================
+no way qualifies                       nothing
+clean                                  the line is written back and its tag is written clean
+invalidate                             the tag is written invalid, dirty data is discarded
+clean and invalidate                   a dirty line is written back, the tag is written invalid
+write-back needed, no entry free       nothing, the step asks to be issued again
+a fill in the set during T1 to T3      nothing, the step asks to be issued again, because the
+                                       filled way was reserved when the step looked at it
+=====================================  =========================================================
+
+Each step also reports the MSHR entries it must wait for. For a range step these are the active
+entries whose line lies in the range and in the step's set. For a step by set they are the active
+allocating entries that have reserved a way of the set that is in the step's way mask. While
+akg_regs claims a write-back entry for a waiting step, a front operation that needs one replays,
+so the step takes the next entry that frees.
+
+=====================================  =========================================================
+case at T4                             retire action
+=====================================  =========================================================
+way reserved, invalid or other tag     nothing (a retire from the scrubber ignores the tag)
+clean line                             tag written invalid
+dirty line, flagged clean by akg_data  tag written invalid, no write-back
+other dirty line, entry free           written back (poisoned if the read is uncorrectable),
+                                       tag written invalid
+other dirty line, no entry free        nothing, akg_data offers the retire again
+=====================================  =========================================================
 
 Reset and initialization
 ------------------------
