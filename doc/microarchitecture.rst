@@ -99,8 +99,8 @@ a front op. A system op goes first when no front op is offered, or when front op
 last three arbitrations in which it waited, so it is granted at least once in every four such
 cycles. A system op is not granted while another is in T1 to T3, because one set of operands is
 held for it. T0 is left empty (a bubble) in a cycle
-in which an op at T4 writes a tag or a system op at T4 may write one, in the cycle after a write
-hit commits, for k-1 cycles after a
+in which an op at T4 writes a tag or a system op is at T4, in the cycle after a write hit
+commits, for k-1 cycles after a
 fill with k targets commits, and once for each pulse of ``dt_hold_req``. A bubble reaches akg_data
 four cycles later as a cycle with no data op, in which both banks, the WDB read port and the return
 port are free for queued work. A bubble grants
@@ -208,25 +208,27 @@ cycle, so none is held or dropped. Error events for tags and state carry the set
 System ops
 ----------
 
-A maintenance step or a retire enters T0 with its set and reads every way. Its operands are held
-from the grant. At T3 the ways are qualified from the corrected entries with the same-set bypass
-of older commits applied, and a range step compares each way's line with its bounds there. The
-reserved ways a system op sees count only victims of older ops that commit, because a front
-replay at T4 does not cancel the system op. At T4 the lowest qualifying way is picked, its tag
-is written, and a dirty line that leaves takes the free write-back entry with an EVICT data op.
+A maintenance step or a retire enters T0 with its set and reads every way. Its operands are
+loaded while it waits and no op of its kind is in T1 to T4, so the late grant does not gate
+them. At T3 the ways are qualified from the corrected entries with the same-set bypass of older
+commits applied. A range step compares the tag of both corrected copies of each way with its
+bounds there and picks the copy last, and the set part of each bound is settled when the
+operands are loaded. The reserved ways a system op sees count only victims of older ops that
+commit, because a front replay at T4 does not cancel the system op. At T4 the lowest qualifying
+way is picked, its tag is written, and a dirty line that leaves takes the free write-back entry
+with an EVICT data op. T0 is left empty whenever a system op is at T4, whether it writes or not.
 
-A system op never replays. A front op at T3 in the set of a system op at T4 that may write a tag
-replays instead of bypassing, because the write depends on ``wb_free_valid`` in that same cycle.
-The commits one and two cycles older reach the bypass with their tag writes (clean, invalidate,
-or invalidate after a write-back), and a front op whose tag matches a way that a system op
-evicted there replays until the write-back CAM shows the entry. A step whose set saw a fill
-commit while the step was in T1 to T3 reports ``tp_mt_done_wait_wb`` and does nothing, because
-the filled way was reserved when the step looked at it.
+A system op never replays. A front op at T3 replays when a system op in its set is at T4 or
+wrote a tag one or two cycles earlier, so system writes never enter the bypass of front
+lookups. A step whose set saw a fill commit while the step was in T1 to T3 reports
+``tp_mt_done_wait_wb`` and does nothing, because the filled way was reserved when the step
+looked at it.
 
 The tag pipe keeps a copy of the active MSHR entries (line, reserved way, non-allocating flag)
-from its own allocations and fill commits. Every cycle it marks the entries that the held step
-covers, so ``tp_mt_done_ms`` includes an allocation made one cycle before the step's T4 and
-leaves out an entry whose fill has just committed.
+from its own allocations and fill commits. Every entry is compared with the held step in a
+registered stage, and the result is updated with each cycle's allocation and fill, so
+``tp_mt_done_ms`` includes an allocation made one cycle before the step's T4 and leaves out an
+entry whose fill has just committed.
 
 Unit interface
 --------------

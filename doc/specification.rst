@@ -341,10 +341,10 @@ three arbitrations in which it waited, so it is granted at least once in every f
 which both wait. One system operation is between T1 and T3 at a time.
 
 A system operation looks its set up like a front operation and acts at T4. It never replays and
-is never cancelled by a front replay. Younger front operations see its tag write and its
-write-back allocation as they see those of a front operation, through the same-set bypass or by
-a replay. Like every tag write, the system operation's write leaves T0 empty in its cycle, and it
-never touches a reserved way. A line that a system operation writes back takes a write-back entry
+is never cancelled by a front replay. A younger front operation in the same set replays until the
+system operation's tag write has reached the tag RAM, and one that forwards from a write-back
+entry replays if the system operation took that entry. T0 stays empty while a system operation
+is at T4, and its tag write never touches a reserved way. A line that a system operation writes back takes a write-back entry
 as an eviction and is read by an EVICT data operation.
 
 A way qualifies for a step when it is valid, not reserved, in the step's way mask, within the

@@ -166,7 +166,7 @@ module akg_tagpipe #(
   localparam LINE_W = `AKG_LINE_W;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
-  // Op payload fields carried from T0 to T4
+  // Op fields from T0 to T4
   localparam P_QID = 0;
   localparam P_WRITE = P_QID + `AKG_QID_W;
   localparam P_PART = P_WRITE + 1;
@@ -244,6 +244,9 @@ module akg_tagpipe #(
   wire t2_flt_hit;
   reg t3_flt_hit;
   wire [WAYS*ENTRY_W-1:0] t3_entry;
+  wire [WAYS*ENTRY_W-1:0] t3_copy0;
+  wire [WAYS*ENTRY_W-1:0] t3_copy1;
+  wire [WAYS-1:0] t3_copy0_taken;
   wire [WAYS-1:0] t3_ce;
   wire [WAYS-1:0] t3_ue;
 
@@ -273,8 +276,6 @@ module akg_tagpipe #(
   wire [RECS*WAY_W-1:0] rec_dirty_way;
   wire [RECS-1:0] rec_fix_valid;
   wire [RECS-1:0] rec_fix_inval;
-  wire [RECS-1:0] rec_fix_clean;
-  wire [RECS-1:0] rec_fix_evict;
   wire [RECS*WAY_W-1:0] rec_fix_way;
   wire [RECS-1:0] rec_wb_valid;
   wire [RECS*WBUF_W-1:0] rec_wb_idx;
@@ -354,21 +355,15 @@ module akg_tagpipe #(
   reg [1:0] fill_done_reg;
 
   // System op at T4
-  wire [SET_W-1:0] step_set;
-  wire [WAYS-1:0] step_ways;
-  wire step_range;
-  wire [LINE_W-1:0] step_lo;
-  wire [LINE_W-1:0] step_hi;
   wire sys_may_write;
   wire sys_may_wback;
   wire sys_tag_write;
   wire [WAY_W-1:0] sys_tag_way;
-  wire sys_tag_inval;
-  wire sys_tag_clean;
   wire [ENTRY_W-1:0] sys_tag_entry;
   wire sys_wback;
   wire [TAG_W-1:0] sys_wback_tag;
   wire [MSHRS-1:0] step_wait_mask;
+  wire step_busy;
   wire flt_drop_valid;
   wire [`AKG_ADDR_W-1:0] flt_drop_addr;
 
@@ -381,10 +376,9 @@ module akg_tagpipe #(
   reg [WAY_W-1:0] h1_dirty_way;
   reg h1_fix_valid;
   reg h1_fix_inval;
-  reg h1_fix_clean;
-  reg h1_fix_evict;
   reg [WAY_W-1:0] h1_fix_way;
   reg h1_fill;
+  reg h1_sys_write;
   reg h1_wb_valid;
   reg [WBUF_W-1:0] h1_wb_idx;
   reg h2_line_hazard;
@@ -392,10 +386,9 @@ module akg_tagpipe #(
   reg [WAY_W-1:0] h2_dirty_way;
   reg h2_fix_valid;
   reg h2_fix_inval;
-  reg h2_fix_clean;
-  reg h2_fix_evict;
   reg [WAY_W-1:0] h2_fix_way;
   reg h2_fill;
+  reg h2_sys_write;
   reg h2_wb_valid;
   reg [WBUF_W-1:0] h2_wb_idx;
 
@@ -565,25 +558,31 @@ module akg_tagpipe #(
       .wr_entry_a(array_entry_a),
       .wr_entry_b(t4_sys ? sys_tag_entry : t4_fix_entry),
       .t3_entry  (t3_entry),
+      .t3_copy0  (t3_copy0),
+      .t3_copy1  (t3_copy1),
+      .t3_copy0_taken(t3_copy0_taken),
       .t3_ce     (t3_ce),
       .t3_ue     (t3_ue)
   );
 
   // Pack the op entering T0
-  // A system op carries only its line, and its set is all that the lookup
-  // and the bypass compares use. Its operands stay in akg_tagpipe_sysop.
+  // The choice follows the requests rather than the grants, which come late,
+  // and the stage flags say whether anything entered. A system op carries
+  // only its line, and its set is all that the lookup and the bypass compares
+  // use. Its operands stay in akg_tagpipe_sysop.
   assign t0_read_set = sys_first ? (dt_rt_valid ? dt_rt_set : rg_mt_set) : fe_op_line[SET_W-1:0];
-  assign t0_op = grant_sys ?
-      {(dt_rt_valid ? {dt_rt_tag, dt_rt_set} : {rg_mt_lo[LINE_W-1:SET_W], rg_mt_set}),
-       {(OP_W - LINE_W) {1'b0}}} :
-      grant_fill ?
+  assign t0_op = ms_fill_valid ?
       {ms_fill_line, ms_fill_noalloc, ms_fill_resp, ms_fill_way, ms_fill_idx, 2'b00, 2'b00,
        {`AKG_SLOT_W{1'b0}}, 1'b0, {`AKG_PART_W{1'b0}}, {`AKG_PART_W{1'b0}}, 1'b0,
        {`AKG_QID_W{1'b0}}} :
+      sys_first ?
+      {(dt_rt_valid ? {dt_rt_tag, dt_rt_set} : {rg_mt_lo[LINE_W-1:SET_W], rg_mt_set}),
+       {(OP_W - LINE_W) {1'b0}}} :
       {fe_op_line, 1'b0, 2'b00, {WAY_W{1'b0}}, {MSHR_W{1'b0}}, fe_op_half_full, fe_op_half,
        fe_op_slot, fe_op_stash, fe_op_alloc_part, fe_op_part, fe_op_write, fe_op_qid};
 
-  // Advance T1 to T3; a replay at T4 cancels every younger front op
+  // Advance T1 to T3
+  // A replay at T4 cancels every younger front op, but never a system op.
   assign cancel = t4_front && t4_replay_any;
 
   always @(posedge clk) begin
@@ -705,7 +704,7 @@ module akg_tagpipe #(
   assign tp_rp_t3_rsv = t3_rsv;
   assign t3_kill = fe_kill[t3_op[P_QID+:`AKG_QID_W]];
 
-  // Gather older commits: the op at T4, then the two before it
+  // Gather the three older commits, youngest first
   assign rec_line_hazard = {
     h2_line_hazard, h1_line_hazard, t4_front && (t4_alloc || t4_noalloc || t4_merge || t4_wthru)
   };
@@ -714,16 +713,15 @@ module akg_tagpipe #(
   assign rec_dirty_way = {h2_dirty_way, h1_dirty_way, t4_hit_way};
   assign rec_fix_valid = {h2_fix_valid, h1_fix_valid, t4_fix_valid};
   assign rec_fix_inval = {h2_fix_inval, h1_fix_inval, t4_fix_inval};
-  assign rec_fix_clean = {h2_fix_clean, h1_fix_clean, 1'b0};
-  assign rec_fix_evict = {h2_fix_evict, h1_fix_evict, 1'b0};
   assign rec_fix_way = {h2_fix_way, h1_fix_way, t4_fix_way};
   assign rec_wb_valid = {h2_wb_valid, h1_wb_valid, (t4_front && need_wbuf) || (t4_sys && sys_may_wback)};
   assign rec_wb_idx = {h2_wb_idx, h1_wb_idx, wb_free_idx};
 
-  // Replay a front op behind a system op at T4 in its set
-  // The system op's tag write waits on a free write-back entry at T4, which
-  // is too late to bypass, so the front op goes round again.
-  assign t3_sys_hazard = t3_same_set[0] && t4_sys && sys_may_write;
+  // Replay a front op behind a system op's tag write in its set
+  // The write at T4 waits on a free write-back entry, which is too late to
+  // bypass, and system ops are rare, so the op goes round again rather than
+  // adding their writes to the bypass of every lookup.
+  assign t3_sys_hazard = |(t3_same_set & {h2_sys_write, h1_sys_write, t4_sys && sys_may_write});
   assign t3_front_hazard = t3_fill_hazard || (grant_fill && fill_meets_t3) || t3_sys_hazard;
 
   akg_tagpipe_decide #(
@@ -762,8 +760,6 @@ module akg_tagpipe #(
       .rec_dirty_way    (rec_dirty_way),
       .rec_fix_valid    (rec_fix_valid),
       .rec_fix_inval    (rec_fix_inval),
-      .rec_fix_clean    (rec_fix_clean),
-      .rec_fix_evict    (rec_fix_evict),
       .rec_fix_way      (rec_fix_way),
       .rec_wb_valid     (rec_wb_valid),
       .rec_wb_idx       (rec_wb_idx),
@@ -812,6 +808,8 @@ module akg_tagpipe #(
       .rst_n             (rst_n),
       .grant_step        (grant_step),
       .grant_retire      (grant_retire),
+      .rg_mt_valid       (rg_mt_valid),
+      .dt_rt_valid       (dt_rt_valid),
       .rg_mt_op          (rg_mt_op),
       .rg_mt_set         (rg_mt_set),
       .rg_mt_ways        (rg_mt_ways),
@@ -823,26 +821,21 @@ module akg_tagpipe #(
       .dt_rt_any         (dt_rt_any),
       .dt_rt_clean       (dt_rt_clean),
       .t3_valid          (t3_sys),
-      .t3_set            (t3_line[SET_W-1:0]),
-      .t3_entry          (t3_entry),
+      .t3_copy0          (t3_copy0),
+      .t3_copy1          (t3_copy1),
+      .t3_copy0_taken    (t3_copy0_taken),
       .t3_way_valid      (t3_way_valid),
       .t3_way_dirty      (t3_way_dirty),
       .t3_rsv            (t3_sys_rsv),
       .t3_fill_hazard    (|(t3_same_set & {h2_fill, h1_fill, t4_fill && !t4_op[P_FNOAL]})),
       .t4_way_tag        (t4_way_tag),
       .wb_free_valid     (wb_free_valid),
-      .step_set          (step_set),
-      .step_ways         (step_ways),
-      .step_range        (step_range),
-      .step_lo           (step_lo),
-      .step_hi           (step_hi),
+      .step_busy         (step_busy),
       .t4_valid          (t4_sys),
       .t4_may_write      (sys_may_write),
       .t4_may_wback      (sys_may_wback),
       .tag_write         (sys_tag_write),
       .tag_way           (sys_tag_way),
-      .tag_inval         (sys_tag_inval),
-      .tag_clean         (sys_tag_clean),
       .tag_entry         (sys_tag_entry),
       .wback             (sys_wback),
       .wback_tag         (sys_wback_tag),
@@ -866,6 +859,12 @@ module akg_tagpipe #(
   ) u_mswait (
       .clk          (clk),
       .rst_n        (rst_n),
+      .load_step    (rg_mt_valid && !step_busy),
+      .rg_mt_set    (rg_mt_set),
+      .rg_mt_ways   (rg_mt_ways),
+      .rg_mt_range  (rg_mt_range),
+      .rg_mt_lo     (rg_mt_lo),
+      .rg_mt_hi     (rg_mt_hi),
       .alloc_valid  (tp_ms_alloc_valid),
       .alloc_idx    (tp_ms_alloc_idx),
       .alloc_line   (tp_ms_alloc_line),
@@ -873,11 +872,6 @@ module akg_tagpipe #(
       .alloc_noalloc(tp_ms_alloc_noalloc),
       .free_valid   (tp_fill_cmt_valid),
       .free_idx     (tp_fill_cmt_idx),
-      .step_set     (step_set),
-      .step_ways    (step_ways),
-      .step_range   (step_range),
-      .step_lo      (step_lo),
-      .step_hi      (step_hi),
       .wait_mask    (step_wait_mask)
   );
 
@@ -1034,11 +1028,13 @@ module akg_tagpipe #(
       h2_wb_valid    <= 1'b0;
       h1_fill        <= 1'b0;
       h2_fill        <= 1'b0;
+      h1_sys_write   <= 1'b0;
+      h2_sys_write   <= 1'b0;
     end else begin
       h1_line_hazard <= t4_commit && (t4_alloc || t4_noalloc || t4_merge || t4_wthru);
       h1_rsv_valid   <= t4_commit && t4_alloc;
       h1_dirty_valid <= t4_dirty_set;
-      h1_fix_valid   <= t4_fix_valid || sys_tag_write;
+      h1_fix_valid   <= t4_fix_valid;
       h2_line_hazard <= h1_line_hazard;
       h2_dirty_valid <= h1_dirty_valid;
       h2_fix_valid   <= h1_fix_valid;
@@ -1046,6 +1042,8 @@ module akg_tagpipe #(
       h2_wb_valid    <= h1_wb_valid;
       h1_fill        <= t4_fill && !t4_op[P_FNOAL];
       h2_fill        <= h1_fill;
+      h1_sys_write   <= sys_tag_write;
+      h2_sys_write   <= h1_sys_write;
     end
   end
 
@@ -1053,14 +1051,10 @@ module akg_tagpipe #(
     h1_line      <= t4_line;
     h1_rsv_way   <= t4_victim_way;
     h1_dirty_way <= t4_hit_way;
-    h1_fix_inval <= t4_sys ? sys_tag_inval : t4_fix_inval;
-    h1_fix_clean <= t4_sys && sys_tag_clean;
-    h1_fix_evict <= t4_sys && sys_wback;
-    h1_fix_way   <= t4_sys ? sys_tag_way : t4_fix_way;
+    h1_fix_inval <= t4_fix_inval;
+    h1_fix_way   <= t4_fix_way;
     h2_dirty_way <= h1_dirty_way;
     h2_fix_inval <= h1_fix_inval;
-    h2_fix_clean <= h1_fix_clean;
-    h2_fix_evict <= h1_fix_evict;
     h2_fix_way   <= h1_fix_way;
     h1_wb_idx    <= wb_free_idx;
     h2_wb_idx    <= h1_wb_idx;

@@ -20,6 +20,9 @@ module akg_tagpipe_array #(
     input wire [ENTRY_W-1:0] wr_entry_a,
     input wire [ENTRY_W-1:0] wr_entry_b,
     output wire [WAYS*ENTRY_W-1:0] t3_entry,
+    output wire [WAYS*ENTRY_W-1:0] t3_copy0,
+    output wire [WAYS*ENTRY_W-1:0] t3_copy1,
+    output wire [WAYS-1:0] t3_copy0_taken,
     output reg [WAYS-1:0] t3_ce,
     output reg [WAYS-1:0] t3_ue
 );
@@ -164,6 +167,11 @@ module akg_tagpipe_array #(
       assign t2_ue[w] = double0 && double1;
     end
   endgenerate
+
+  // Export both corrected copies for compares that select late
+  assign t3_copy0 = t3_fixed0;
+  assign t3_copy1 = t3_fixed1;
+  assign t3_copy0_taken = t3_take0;
 
   // Register the corrected copies into T3
   always @(posedge clk) begin

@@ -38,8 +38,6 @@ module akg_tagpipe_decide #(
     input wire [RECS*WAY_W-1:0] rec_dirty_way,
     input wire [RECS-1:0] rec_fix_valid,
     input wire [RECS-1:0] rec_fix_inval,
-    input wire [RECS-1:0] rec_fix_clean,
-    input wire [RECS-1:0] rec_fix_evict,
     input wire [RECS*WAY_W-1:0] rec_fix_way,
     input wire [RECS-1:0] rec_wb_valid,
     input wire [RECS*WBUF_W-1:0] rec_wb_idx,
@@ -74,9 +72,7 @@ module akg_tagpipe_decide #(
 
   wire [WAYS-1:0] bypass_rsv;
   reg [WAYS-1:0] bypass_dirty;
-  reg [WAYS-1:0] bypass_clean;
   reg [WAYS-1:0] bypass_inval;
-  reg [WAYS-1:0] bypass_evict;
   reg [WAYS-1:0] bypass_written;
   reg [WAYS-1:0] tag_equal;
   reg [WAY_W-1:0] ue_way;
@@ -86,7 +82,6 @@ module akg_tagpipe_decide #(
   wire [WAYS-1:0] ue_live;
   wire line_hazard;
   wire victim_hazard;
-  wire evict_hazard;
   wire front;
   wire blocked;
   wire flt_resp;
@@ -96,29 +91,20 @@ module akg_tagpipe_decide #(
   integer k;
   integer w;
 
-  // Apply tag writes of older commits in the same set, oldest first
-  // A clean and a later write hit can meet on one way, so the order decides the dirty bit.
+  // Apply tag writes of older commits in the same set
   always @* begin
     bypass_dirty   = {WAYS{1'b0}};
-    bypass_clean   = {WAYS{1'b0}};
     bypass_inval   = {WAYS{1'b0}};
-    bypass_evict   = {WAYS{1'b0}};
     bypass_written = {WAYS{1'b0}};
-    for (k = RECS - 1; k >= 0; k = k - 1) begin
+    for (k = 0; k < RECS; k = k + 1) begin
       for (w = 0; w < WAYS; w = w + 1) begin
+        if (rec_same_set[k] && rec_dirty_valid[k] && (rec_dirty_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0])) begin
+          bypass_dirty[w]   = 1'b1;
+          bypass_written[w] = 1'b1;
+        end
         if (rec_same_set[k] && rec_fix_valid[k] && (rec_fix_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0])) begin
           bypass_written[w] = 1'b1;
           if (rec_fix_inval[k]) bypass_inval[w] = 1'b1;
-          if (rec_fix_evict[k]) bypass_evict[w] = 1'b1;
-          if (rec_fix_clean[k]) begin
-            bypass_clean[w] = 1'b1;
-            bypass_dirty[w] = 1'b0;
-          end
-        end
-        if (rec_same_set[k] && rec_dirty_valid[k] && (rec_dirty_way[k*WAY_W+:WAY_W] == w[WAY_W-1:0])) begin
-          bypass_dirty[w]   = 1'b1;
-          bypass_clean[w]   = 1'b0;
-          bypass_written[w] = 1'b1;
         end
       end
     end
@@ -132,7 +118,7 @@ module akg_tagpipe_decide #(
     for (w = 0; w < WAYS; w = w + 1) begin
       way_valid[w] = entry[w*ENTRY_W+VALID_BIT] && !bypass_inval[w] &&
           !(entry_ue[w] && !bypass_written[w]);
-      way_dirty[w] = (entry[w*ENTRY_W+DIRTY_BIT] && !bypass_clean[w]) || bypass_dirty[w];
+      way_dirty[w] = entry[w*ENTRY_W+DIRTY_BIT] || bypass_dirty[w];
       tag_equal[w] = entry[w*ENTRY_W+:TAG_W] == op_tag;
     end
   end
@@ -156,24 +142,23 @@ module akg_tagpipe_decide #(
     end
   end
 
-  // A write-back entry that older commits allocated has freed since the CAM
+  // Catch a forward entry reallocated since the CAM
   always @* begin
     wb_reused = 1'b0;
     for (k = 0; k < RECS; k = k + 1)
     if (rec_wb_valid[k] && (rec_wb_idx[k*WBUF_W+:WBUF_W] == wb_idx)) wb_reused = 1'b1;
   end
 
-  // Hazards against older commits not yet in the RAMs or CAMs
+  // Find hazards against older commits
   assign line_hazard = |(rec_same_line & rec_line_hazard);
   assign victim_hazard = |(raw_match & bypass_rsv);
-  assign evict_hazard = |(tag_equal & bypass_evict);
 
   // Pick the outcome
   // A line in the failed-line table is answered SLVERR, and so is every miss
   // while the table has overflowed. Neither touches the tags or the buffers.
   assign front = op_valid;
   assign out_kill = front && op_kill;
-  assign blocked = op_hazard || line_hazard || victim_hazard || evict_hazard;
+  assign blocked = op_hazard || line_hazard || victim_hazard;
   assign flt_resp = front && !op_kill && !blocked && (flt_hit || (flt_ovf && !(|match)));
   assign out_hit = front && !op_kill && !blocked && !flt_hit && (|match);
   assign lookup_done = front && !op_kill && !blocked && !flt_hit && !flt_ovf && !(|match);

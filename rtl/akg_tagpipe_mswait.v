@@ -11,6 +11,12 @@ module akg_tagpipe_mswait #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire load_step,
+    input wire [SET_W-1:0] rg_mt_set,
+    input wire [WAYS-1:0] rg_mt_ways,
+    input wire rg_mt_range,
+    input wire [`AKG_LINE_W-1:0] rg_mt_lo,
+    input wire [`AKG_LINE_W-1:0] rg_mt_hi,
     input wire alloc_valid,
     input wire [MSHR_W-1:0] alloc_idx,
     input wire [`AKG_LINE_W-1:0] alloc_line,
@@ -18,27 +24,36 @@ module akg_tagpipe_mswait #(
     input wire alloc_noalloc,
     input wire free_valid,
     input wire [MSHR_W-1:0] free_idx,
-    input wire [SET_W-1:0] step_set,
-    input wire [WAYS-1:0] step_ways,
-    input wire step_range,
-    input wire [`AKG_LINE_W-1:0] step_lo,
-    input wire [`AKG_LINE_W-1:0] step_hi,
     output wire [MSHRS-1:0] wait_mask
 );
 
   localparam LINE_W = `AKG_LINE_W;
+  localparam TAG_W = LINE_W - SET_W;
 
-  // Copy of the active MSHR entries, kept from the allocations and fills
+  // Step operands, a copy of those in akg_tagpipe_sysop
+  reg [SET_W-1:0] set_reg;
+  reg [WAYS-1:0] ways_reg;
+  reg range_reg;
+  reg [TAG_W-1:0] lo_tag_reg;
+  reg [TAG_W-1:0] hi_tag_reg;
+  reg lo_set_ok_reg;
+  reg hi_set_ok_reg;
+
+  // Copy of the active MSHR entries
   reg [MSHRS-1:0] active_reg;
   reg [MSHRS-1:0] noalloc_reg;
   reg [LINE_W-1:0] line_reg[0:MSHRS-1];
   reg [WAY_W-1:0] way_reg[0:MSHRS-1];
+  reg [MSHRS-1:0] alloc_prev_reg;
+  reg [MSHRS-1:0] entry_cover_reg;
   reg [MSHRS-1:0] cover_reg;
   reg [MSHRS-1:0] cover_next;
+  reg [MSHRS-1:0] alloc_sel;
+  reg [MSHRS-1:0] free_sel;
   wire alloc_cover;
   integer i;
 
-  // Return whether an entry is covered by a step
+  // Return whether a line, way and kind of entry are covered by the step
   function covered;
     input [LINE_W-1:0] line;
     input [WAY_W-1:0] way;
@@ -46,29 +61,53 @@ module akg_tagpipe_mswait #(
     input [SET_W-1:0] set;
     input [WAYS-1:0] ways;
     input range;
-    input [LINE_W-1:0] lo;
-    input [LINE_W-1:0] hi;
+    input [TAG_W-1:0] lo_tag;
+    input lo_set_ok;
+    input [TAG_W-1:0] hi_tag;
+    input hi_set_ok;
     begin
-      covered = (line[SET_W-1:0] == set) &&
-          (range ? ((line >= lo) && (line <= hi)) : (!noalloc && ways[way]));
+      covered = (line[SET_W-1:0] == set) && (range ?
+          (((line[LINE_W-1:SET_W] > lo_tag) || ((line[LINE_W-1:SET_W] == lo_tag) && lo_set_ok)) &&
+           ((line[LINE_W-1:SET_W] < hi_tag) || ((line[LINE_W-1:SET_W] == hi_tag) && hi_set_ok))) :
+          (!noalloc && ways[way]));
     end
   endfunction
+
+  // Load the step's operands as akg_tagpipe_sysop does
+  always @(posedge clk) begin
+    if (load_step) begin
+      set_reg       <= rg_mt_set;
+      ways_reg      <= rg_mt_ways;
+      range_reg     <= rg_mt_range;
+      lo_tag_reg    <= rg_mt_lo[LINE_W-1:SET_W];
+      hi_tag_reg    <= rg_mt_hi[LINE_W-1:SET_W];
+      lo_set_ok_reg <= rg_mt_set >= rg_mt_lo[SET_W-1:0];
+      hi_set_ok_reg <= rg_mt_set <= rg_mt_hi[SET_W-1:0];
+    end
+  end
+
+  // Decode this cycle's allocation and fill
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      alloc_sel[i] = alloc_valid && (alloc_idx == i[MSHR_W-1:0]);
+      free_sel[i]  = free_valid && (free_idx == i[MSHR_W-1:0]);
+    end
+  end
 
   // Track the entries
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg <= {MSHRS{1'b0}};
+      active_reg     <= {MSHRS{1'b0}};
+      alloc_prev_reg <= {MSHRS{1'b0}};
     end else begin
-      for (i = 0; i < MSHRS; i = i + 1) begin
-        if (alloc_valid && (alloc_idx == i[MSHR_W-1:0])) active_reg[i] <= 1'b1;
-        else if (free_valid && (free_idx == i[MSHR_W-1:0])) active_reg[i] <= 1'b0;
-      end
+      active_reg     <= alloc_sel | (active_reg & ~free_sel);
+      alloc_prev_reg <= alloc_sel;
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < MSHRS; i = i + 1) begin
-      if (alloc_valid && (alloc_idx == i[MSHR_W-1:0])) begin
+      if (alloc_sel[i]) begin
         line_reg[i]    <= alloc_line;
         way_reg[i]     <= alloc_way;
         noalloc_reg[i] <= alloc_noalloc;
@@ -76,20 +115,28 @@ module akg_tagpipe_mswait #(
     end
   end
 
-  // Recompute the cover from the copy and add this cycle's allocation and fill
-  // The step's operands change only at its grant, three cycles before its
-  // commit, so the mask is current when the step reports.
-  assign alloc_cover = covered(
-      alloc_line, alloc_way, alloc_noalloc, step_set, step_ways, step_range, step_lo, step_hi
-  );
+  // Compare every entry with the step a cycle ahead
+  always @(posedge clk) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      entry_cover_reg[i] <= covered(line_reg[i], way_reg[i], noalloc_reg[i], set_reg, ways_reg,
+                                    range_reg, lo_tag_reg, lo_set_ok_reg, hi_tag_reg, hi_set_ok_reg);
+    end
+  end
+
+  // Update the cover with this cycle's allocation and fill
+  // An entry allocated in the previous cycle keeps the cover it was given,
+  // because its registered compare still saw the old line. The step's
+  // operands change only at its grant, four cycles before it reports, which
+  // leaves time for the registered compare to catch up.
+  assign alloc_cover = covered(alloc_line, alloc_way, alloc_noalloc, set_reg, ways_reg, range_reg,
+                               lo_tag_reg, lo_set_ok_reg, hi_tag_reg, hi_set_ok_reg);
 
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
-      cover_next[i] = active_reg[i] && covered(
-          line_reg[i], way_reg[i], noalloc_reg[i], step_set, step_ways, step_range, step_lo, step_hi
-      );
-      if (free_valid && (free_idx == i[MSHR_W-1:0])) cover_next[i] = 1'b0;
-      if (alloc_valid && (alloc_idx == i[MSHR_W-1:0])) cover_next[i] = alloc_cover;
+      if (alloc_sel[i]) cover_next[i] = alloc_cover;
+      else if (free_sel[i]) cover_next[i] = 1'b0;
+      else if (alloc_prev_reg[i]) cover_next[i] = cover_reg[i];
+      else cover_next[i] = active_reg[i] && entry_cover_reg[i];
     end
   end
 

@@ -23,27 +23,24 @@ module akg_tagpipe_sysop #(
     input wire [TAG_W-1:0] dt_rt_tag,
     input wire dt_rt_any,
     input wire dt_rt_clean,
+    input wire rg_mt_valid,
+    input wire dt_rt_valid,
     input wire t3_valid,
-    input wire [SET_W-1:0] t3_set,
-    input wire [WAYS*ENTRY_W-1:0] t3_entry,
+    input wire [WAYS*ENTRY_W-1:0] t3_copy0,
+    input wire [WAYS*ENTRY_W-1:0] t3_copy1,
+    input wire [WAYS-1:0] t3_copy0_taken,
     input wire [WAYS-1:0] t3_way_valid,
     input wire [WAYS-1:0] t3_way_dirty,
     input wire [WAYS-1:0] t3_rsv,
     input wire t3_fill_hazard,
     input wire [WAYS*TAG_W-1:0] t4_way_tag,
     input wire wb_free_valid,
-    output wire [SET_W-1:0] step_set,
-    output wire [WAYS-1:0] step_ways,
-    output wire step_range,
-    output wire [`AKG_LINE_W-1:0] step_lo,
-    output wire [`AKG_LINE_W-1:0] step_hi,
+    output wire step_busy,
     output wire t4_valid,
     output wire t4_may_write,
     output wire t4_may_wback,
     output wire tag_write,
     output wire [WAY_W-1:0] tag_way,
-    output wire tag_inval,
-    output wire tag_clean,
     output wire [ENTRY_W-1:0] tag_entry,
     output wire wback,
     output wire [TAG_W-1:0] wback_tag,
@@ -61,13 +58,17 @@ module akg_tagpipe_sysop #(
   localparam [1:0] OP_INVAL = 2'd2;
 
   // Step and retire held from the grant
-  reg retire_reg;
+  reg [2:0] step_pipe_reg;
+  reg [2:0] retire_pipe_reg;
+  wire retire_busy;
+  wire retire_reg;
   reg [1:0] mt_op_reg;
-  reg [SET_W-1:0] mt_set_reg;
   reg [WAYS-1:0] mt_ways_reg;
   reg mt_range_reg;
-  reg [LINE_W-1:0] mt_lo_reg;
-  reg [LINE_W-1:0] mt_hi_reg;
+  reg [TAG_W-1:0] mt_lo_tag_reg;
+  reg [TAG_W-1:0] mt_hi_tag_reg;
+  reg mt_lo_set_ok_reg;
+  reg mt_hi_set_ok_reg;
   reg [WAY_W-1:0] rt_way_reg;
   reg [TAG_W-1:0] rt_tag_reg;
   reg rt_any_reg;
@@ -76,7 +77,7 @@ module akg_tagpipe_sysop #(
   reg [WAYS-1:0] t3_in_range;
   wire [WAYS-1:0] t3_qual;
   wire t3_rt_ok;
-  wire [TAG_W-1:0] t3_rt_entry_tag;
+  wire t3_rt_tag_equal;
 
   // T4 plan
   reg t4_valid_reg;
@@ -99,39 +100,67 @@ module akg_tagpipe_sysop #(
   reg [TAG_W-1:0] pick_tag;
   integer w;
 
-  // Hold the operands of the granted op
+  // Track the steps and retires in T1 to T4
   always @(posedge clk) begin
-    if (grant_step) begin
+    if (!rst_n) begin
+      step_pipe_reg   <= 3'b000;
+      retire_pipe_reg <= 3'b000;
+    end else begin
+      step_pipe_reg   <= {step_pipe_reg[1:0], grant_step};
+      retire_pipe_reg <= {retire_pipe_reg[1:0], grant_retire};
+    end
+  end
+
+  assign step_busy = (|step_pipe_reg) || tp_mt_done_valid;
+  assign retire_busy = (|retire_pipe_reg) || t4_retire;
+  assign retire_reg = retire_pipe_reg[2];
+
+  // Load the operands of a waiting op while none of its kind is in flight
+  // The grant is late in T0 and fans out widely, so it does not gate these
+  // loads. An offer is held until its grant, and the last load before the
+  // grant is the one that counts.
+  always @(posedge clk) begin
+    if (rg_mt_valid && !step_busy) begin
       mt_op_reg    <= rg_mt_op;
-      mt_set_reg   <= rg_mt_set;
       mt_ways_reg  <= rg_mt_ways;
       mt_range_reg <= rg_mt_range;
-      mt_lo_reg    <= rg_mt_lo;
-      mt_hi_reg    <= rg_mt_hi;
+      mt_lo_tag_reg <= rg_mt_lo[LINE_W-1:SET_W];
+      mt_hi_tag_reg <= rg_mt_hi[LINE_W-1:SET_W];
+      mt_lo_set_ok_reg <= rg_mt_set >= rg_mt_lo[SET_W-1:0];
+      mt_hi_set_ok_reg <= rg_mt_set <= rg_mt_hi[SET_W-1:0];
     end
-    if (grant_retire) begin
+    if (dt_rt_valid && !retire_busy) begin
       rt_way_reg <= dt_rt_way;
       rt_tag_reg <= dt_rt_tag;
       rt_any_reg <= dt_rt_any;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) retire_reg <= 1'b0;
-    else if (grant_step || grant_retire) retire_reg <= grant_retire;
-  end
-
-  assign step_set = mt_set_reg;
-  assign step_ways = mt_ways_reg;
-  assign step_range = mt_range_reg;
-  assign step_lo = mt_lo_reg;
-  assign step_hi = mt_hi_reg;
 
   // Compare every way's line with the range
+  // The set part of each compare is settled at the grant, so only tags are
+  // compared here. Both corrected copies are compared and the copy is chosen
+  // last, which keeps these compares off the selected entries that the front
+  // op's hit decision waits for.
+  function in_range;
+    input [TAG_W-1:0] tag;
+    input [TAG_W-1:0] lo_tag;
+    input lo_set_ok;
+    input [TAG_W-1:0] hi_tag;
+    input hi_set_ok;
+    begin
+      in_range = ((tag > lo_tag) || ((tag == lo_tag) && lo_set_ok)) &&
+          ((tag < hi_tag) || ((tag == hi_tag) && hi_set_ok));
+    end
+  endfunction
+
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
-      t3_in_range[w] = ({t3_entry[w*ENTRY_W+:TAG_W], t3_set} >= mt_lo_reg) &&
-          ({t3_entry[w*ENTRY_W+:TAG_W], t3_set} <= mt_hi_reg);
+      t3_in_range[w] = t3_copy0_taken[w] ?
+          in_range(t3_copy0[w*ENTRY_W+:TAG_W], mt_lo_tag_reg, mt_lo_set_ok_reg,
+                   mt_hi_tag_reg, mt_hi_set_ok_reg) :
+          in_range(t3_copy1[w*ENTRY_W+:TAG_W], mt_lo_tag_reg, mt_lo_set_ok_reg,
+                   mt_hi_tag_reg, mt_hi_set_ok_reg);
     end
   end
 
@@ -140,9 +169,10 @@ module akg_tagpipe_sysop #(
       ((mt_op_reg == OP_CLEAN) ? t3_way_dirty : {WAYS{1'b1}});
 
   // Check the retire's way and tag
-  assign t3_rt_entry_tag = t3_entry[rt_way_reg*ENTRY_W+:TAG_W];
-  assign t3_rt_ok = t3_way_valid[rt_way_reg] && !t3_rsv[rt_way_reg] &&
-      (rt_any_reg || (t3_rt_entry_tag == rt_tag_reg));
+  assign t3_rt_tag_equal = t3_copy0_taken[rt_way_reg] ?
+      (t3_copy0[rt_way_reg*ENTRY_W+:TAG_W] == rt_tag_reg) :
+      (t3_copy1[rt_way_reg*ENTRY_W+:TAG_W] == rt_tag_reg);
+  assign t3_rt_ok = t3_way_valid[rt_way_reg] && !t3_rsv[rt_way_reg] && (rt_any_reg || t3_rt_tag_equal);
 
   // Register the T4 plan
   always @(posedge clk) begin
@@ -196,13 +226,13 @@ module akg_tagpipe_sysop #(
   assign rt_acts = t4_rt_ok && !rt_retry;
 
   // Plan the tag write and the write-back
-  assign t4_may_write = pick_any || t4_rt_ok;
+  // Every system op at T4 is taken to write a tag, which keeps T0 empty in
+  // that cycle. Whether it writes is known only late in T3.
+  assign t4_may_write = t4_valid_reg;
   assign t4_may_wback = (pick_any && step_needs_wb) || (t4_rt_ok && t4_rt_dirty);
   assign tag_write = step_acts || rt_acts;
   assign tag_way = t4_retire ? rt_way_reg : pick_way;
-  assign tag_inval = t4_retire || (mt_op_reg != OP_CLEAN);
-  assign tag_clean = !tag_inval;
-  assign tag_entry = tag_inval ? {ENTRY_W{1'b0}} : {1'b0, 1'b1, pick_tag};
+  assign tag_entry = (t4_retire || (mt_op_reg != OP_CLEAN)) ? {ENTRY_W{1'b0}} : {1'b0, 1'b1, pick_tag};
   assign wback = (step_acts && step_needs_wb) || (rt_acts && rt_needs_wb);
   assign wback_tag = t4_retire ? t4_way_tag[rt_way_reg*TAG_W+:TAG_W] : pick_tag;
 

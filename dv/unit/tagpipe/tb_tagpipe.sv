@@ -340,9 +340,8 @@ module tb_tagpipe;
     else fail(msg);
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Independent SECDED model: data bit i sits at the i-th codeword position
-  // that is not a power of two, counting from 3
+  // Model the SECDED code independently
+  // Data bit i sits at the i-th codeword position that is not a power of two, counting from 3.
   function automatic int code_pos(input int index);
     int p;
     int count;
@@ -362,7 +361,6 @@ module tb_tagpipe;
     return {^{data, ham}, ham};
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Tag model
   typedef struct {
     bit valid;
@@ -492,7 +490,7 @@ module tb_tagpipe;
   int group_bottom[GROUPS];
   longint no_grant_until = 0;
 
-  // Statistics
+  // Outcome counts
   int n_commit = 0;
   int n_replay = 0;
   int n_park = 0;
@@ -538,7 +536,7 @@ module tb_tagpipe;
     return -1;
   endfunction
 
-  // Stub replacement: the bottom of the first permitted group with a free bottom way
+  // Pick the bottom way of the first permitted group whose bottom is free
   always @* begin
     rp_t3_victim_valid = 1'b0;
     rp_t3_victim_way   = '0;
@@ -584,7 +582,6 @@ module tb_tagpipe;
     return -1;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Check a front op that commits
   task automatic check_commit(input op_t o, input longint accepted, input bit seen_flt,
                               input bit seen_ovf);
@@ -897,7 +894,6 @@ module tb_tagpipe;
     return rt;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // One clock of the stubs, the front and the model
   always @(posedge clk) begin
     bit cam_ms_hit;
@@ -925,7 +921,7 @@ module tb_tagpipe;
       cam_wb  = tp_t1_valid ? find_wbuf(tp_t1_line) : -1;
       cam_rsv = model_rsv(tp_t1_line % SETS);
 
-      // Bubble rules
+      // Check the bubble rules
       if (cycle <= no_grant_until && (tp_op_ready || tp_fill_grant || tp_mt_ready || tp_rt_ready))
         fail("T0 granted in a cycle owed as a bubble");
 
@@ -992,7 +988,7 @@ module tb_tagpipe;
         rt_busy = 0;
       end
 
-      // Fill grant: the tag is written now with the dirty bit of older writes
+      // Note a fill grant and the dirty bit that older writes give its tag
       if (tp_fill_grant) begin
         int m;
         m = ms_fill_idx;
@@ -1220,7 +1216,6 @@ module tb_tagpipe;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Tag RAM access by way
   function automatic bit [ROW_W-1:0] peek_row(input int way, input int set);
     case (way)
@@ -1280,6 +1275,13 @@ module tb_tagpipe;
       @(posedge clk);
     repeat (8) @(posedge clk);
     stop_issue = 0;
+  endtask
+
+  // Wait for every MSHR and write-back entry to free, issuing nothing new
+  task automatic wait_idle();
+    while (oq.size() != 0 || ms[0].active || ms[1].active || ms[2].active || ms[3].active ||
+           wb[0].active || wb[1].active)
+      @(posedge clk);
   endtask
 
   // Run a fixed number of commits
@@ -1356,7 +1358,6 @@ module tb_tagpipe;
     got_err.delete();
   endtask
 
-  // ---------------------------------------------------------------------------
   initial begin
     debug = $test$plusargs("DEBUG");
     rp_init_done = 1'b0;
@@ -1499,6 +1500,7 @@ module tb_tagpipe;
       check(n_flt_drop == 2, "lines dropped before the table was full");
       directed(0, miss_line + 6 * SETS);
       check(n_flt_resp == resp_before + 4, "a miss after overflow was not answered SLVERR");
+      wait_idle();
       w = find_valid(s, (w >= 0) ? w : -1);
       if (w >= 0 && mtag[s][w].tag * SETS + s != hit_line) begin
         directed(0, mtag[s][w].tag * SETS + s);
@@ -1553,7 +1555,7 @@ module tb_tagpipe;
               n_step_ms > 0 && n_rt_acted > 20 && n_rt_wback > 5 && n_rt_retry > 0,
           "system ops did not reach every outcome");
 
-    // Event counts
+    // Compare event counts
     for (int p = 0; p < PARTS; p++)
       for (int k = 0; k < 4; k++)
         check(exp_evt[p][k] == got_evt[p][k], $sformatf(
