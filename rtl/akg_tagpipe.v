@@ -432,9 +432,9 @@ module akg_tagpipe #(
   assign tp_init_done = walk_done_reg && rp_init_done;
 
   // Arbitrate T0
-  // A system op waits while another is in T1 to T3, so one set of operands
-  // covers it. It goes ahead of front ops when no front op waits, or once the
-  // front has won three arbitrations over it.
+  // A system op waits while another is in T1 to T3, so no system op has to
+  // see another's tag write. It goes ahead of front ops when no front op
+  // waits, or once the front has won three arbitrations over it.
   assign t4_tag_write = t4_dirty_set || t4_fix_valid || sys_may_write;
   assign hold = !tp_init_done || t4_tag_write || (fill_hold_reg != {HOLD_W{1'b0}}) ||
       write_hold_reg || (dt_hold_reg != {DT_HOLD_W{1'b0}});
@@ -721,7 +721,7 @@ module akg_tagpipe #(
   // The write at T4 waits on a free write-back entry, which is too late to
   // bypass, and system ops are rare, so the op goes round again rather than
   // adding their writes to the bypass of every lookup.
-  assign t3_sys_hazard = |(t3_same_set & {h2_sys_write, h1_sys_write, t4_sys && sys_may_write});
+  assign t3_sys_hazard = |(t3_same_set & {h2_sys_write, h1_sys_write, t4_sys});
   assign t3_front_hazard = t3_fill_hazard || (grant_fill && fill_meets_t3) || t3_sys_hazard;
 
   akg_tagpipe_decide #(

@@ -90,7 +90,9 @@ module akg_tagpipe_chk #(
   a_unpark_at_grant :
   assert property (tp_unpark == tp_fill_grant);
   a_no_grant_on_tag_write :
-  assert property (t4_tag_write |-> !tp_fill_grant && !tp_op_ready);
+  assert property (t4_tag_write |-> !tp_fill_grant && !tp_op_ready && !tp_mt_ready && !tp_rt_ready);
+  a_no_grant_beside_system_op :
+  assert property (t4_sys |-> t4_tag_write);
   a_no_op_before_init :
   assert property (!tp_init_done |-> !tp_op_ready && !tp_fill_grant && !tp_cmt_valid);
 
