@@ -522,12 +522,9 @@ module akg_tagpipe #(
       array_wr_set  = walk_set_reg;
       array_entry_a = {ENTRY_W{1'b0}};
     end else if (sys_may_write) begin
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if (sys_tag_write && (sys_tag_way == w[WAY_W-1:0])) begin
-          array_wr_en[w]  = 1'b1;
-          array_wr_sel[w] = 1'b1;
-        end
-      end
+      array_wr_sel = {WAYS{1'b1}};
+      for (w = 0; w < WAYS; w = w + 1)
+      if (sys_tag_write && (sys_tag_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
     end else if (t4_tag_write) begin
       for (w = 0; w < WAYS; w = w + 1) begin
         if (t4_dirty_set && (t4_hit_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
