@@ -300,7 +300,6 @@ module akg_tagpipe #(
   wire d_noalloc;
   wire d_wthru;
   wire [WAY_W-1:0] d_hit_way;
-  wire d_hit_dirty;
   wire d_victim_line_valid;
   wire d_victim_dirty;
   wire d_dirty_set;
@@ -324,7 +323,6 @@ module akg_tagpipe #(
   reg t4_noalloc;
   reg t4_wthru;
   reg [WAY_W-1:0] t4_hit_way;
-  reg t4_hit_dirty;
   reg [WAY_W-1:0] t4_victim_way;
   reg t4_victim_line_valid;
   reg t4_victim_dirty;
@@ -774,7 +772,6 @@ module akg_tagpipe #(
       .out_noalloc      (d_noalloc),
       .out_wthru        (d_wthru),
       .hit_way          (d_hit_way),
-      .hit_dirty        (d_hit_dirty),
       .way_valid        (t3_way_valid),
       .way_dirty        (t3_way_dirty),
       .victim_line_valid(d_victim_line_valid),
@@ -916,7 +913,6 @@ module akg_tagpipe #(
   always @(posedge clk) begin
     t4_op                <= t3_op;
     t4_hit_way           <= d_hit_way;
-    t4_hit_dirty         <= d_hit_dirty;
     t4_victim_way        <= rp_t3_victim_way;
     t4_victim_sel        <= {{(WAYS - 1) {1'b0}}, 1'b1} << rp_t3_victim_way;
     t4_victim_line_valid <= d_victim_line_valid;
@@ -998,7 +994,7 @@ module akg_tagpipe #(
   assign tp_dop_wbuf = t4_fwd ? t4_wb_idx : wb_free_idx;
   assign tp_dop_noalloc = t4_op[P_FNOAL];
   assign tp_dop_tag = t4_sys ? sys_wback_tag : (t4_alloc ? t4_victim_tag : t4_line[LINE_W-1:SET_W]);
-  assign tp_dop_dirty = t4_hit_dirty;
+  assign tp_dop_dirty = !t4_dirty_set;
 
   // Commit the fill
   assign tp_fill_cmt_valid = t4_fill;

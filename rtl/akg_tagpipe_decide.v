@@ -55,7 +55,6 @@ module akg_tagpipe_decide #(
     output wire out_noalloc,
     output wire out_wthru,
     output reg [WAY_W-1:0] hit_way,
-    output wire hit_dirty,
     output reg [WAYS-1:0] way_valid,
     output reg [WAYS-1:0] way_dirty,
     output wire victim_line_valid,
@@ -178,7 +177,6 @@ module akg_tagpipe_decide #(
   assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
 
   // Set the dirty bit of a clean write hit
-  assign hit_dirty = way_dirty[hit_way];
   assign dirty_set = out_hit && op_write && !way_dirty[hit_way];
 
   // Invalidate a way with both copies bad, else repair one copy
