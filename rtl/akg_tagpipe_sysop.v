@@ -57,11 +57,11 @@ module akg_tagpipe_sysop #(
   localparam [1:0] OP_CLEAN = 2'd1;
   localparam [1:0] OP_INVAL = 2'd2;
 
-  // Step and retire held from the grant
+  // Ops in flight and their operands
   reg [2:0] step_pipe_reg;
   reg [2:0] retire_pipe_reg;
   wire retire_busy;
-  wire retire_reg;
+  wire t3_retire;
   reg [1:0] mt_op_reg;
   reg [WAYS-1:0] mt_ways_reg;
   reg mt_range_reg;
@@ -113,7 +113,7 @@ module akg_tagpipe_sysop #(
 
   assign step_busy = (|step_pipe_reg) || tp_mt_done_valid;
   assign retire_busy = (|retire_pipe_reg) || t4_retire;
-  assign retire_reg = retire_pipe_reg[2];
+  assign t3_retire = retire_pipe_reg[2];
 
   // Load the operands of a waiting op while none of its kind is in flight
   // The grant is late in T0 and fans out widely, so it does not gate these
@@ -121,11 +121,11 @@ module akg_tagpipe_sysop #(
   // grant is the one that counts.
   always @(posedge clk) begin
     if (rg_mt_valid && !step_busy) begin
-      mt_op_reg    <= rg_mt_op;
-      mt_ways_reg  <= rg_mt_ways;
-      mt_range_reg <= rg_mt_range;
-      mt_lo_tag_reg <= rg_mt_lo[LINE_W-1:SET_W];
-      mt_hi_tag_reg <= rg_mt_hi[LINE_W-1:SET_W];
+      mt_op_reg        <= rg_mt_op;
+      mt_ways_reg      <= rg_mt_ways;
+      mt_range_reg     <= rg_mt_range;
+      mt_lo_tag_reg    <= rg_mt_lo[LINE_W-1:SET_W];
+      mt_hi_tag_reg    <= rg_mt_hi[LINE_W-1:SET_W];
       mt_lo_set_ok_reg <= rg_mt_set >= rg_mt_lo[SET_W-1:0];
       mt_hi_set_ok_reg <= rg_mt_set <= rg_mt_hi[SET_W-1:0];
     end
@@ -184,10 +184,10 @@ module akg_tagpipe_sysop #(
       t4_rt_ok     <= 1'b0;
     end else begin
       t4_valid_reg <= t3_valid;
-      t4_retire    <= t3_valid && retire_reg;
-      t4_qual      <= (t3_valid && !retire_reg) ? t3_qual : {WAYS{1'b0}};
-      t4_hazard    <= t3_valid && !retire_reg && t3_fill_hazard;
-      t4_rt_ok     <= t3_valid && retire_reg && t3_rt_ok;
+      t4_retire    <= t3_valid && t3_retire;
+      t4_qual      <= (t3_valid && !t3_retire) ? t3_qual : {WAYS{1'b0}};
+      t4_hazard    <= t3_valid && !t3_retire && t3_fill_hazard;
+      t4_rt_ok     <= t3_valid && t3_retire && t3_rt_ok;
     end
   end
 
