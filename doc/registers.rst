@@ -5,44 +5,54 @@ The slice has one APB4 register port (``s_apb``) with a 12-bit byte address and 
 transfer completes without wait states: PREADY is high outside reset and a read returns the value the
 register held in the setup phase. The two low address bits are ignored, so you access every
 register as a whole word. PSTRB is honoured per byte lane, and a lane whose strobe is low keeps its
-old value. PPROT is not checked.
+old value. The few exceptions (a write that clears a counter, MAINT_CMD) are given with their
+registers. PPROT is not checked.
 
 A transfer to an address that holds no register in the build is answered with PSLVERR. Such a
 write changes nothing and such a read returns zero. Writes to a read-only register are ignored
 without an error. The port serves transfers from the first cycle after reset, including while the
 tag, state and data arrays are still being initialized.
 
-The interrupt output (``irq``) is held low in this release.
-
 Register map
 ------------
 
-==========  ===========  ======  ==============================================
-offset      name         access  description
-==========  ===========  ======  ==============================================
-0x000       ID           RO      Fixed identification word
-0x004       VERSION      RO      Register map version
-0x008       BUILD0       RO      Ways, set index bits and partitions
-0x00C       BUILD1       RO      MSHRs and write-back entries
-0x010       STATUS       RO      Initialization status
-0x080       GMASK0       RW      Group mask of partition 0
-0x084       GMASK1       RW      Group mask of partition 1
-0x088       GMASK2       RW      Group mask of partition 2 (large build only)
-0x08C       GMASK3       RW      Group mask of partition 3 (large build only)
-==========  ===========  ======  ==============================================
+==================  ==============  ========  ==============================================
+offset              name            access    description
+==================  ==============  ========  ==============================================
+0x000               ID              RO        Fixed identification word
+0x004               VERSION         RO        Register map version
+0x008               BUILD0          RO        Ways, set index bits and partitions
+0x00C               BUILD1          RO        MSHRs and write-back entries
+0x010               STATUS          RO        Initialization status
+0x014               IRQ_STATUS      RO, W1C   Interrupt causes
+0x018               IRQ_ENABLE      RW        Interrupt enables
+0x020               MAINT_CMD       RW        Maintenance command, a write starts it
+0x024               MAINT_STATUS    RO, W1C   Maintenance busy and done
+0x028               MAINT_BASE_LO   RW        Range base address, bits 31:6
+0x02C               MAINT_BASE_HI   RW        Range base address, bits 39:32
+0x030               MAINT_LINES     RW        Range length in lines
+0x034               MAINT_SETWAY    RW        Set and way of a set-and-way command
+0x040               ERR_STATUS      RO, W1C   Class and flags of the first logged error
+0x044               ERR_ADDR_LO     RO        Address field of the first error, bits 31:0
+0x048               ERR_ADDR_HI     RO        Address field of the first error, bits 39:32
+0x060 + 4 × k       ERR_COUNTk      RW        Error counts of classes 2k and 2k+1 (k = 0 to 7)
+0x080 + 4 × p       GMASKp          RW        Group mask of partition p
+0x0C0               FLT_STATUS      RO        Failed-line table entries and overflow
+0x0C4               FLT_CLEAR       WO        Clears entries and the overflow
+0x0C8               FLT_DROP_LO     RO        First line dropped while full, bits 31:0
+0x0CC               FLT_DROP_HI     RO        First line dropped while full, bits 39:32
+0x0D0 + 8 × i       FLT_LINEi_LO    RO        Line of entry i, bits 31:0 (i = 0 to 3)
+0x0D4 + 8 × i       FLT_LINEi_HI    RO        Line of entry i, bits 39:32
+0x100 + 0x10 × p    HITp            RW        Hits of partition p
+0x104 + 0x10 × p    MISSp           RW        Misses of partition p
+0x108 + 0x10 × p    EVICTp          RW        Evictions of partition p
+0x10C + 0x10 × p    WBACKp          RW        Write-backs of partition p
+==================  ==============  ========  ==============================================
 
-The following ranges are reserved for registers of later releases. In this release every address
-in them answers with PSLVERR, as does every other address not listed above.
-
-===============  ============================================
-range            reserved for
-===============  ============================================
-0x014 to 0x01F   Interrupt status and enable
-0x020 to 0x03F   Maintenance commands
-0x040 to 0x07F   Error log
-0x0C0 to 0x0FF   Failed-line table
-0x100 to 0x1FF   Per-partition hit, miss, eviction and write-back counters
-===============  ============================================
+Partition p runs from 0 to 3 in the large build and from 0 to 1 in the small one, and the
+GMASK and counter registers of the partitions that a build lacks are unmapped. Every other
+address is unmapped too, in particular 0x01C, 0x038 to 0x03F, 0x04C to 0x05F, 0x090 to 0x0BF,
+0x0F0 to 0x0FF and 0x200 to 0xFFF.
 
 ID
 --
@@ -64,11 +74,10 @@ and the major number when existing fields change.
 ======  =====  =====  =================================
 bits    field  reset  description
 ======  =====  =====  =================================
-7:0     MINOR  0x01   Minor version
+7:0     MINOR  0x02   Minor version
 15:8    MAJOR  0x00   Major version
 31:16   \-     0      Reserved, reads as zero
 ======  =====  =====  =================================
-
 BUILD0
 ------
 
@@ -112,6 +121,185 @@ bits    field      reset  description
 31:1    \-         0      Reserved, reads as zero
 ======  =========  =====  ===================================================================
 
+
+IRQ_STATUS
+----------
+
+Offset 0x014, read-only with write-one-to-clear bits. A cause bit is set by its event and stays
+set until you write 1 to it. An event in the cycle of the clearing write sets the bit again, so
+no event is lost.
+
+======  ===========  =====  ===================================================================
+bits    field        reset  description
+======  ===========  =====  ===================================================================
+0       ERROR        0      An error event was counted in the error log
+1       MAINT_DONE   0      A maintenance command completed
+2       FLT          0      A line entered the failed-line table, or was dropped because the
+                            table was full
+31:3    \-           0      Reserved, reads as zero
+======  ===========  =====  ===================================================================
+
+IRQ_ENABLE
+----------
+
+Offset 0x018, read-write.
+
+======  ===========  =====  ===================================================================
+bits    field        reset  description
+======  ===========  =====  ===================================================================
+2:0     ENABLE       0      Enables the IRQ_STATUS bit of the same position
+31:3    \-           0      Reserved, reads as zero
+======  ===========  =====  ===================================================================
+
+The ``irq`` output is registered. It is high in the cycle after IRQ_STATUS and IRQ_ENABLE have a
+set bit in common, and it stays high until you clear the cause or its enable. The slice raises
+the cause bits whatever the enables, so you can also poll IRQ_STATUS.
+
+MAINT_CMD
+---------
+
+Offset 0x020, read-write. A write starts a maintenance command on the lines that MAINT_BASE_LO,
+MAINT_BASE_HI, MAINT_LINES and MAINT_SETWAY describe at that moment. A read returns the fields of
+the last command that was accepted. How a command walks the cache is given in the Maintenance
+section of the Specification.
+
+======  =====  =====  =========================================================================
+bits    field  reset  description
+======  =====  =====  =========================================================================
+1:0     OP     0      0 none (the command completes without touching the cache), 1 clean,
+                      2 invalidate, 3 clean and invalidate
+3:2     SCOPE  0      0 address range, 1 set and way, 2 partition, 3 reserved
+5:4     PART   0      Partition of a partition command. For every scope, the partition whose
+                      WBACK counter counts the command's write-backs
+31:6    \-     0      Reserved, reads as zero
+======  =====  =====  =========================================================================
+
+Clean writes a dirty line back to memory and keeps it valid and clean. Invalidate drops the line
+without writing it back, so dirty data is discarded on purpose. Clean and invalidate writes a
+dirty line back and then drops it.
+
+A write to MAINT_CMD is answered with PSLVERR and starts nothing in any of these cases:
+
+* MAINT_STATUS.BUSY is set.
+* SCOPE is 3.
+* PART is not below the number of partitions of the build (whatever the scope).
+* SCOPE is 1 and MAINT_SETWAY holds a set that is not below the number of sets or a way that is
+  not below the number of ways.
+
+A write with PSTRB bit 0 low is ignored without an error and starts nothing. A write that is
+accepted sets BUSY from the next cycle. A command written while the arrays are still being
+initialized waits for STATUS.INIT_DONE and then starts, and BUSY reads 1 from the write.
+
+MAINT_STATUS
+------------
+
+Offset 0x024, read-only with a write-one-to-clear bit.
+
+======  =====  =====  =========================================================================
+bits    field  reset  description
+======  =====  =====  =========================================================================
+0       BUSY   0      A command is in progress
+1       DONE   0      A command has completed since you last wrote 1 here (W1C)
+31:2    \-     0      Reserved, reads as zero
+======  =====  =====  =========================================================================
+
+When a command completes, BUSY falls and DONE and IRQ_STATUS.MAINT_DONE rise in the same cycle.
+Starting a command leaves DONE as it is, so clear DONE before a command whose end you poll for.
+A command with OP 0, or a range command with MAINT_LINES 0, completes within eight cycles of the
+write once initialization has ended.
+
+MAINT_BASE_LO and MAINT_BASE_HI
+-------------------------------
+
+Offsets 0x028 and 0x02C, read-write. The byte address of the first line of a range command.
+
+=============  ======  =====  =====  ==================================================
+register       bits    field  reset  description
+=============  ======  =====  =====  ==================================================
+MAINT_BASE_LO  5:0     \-     0      Reads as zero, the base is line aligned
+MAINT_BASE_LO  31:6    ADDR   0      Address bits 31:6
+MAINT_BASE_HI  7:0     ADDR   0      Address bits 39:32
+MAINT_BASE_HI  31:8    \-     0      Reserved, reads as zero
+=============  ======  =====  =====  ==================================================
+
+MAINT_LINES
+-----------
+
+Offset 0x030, read-write.
+
+======  =====  =====  =========================================================================
+bits    field  reset  description
+======  =====  =====  =========================================================================
+31:0    LINES  0      Number of 64-byte lines in the range, from the base upward. 0 does
+                      nothing, and lines past address 2^40 − 1 are ignored
+======  =====  =====  =========================================================================
+
+MAINT_SETWAY
+------------
+
+Offset 0x034, read-write. The register holds all 16 set bits and 8 way bits as written, and
+MAINT_CMD checks them against the build.
+
+======  =====  =====  =========================================================================
+bits    field  reset  description
+======  =====  =====  =========================================================================
+15:0    SET    0      Set of a set-and-way command
+23:16   WAY    0      Way of a set-and-way command
+31:24   \-     0      Reserved, reads as zero
+======  =====  =====  =========================================================================
+
+ERR_STATUS
+----------
+
+Offset 0x040, read-only with a write-one-to-clear bit. The error log captures the first error
+event while VALID is clear, and counts every event in the ERR_COUNT registers. The classes and
+the address field of each are listed in the Error log section of the Specification.
+
+======  ========  =====  ======================================================================
+bits    field     reset  description
+======  ========  =====  ======================================================================
+3:0     CLASS     0      Class of the captured error
+7:4     \-        0      Reserved, reads as zero
+8       VALID     0      An error has been captured. Writing 1 clears VALID, OVERFLOW, CLASS
+                         and the address field, so the next error is captured in full
+9       OVERFLOW  0      Another error arrived while VALID was set, or in the same cycle as
+                         the captured one. Cleared only together with VALID
+31:10   \-        0      Reserved, reads as zero
+======  ========  =====  ======================================================================
+
+VALID sits in byte lane 1, so the clearing write needs PSTRB bit 1. An error that arrives in the
+cycle of the clearing write is captured after the clear.
+
+ERR_ADDR_LO and ERR_ADDR_HI
+---------------------------
+
+Offsets 0x044 and 0x048, read-only. The 40-bit address field of the captured error, zero while
+ERR_STATUS.VALID is clear.
+
+=============  ======  =====  =====  ==================================================
+register       bits    field  reset  description
+=============  ======  =====  =====  ==================================================
+ERR_ADDR_LO    31:0    ADDR   0      Address field bits 31:0
+ERR_ADDR_HI    7:0     ADDR   0      Address field bits 39:32
+ERR_ADDR_HI    31:8    \-     0      Reserved, reads as zero
+=============  ======  =====  =====  ==================================================
+
+ERR_COUNT0 to ERR_COUNT7
+------------------------
+
+Offset 0x060 + 4 × k, read-write. Each register holds the counts of two error classes.
+
+======  ======  =====  ========================================================================
+bits    field   reset  description
+======  ======  =====  ========================================================================
+15:0    LOW     0      Events of class 2k, saturating at 0xFFFF
+31:16   HIGH    0      Events of class 2k+1, saturating at 0xFFFF
+======  ======  =====  ========================================================================
+
+Class 0 is not an error, so ERR_COUNT0.LOW always reads zero. Any write to the register clears
+both counts, whatever PWDATA and PSTRB hold. Events counted in the cycle of the write are counted
+after the clear, so the counts restart from them.
+
 GMASK0 to GMASK3
 ----------------
 
@@ -132,3 +320,78 @@ bits    field   reset          description
 ======  ======  =============  ==================================================
 
 Only byte lane 0 holds mask bits, so a write with PSTRB bit 0 low leaves the mask unchanged.
+
+FLT_STATUS
+----------
+
+Offset 0x0C0, read-only. The failed-line table holds up to four lines whose write-back failed
+twice. Its rules are in the Failed lines section of the Specification.
+
+======  ========  =====  ======================================================================
+bits    field     reset  description
+======  ========  =====  ======================================================================
+3:0     VALID     0      Entry i holds a line (bit i)
+7:4     \-        0      Reserved, reads as zero
+8       OVERFLOW  0      A line was dropped because every entry was valid
+31:9    \-        0      Reserved, reads as zero
+======  ========  =====  ======================================================================
+
+FLT_CLEAR
+---------
+
+Offset 0x0C4, write-only, reads as zero. Writing 1 to a bit clears the matching state and writing
+0 leaves it. The clear takes effect at the end of the access phase, so the next read of
+FLT_STATUS shows it.
+
+======  ==========  ===================================================================
+bits    field       description
+======  ==========  ===================================================================
+3:0     ENTRY       Writing 1 to bit i clears entry i
+8       OVERFLOW    Writing 1 clears FLT_STATUS.OVERFLOW and the dropped line
+======  ==========  ===================================================================
+
+FLT_DROP_LO and FLT_DROP_HI
+---------------------------
+
+Offsets 0x0C8 and 0x0CC, read-only. The byte address of the first line dropped while the table
+was full. Both read zero while FLT_STATUS.OVERFLOW is clear.
+
+=============  ======  =====  =====  ==================================================
+register       bits    field  reset  description
+=============  ======  =====  =====  ==================================================
+FLT_DROP_LO    5:0     \-     0      Reads as zero
+FLT_DROP_LO    31:6    ADDR   0      Address bits 31:6
+FLT_DROP_HI    7:0     ADDR   0      Address bits 39:32
+FLT_DROP_HI    31:8    \-     0      Reserved, reads as zero
+=============  ======  =====  =====  ==================================================
+
+FLT_LINE0 to FLT_LINE3
+----------------------
+
+Offsets 0x0D0 + 8 × i (LO) and 0x0D4 + 8 × i (HI), read-only. The byte address of the line in
+entry i. Both registers of an entry read zero while its VALID bit is clear.
+
+=============  ======  =====  =====  ==================================================
+register       bits    field  reset  description
+=============  ======  =====  =====  ==================================================
+FLT_LINEi_LO   5:0     \-     0      Reads as zero
+FLT_LINEi_LO   31:6    ADDR   0      Address bits 31:6
+FLT_LINEi_HI   7:0     ADDR   0      Address bits 39:32
+FLT_LINEi_HI   31:8    \-     0      Reserved, reads as zero
+=============  ======  =====  =====  ==================================================
+
+Counters
+--------
+
+Offsets 0x100 + 0x10 × p (HIT), +0x4 (MISS), +0x8 (EVICT) and +0xC (WBACK), read-write. Each
+partition of the build has four 32-bit counters that wrap to zero after 0xFFFFFFFF. Which
+operation counts where is given in the Counters section of the Specification.
+
+======  =====  =====  =========================================================================
+bits    field  reset  description
+======  =====  =====  =========================================================================
+31:0    COUNT  0      Events counted since reset or the last write
+======  =====  =====  =========================================================================
+
+Any write clears the counter, whatever PWDATA and PSTRB hold. An event counted in the cycle of
+the write is counted after the clear, so the counter restarts from it.

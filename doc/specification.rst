@@ -305,21 +305,151 @@ into the failed read-modify-write is answered SLVERR too. Until the retire commi
 keeps the failed line and its flag, and an eviction of that line in that window writes nothing
 back.
 
+Error log
+---------
+
+Every error event is logged by akg_regs. The units raise events on eleven sources that the log
+takes in parallel, and each source raises at most one event per cycle. An event is one RAM read
+(an operation's read or a scrub read) or one memory response. A read whose words show both a
+corrected and an uncorrectable error is logged with the uncorrectable class only.
+
+=====  =========  ==================================================================  ==========================================
+class  name       raised when                                                         address field
+=====  =========  ==================================================================  ==========================================
+1      MALFORMED  a request fails a protocol check                                    AxADDR of the burst
+2      FILL       a fetch is answered SLVERR or DECERR (one event per fetch)          line address
+3      WBACK      an eviction's write-back fails twice, and the line enters the       line address
+                  failed-line table
+4      WTHRU      a write-through is answered with an error                           line address
+5      DATA_CE    the data array corrects a single-bit error (read, read-modify-      set in bits [6 +: SET_W], way in bits
+                  write, eviction or scrub)                                           [6 + SET_W +: WAY_W]
+6      DATA_UE    the data array finds an uncorrectable error (same reads)            set and way as for DATA_CE
+7      TAG_CE     one copy of a tag entry is bad and is repaired                      set and way
+8      TAG_UE     both copies of a tag entry are bad                                  set and way
+9      STATE      the replacement state of a set fails its parity or permutation      set in bits [6 +: SET_W]
+                  check
+10     FLT_OVF    a line that failed twice is dropped because the failed-line         line address
+                  table is full
+11     RDB_UE     the read data buffer finds an uncorrectable error                   row in bits 7:0, RAM id 1 in bits 11:8
+12     WDB_UE     the write data buffer finds an uncorrectable error in the data or   row in bits 7:0, RAM id 2 in bits 11:8
+                  the strobes
+13     WBUF_UE    the write-back data or strobe RAM finds an uncorrectable error      entry in bits 7:0, RAM id 3 in bits 11:8
+14     MLB_UE     the MSHR line buffer finds an uncorrectable error                   entry in bits 7:0, RAM id 4 in bits 11:8
+15     BUF_CE     one of the four buffer RAMs corrects a single-bit error             row in bits 7:0, RAM id 1 to 4 in bits
+                                                                                      11:8
+=====  =========  ==================================================================  ==========================================
+
+A line address is the 40-bit byte address of the line with bits 5:0 zero. Address bits that the
+table does not name are zero.
+
+Every event adds one to the 16-bit count of its class in ERR_COUNT, and several events of one
+class in a cycle add as many. A count stops at 0xFFFF. Every event also sets IRQ_STATUS.ERROR.
+While ERR_STATUS.VALID is clear, the first event is captured in ERR_STATUS and ERR_ADDR. When
+several events arrive in the same cycle, the event of the lowest-numbered source below is
+captured and the others set OVERFLOW. An event that arrives while VALID is set only sets
+OVERFLOW. Clearing VALID clears the whole capture, and the next event is captured in full.
+
+======  ============================================  =============================
+source  unit                                          classes
+======  ============================================  =============================
+0       front protocol checks                         MALFORMED
+1       front read data buffer                        RDB_UE, BUF_CE
+2       front write data buffer                       WDB_UE, BUF_CE
+3       tag pipe, tag entries                         TAG_CE, TAG_UE
+4       tag pipe, replacement state                   STATE
+5       tag pipe, failed-line table                   FLT_OVF
+6       data array and scrubber                       DATA_CE, DATA_UE
+7       write-back buffer, fetch responses            FILL
+8       write-back buffer, write responses            WBACK, WTHRU
+9       write-back buffer, data and strobe RAMs       WBUF_UE, BUF_CE
+10      MSHR line buffer                              MLB_UE, BUF_CE
+======  ============================================  =============================
+
+The log shows an event in the capture, the counts and IRQ_STATUS within three cycles of the unit
+raising it.
+
 Maintenance
 -----------
 
-Maintenance commands (clean, invalidate, and clean-and-invalidate by address range, by set and
-way, or by partition) are not built in this release. They will follow these rules. The engine
-walks line addresses for a range that covers fewer lines than there are sets, and sets for a
-larger range or a partition. A step acts on at most one way per commit, so it needs at most one
-write-back entry, and a step that waited for one gets the next that frees. Reserved ways are
-skipped, because their old line has already left as a victim. A step that meets an MSHR for its
-line waits for it to retire. A step by set, by partition or by set and way also waits for every
-MSHR that has reserved a way in its set if the command covers that MSHR's incoming line or its
-way; it records those MSHRs at its first wait and waits only for them, so misses that keep
-arriving in the set cannot starve it. A command completes when every step has committed and
-every write-back entry occupied at the last step's commit has had its B response. Steps get at
-least one T0 slot in four while front operations also wait.
+A maintenance command cleans, invalidates, or cleans and invalidates the lines of an address
+range, of one set and way, or of the ways that a partition may allocate into. You describe the
+command in the MAINT registers and start it with a write to MAINT_CMD. One command runs at a
+time.
+
+The engine in akg_regs breaks a command into steps and sends them to the tag pipe one at a time.
+A step names one set, the ways it may act on and, for a range, the line addresses it may act on.
+The tag pipe grants steps at T0 like any other operation, and a step gets at least one T0 slot in
+every four cycles in which front operations also wait. At T4 a step acts on at most one way, so
+it needs at most one write-back entry.
+
+=================  ============================================================================
+scope              steps
+=================  ============================================================================
+address range      When MAINT_LINES is below the number of sets, one step per line, in
+                   address order, on that line's set in every way. Otherwise one step per set,
+                   from set 0 upward, in every way, acting on lines within the range
+set and way        One step on the given set and way
+partition          One step per set, from set 0 upward, on the ways of the groups in the
+                   partition's group mask when the command starts
+=================  ============================================================================
+
+A partition command acts on every line in those ways, whichever partition brought it in. A mask
+written while the command runs has no effect on it.
+
+A way qualifies for a step when it holds a valid line, is not reserved for a fill, is one of the
+step's ways, holds a line within the range for a range step, and, for a clean, is dirty. Clean
+writes a dirty line back and clears its dirty bit. Invalidate writes the tag invalid, and clean
+and invalidate also writes a dirty line back first. A line written back takes a write-back entry
+and leaves through it as an eviction does. The engine sends a step again in these cases:
+
+* The step acted on a way and another way of the set still qualifies.
+* A qualifying way needed a write-back entry and none was free, so nothing was done. Until that
+  step next commits, front operations do not take an entry that frees, so the step gets it.
+
+Ways reserved for fills are skipped, because their old line has already left as a victim, but the
+command waits for those fills. When a step finds MSHRs it must wait for, the engine records them
+at the step's first wait, waits until each recorded MSHR has committed its fill, and then sends
+the step once more, so that it acts on a filled line that the command covers. It records nothing
+at later waits of the same step, so misses that keep arriving in the set cannot starve it. A
+range step by line waits for an MSHR that holds its line. Any other step waits for every
+allocating MSHR that has reserved one of the step's ways in its set (and, for a range, whose line
+is within the range).
+
+A command completes when its last step has committed and every write-back entry that was occupied
+in the cycle after that commit has had its B response, so memory then holds every line the
+command cleaned. Completion clears MAINT_STATUS.BUSY and sets MAINT_STATUS.DONE and
+IRQ_STATUS.MAINT_DONE. A command written during initialization starts when initialization ends,
+and MAINT_STATUS.BUSY reads 1 from the write. A command that steps through the sets sends one
+step per set (2048 in the large build, 1024 in the small one) besides the steps it sends again,
+and a step takes at least five cycles.
+
+Counters
+--------
+
+Each partition has a HIT, a MISS, an EVICT and a WBACK counter. The counters count operations as
+they commit at T4, and an operation that replays counts nothing until it commits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - event
+     - counted as
+   * - front line operation that hits (read or write)
+     - HIT of the requester's partition
+   * - front line operation that allocates, merges, is forwarded, is served without allocation,
+       is written through, or is answered SLVERR
+     - MISS of the requester's partition
+   * - allocating miss whose victim way held a valid line
+     - EVICT of the requester's partition, and WBACK too if the line was dirty
+   * - maintenance step that writes a dirty line back
+     - WBACK of the partition in MAINT_CMD.PART
+   * - fill, retire, scrub, retry of a failed write-back
+     - nothing
+
+The requester's partition is the one in AxUSER[1:0], also for a stash write that allocates into
+another partition. Every front line operation that commits therefore counts exactly once as a HIT
+or a MISS. A counter shows an event within three cycles of the commit.
 
 Reset and initialization
 ------------------------
