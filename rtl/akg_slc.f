@@ -23,5 +23,8 @@ rtl/akg_data_row_dec.v
 rtl/akg_data_wq.v
 rtl/akg_data_fill.v
 rtl/akg_data.v
+rtl/akg_regs_errlog.v
+rtl/akg_regs_counters.v
+rtl/akg_maint.v
 rtl/akg_regs.v
 rtl/akg_slc.v

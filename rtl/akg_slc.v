@@ -253,6 +253,48 @@ module akg_slc #(
   // Combine initialization status
   assign init_done = tp_init_done && dt_init_done;
 
+  // Error sources of the register block, unbuilt ones held idle
+  localparam ERR_SRCS = 11;
+  wire [ERR_SRCS-1:0] err_valid;
+  wire [ERR_SRCS*`AKG_ERR_W-1:0] err_code;
+  wire [ERR_SRCS*`AKG_ADDR_W-1:0] err_addr;
+
+  assign err_valid = {3'b0, wb_err_valid, dt_err_valid, 2'b0, tp_err_valid, 2'b0, fe_err_valid};
+  assign err_code = {
+    {3 * `AKG_ERR_W{1'b0}},
+    wb_err_code,
+    dt_err_code,
+    {2 * `AKG_ERR_W{1'b0}},
+    tp_err_code,
+    {2 * `AKG_ERR_W{1'b0}},
+    fe_err_code
+  };
+  assign err_addr = {
+    {3 * `AKG_ADDR_W{1'b0}},
+    wb_err_addr,
+    dt_err_addr,
+    {2 * `AKG_ADDR_W{1'b0}},
+    tp_err_addr,
+    {2 * `AKG_ADDR_W{1'b0}},
+    fe_err_addr
+  };
+
+  // Counter events of the register block, hits and misses only until the tag pipe sends bundles
+  wire rg_evt_valid = tp_evt_valid && (tp_evt_kind == `AKG_EVT_HIT || tp_evt_kind == `AKG_EVT_MISS);
+  wire rg_evt_hit = tp_evt_kind == `AKG_EVT_HIT;
+
+  // Maintenance and failed-line ports of the register block, not yet served
+  wire rg_mt_valid;
+  wire [1:0] rg_mt_op;
+  wire [SET_W-1:0] rg_mt_set;
+  wire [WAYS-1:0] rg_mt_ways;
+  wire rg_mt_range;
+  wire [`AKG_LINE_W-1:0] rg_mt_lo;
+  wire [`AKG_LINE_W-1:0] rg_mt_hi;
+  wire rg_mt_wb_claim;
+  wire [3:0] rg_flt_clear;
+  wire rg_flt_ovf_clear;
+
   akg_front #(
       .PARTS(PARTS)
   ) u_front (
@@ -671,22 +713,56 @@ module akg_slc #(
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
       .init_done(init_done),
-      .fe_err_valid(fe_err_valid),
-      .fe_err_code(fe_err_code),
-      .fe_err_addr(fe_err_addr),
       .rg_gmask(rg_gmask),
-      .tp_evt_valid(tp_evt_valid),
-      .tp_evt_kind(tp_evt_kind),
+      .err_valid(err_valid),
+      .err_code(err_code),
+      .err_addr(err_addr),
+      .tp_evt_valid(rg_evt_valid),
       .tp_evt_part(tp_evt_part),
-      .tp_err_valid(tp_err_valid),
-      .tp_err_code(tp_err_code),
-      .tp_err_addr(tp_err_addr),
-      .dt_err_valid(dt_err_valid),
-      .dt_err_code(dt_err_code),
-      .dt_err_addr(dt_err_addr),
-      .wb_err_valid(wb_err_valid),
-      .wb_err_code(wb_err_code),
-      .wb_err_addr(wb_err_addr)
+      .tp_evt_hit(rg_evt_hit),
+      .tp_evt_evict(1'b0),
+      .tp_evt_wback(1'b0),
+      .rg_mt_valid(rg_mt_valid),
+      .rg_mt_op(rg_mt_op),
+      .rg_mt_set(rg_mt_set),
+      .rg_mt_ways(rg_mt_ways),
+      .rg_mt_range(rg_mt_range),
+      .rg_mt_lo(rg_mt_lo),
+      .rg_mt_hi(rg_mt_hi),
+      .rg_mt_wb_claim(rg_mt_wb_claim),
+      .tp_mt_ready(1'b0),
+      .tp_mt_done_valid(1'b0),
+      .tp_mt_done_acted(1'b0),
+      .tp_mt_done_wback(1'b0),
+      .tp_mt_done_more(1'b0),
+      .tp_mt_done_wait_wb(1'b0),
+      .tp_mt_done_ms({MSHRS{1'b0}}),
+      .tp_fill_cmt_valid(tp_fill_cmt_valid),
+      .tp_fill_cmt_idx(tp_fill_cmt_idx),
+      .wb_busy({WBUFS{1'b0}}),
+      .wb_fail_valid(1'b0),
+      .tp_flt_valid(4'd0),
+      .tp_flt_line({4 * `AKG_LINE_W{1'b0}}),
+      .tp_flt_ovf(1'b0),
+      .tp_flt_drop_line({`AKG_LINE_W{1'b0}}),
+      .rg_flt_clear(rg_flt_clear),
+      .rg_flt_ovf_clear(rg_flt_ovf_clear)
   );
+
+  // Consumers of the maintenance and failed-line outputs are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_regs_outputs = ^{
+    rg_mt_valid,
+    rg_mt_op,
+    rg_mt_set,
+    rg_mt_ways,
+    rg_mt_range,
+    rg_mt_lo,
+    rg_mt_hi,
+    rg_mt_wb_claim,
+    rg_flt_clear,
+    rg_flt_ovf_clear
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,7 +1,9 @@
 // Register block checker binding
 bind akg_regs akg_regs_chk #(
     .PARTS (PARTS),
-    .GROUPS(GROUPS)
+    .GROUPS(GROUPS),
+    .SET_W (SET_W),
+    .WAYS  (WAYS)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -12,5 +14,20 @@ bind akg_regs akg_regs_chk #(
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .irq(irq),
-    .rg_gmask(rg_gmask)
+    .rg_gmask(rg_gmask),
+    .irq_status_reg(irq_status_reg),
+    .irq_enable_reg(irq_enable_reg),
+    .rg_mt_valid(rg_mt_valid),
+    .rg_mt_op(rg_mt_op),
+    .rg_mt_set(rg_mt_set),
+    .rg_mt_ways(rg_mt_ways),
+    .rg_mt_range(rg_mt_range),
+    .rg_mt_lo(rg_mt_lo),
+    .rg_mt_hi(rg_mt_hi),
+    .tp_mt_ready(tp_mt_ready),
+    .tp_mt_done_valid(tp_mt_done_valid),
+    .maint_busy(maint_busy),
+    .maint_done(maint_done),
+    .rg_flt_clear(rg_flt_clear),
+    .rg_flt_ovf_clear(rg_flt_ovf_clear)
 );

@@ -1,7 +1,9 @@
 // Register block checker
 module akg_regs_chk #(
     parameter PARTS  = 4,
-    parameter GROUPS = 4
+    parameter GROUPS = 4,
+    parameter SET_W  = 11,
+    parameter WAYS   = 16
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -12,7 +14,22 @@ module akg_regs_chk #(
     input wire                    s_apb_pready,
     input wire                    s_apb_pslverr,
     input wire                    irq,
-    input wire [PARTS*GROUPS-1:0] rg_gmask
+    input wire [PARTS*GROUPS-1:0] rg_gmask,
+    input wire [             2:0] irq_status_reg,
+    input wire [             2:0] irq_enable_reg,
+    input wire                    rg_mt_valid,
+    input wire [             1:0] rg_mt_op,
+    input wire [       SET_W-1:0] rg_mt_set,
+    input wire [        WAYS-1:0] rg_mt_ways,
+    input wire                    rg_mt_range,
+    input wire [            33:0] rg_mt_lo,
+    input wire [            33:0] rg_mt_hi,
+    input wire                    tp_mt_ready,
+    input wire                    tp_mt_done_valid,
+    input wire                    maint_busy,
+    input wire                    maint_done,
+    input wire [             3:0] rg_flt_clear,
+    input wire                    rg_flt_ovf_clear
 );
 
   wire access = s_apb_psel && s_apb_penable;
@@ -54,7 +71,55 @@ module akg_regs_chk #(
       rg_gmask
   ));
 
-  a_irq_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !irq);
+  // The interrupt follows the enabled causes one cycle late
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      |(irq_status_reg & irq_enable_reg)
+  ));
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |=> !irq);
+
+  // A step is held with its fields until granted
+  a_step_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid && !tp_mt_ready |=> rg_mt_valid &&
+      $stable(
+      {rg_mt_op, rg_mt_set, rg_mt_ways, rg_mt_range, rg_mt_lo, rg_mt_hi}
+  ));
+
+  a_step_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid |-> maint_busy);
+
+  // Exactly one result for every granted step
+  int unsigned steps_out;
+
+  always @(posedge clk) begin
+    if (!rst_n) steps_out <= 0;
+    else steps_out <= steps_out + (rg_mt_valid && tp_mt_ready) - tp_mt_done_valid;
+  end
+
+  a_done_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_mt_done_valid |-> steps_out == 1);
+
+  a_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid |-> steps_out == 0);
+
+  // Completion ends a command and comes with no step outstanding
+  a_done_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> !maint_busy && steps_out == 0);
+
+  a_busy_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      maint_busy
+  ) |-> maint_done);
+
+  // Table clears come only from a write
+  a_flt_clear_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (|rg_flt_clear || rg_flt_ovf_clear) |->
+      access && s_apb_pwrite);
 
 endmodule

@@ -1,7 +1,7 @@
 // Register block unit testbench
 `timescale 1ns / 1ps
 module tb_regs;
-  localparam MAX_CYCLES = 100000;
+  localparam MAX_CYCLES = 400000;
 
   reg clk = 1'b0;
   always #5 clk = !clk;
