@@ -34,6 +34,7 @@
   int repeats;
   int mshr_waits;
   int drains;
+  int idle_gap;
   bit maint_done_model;
   bit [2:0] irq_status_model;
   bit done_pending;
@@ -120,7 +121,7 @@
           mt_done_wait_wb = 1;
         end else begin
           mt_done_acted = $urandom % 2;
-          mt_done_more  = mt_done_acted && $urandom % 4 == 0;
+          mt_done_more  = $urandom % 4 == 0;
           mt_done_wback = mt_done_acted && $urandom % 2;
         end
         if ($urandom % 7 == 0) begin
@@ -161,6 +162,14 @@
       if (mt_wb_claim !== claim_model) note_fail($sformatf("rg_mt_wb_claim %0b", mt_wb_claim));
       if (mt_valid && ms_pending != 0) note_fail("step offered while MSHRs are awaited");
       if (mt_valid && !init_done) note_fail("step offered during initialization");
+
+      // A due step is offered within two cycles
+      if (command_busy && !command_empty && init_done && cyc >= command_start_cyc + 3 &&
+          end_phase == 0 && ms_pending == 0 &&
+          !done_pending && !mt_valid && (step_repeat || steps.size() > 0))
+        idle_gap++;
+      else idle_gap = 0;
+      if (idle_gap == 3) note_fail("no step offered while one is due");
       ms_pending &= ~freed;
 
       // Completion
