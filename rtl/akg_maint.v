@@ -57,16 +57,19 @@ module akg_maint #(
   // Engine states
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PREP = 3'd1;
-  localparam [2:0] ST_ISSUE = 3'd2;
-  localparam [2:0] ST_FLIGHT = 3'd3;
-  localparam [2:0] ST_WAIT_MSHR = 3'd4;
-  localparam [2:0] ST_SNAP = 3'd5;
-  localparam [2:0] ST_DRAIN = 3'd6;
+  localparam [2:0] ST_PLAN = 3'd2;
+  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_FLIGHT = 3'd4;
+  localparam [2:0] ST_WAIT_MSHR = 3'd5;
+  localparam [2:0] ST_SNAP = 3'd6;
+  localparam [2:0] ST_DRAIN = 3'd7;
 
   localparam [SET_W:0] SET_COUNT = SETS[SET_W:0];
   localparam [SET_W-1:0] LAST_SET = SET_COUNT[SET_W-1:0] - 1'b1;
   localparam [`AKG_LINE_W-1:0] LAST_LINE = {`AKG_LINE_W{1'b1}};
   localparam [32:0] SETS_WIDE = {1'b0, SETS[31:0]};
+  localparam integer LOW_W = `AKG_LINE_W / 2;
+  localparam integer HIGH_W = `AKG_LINE_W - LOW_W;
 
   reg [2:0] state_reg;
   reg [1:0] op_reg;
@@ -75,6 +78,7 @@ module akg_maint #(
   reg line_mode_reg;
   reg empty_reg;
   reg [`AKG_LINE_W-1:0] line_reg;
+  reg [LOW_W:0] low_sum_reg;
   reg [`AKG_LINE_W:0] high_sum_reg;
   reg [31:0] span_reg;
   reg [SET_W-1:0] left_reg;
@@ -131,8 +135,9 @@ module akg_maint #(
       case (state_reg)
         ST_IDLE: if (start) state_reg <= ST_PREP;
 
-        ST_PREP:
-        if (init_done) begin
+        ST_PREP: if (init_done) state_reg <= ST_PLAN;
+
+        ST_PLAN: begin
           waited_reg <= 1'b0;
           if (empty_reg) begin
             state_reg <= ST_IDLE;
@@ -181,6 +186,11 @@ module akg_maint #(
     end
   end
 
+  // Step the line in two halves, the upper one taking a carry found by an all-ones test
+  wire [LOW_W-1:0] line_low_next = line_reg[LOW_W-1:0] + 1'b1;
+  wire [HIGH_W-1:0] line_high_next = line_reg[`AKG_LINE_W-1:LOW_W] +
+      {{(HIGH_W - 1) {1'b0}}, &line_reg[LOW_W-1:0]};
+
   // Take the command, then step through its lines or sets
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -206,19 +216,24 @@ module akg_maint #(
       set_reg <= start_scope == SCOPE_SETWAY ? start_set : {SET_W{1'b0}};
       way_reg <= start_way;
     end else if (advance) begin
-      line_reg <= range_by_line ? line_reg + 1'b1 : line_reg;
+      line_reg <= range_by_line ? {line_high_next, line_low_next} : line_reg;
       left_reg <= left_reg - 1'b1;
       set_reg  <= range_by_line ? set_reg : set_reg + 1'b1;
     end
   end
 
-  // Fix the range end and the ways once initialization is over
+  // Add the range end in two halves, then fix the ways once initialization is over
   always @(posedge clk) begin
     if (!rst_n) begin
+      low_sum_reg <= {(LOW_W + 1) {1'b0}};
       high_sum_reg <= {(`AKG_LINE_W + 1) {1'b0}};
       ways_reg <= {WAYS{1'b0}};
     end else if (state_reg == ST_PREP) begin
-      high_sum_reg <= {1'b0, line_reg} + {3'd0, span_reg};
+      low_sum_reg <= {1'b0, line_reg[LOW_W-1:0]} + {1'b0, span_reg[LOW_W-1:0]};
+    end else if (state_reg == ST_PLAN) begin
+      high_sum_reg[`AKG_LINE_W:LOW_W] <= {1'b0, line_reg[`AKG_LINE_W-1:LOW_W]} +
+          {{(HIGH_W - 31 + LOW_W) {1'b0}}, span_reg[31:LOW_W]} + {{HIGH_W{1'b0}}, low_sum_reg[LOW_W]};
+      high_sum_reg[LOW_W-1:0] <= low_sum_reg[LOW_W-1:0];
       ways_reg <= command_ways;
     end
   end

@@ -61,7 +61,7 @@ module tb_regs_env #(
   localparam WBACK = 3;
 
   // Pipeline depth from a port event to the count that the same-cycle clear keeps
-  localparam CNT_KEEP = 1;
+  localparam CNT_KEEP = 2;
   localparam ERR_KEEP = 2;
 
   reg rst_n;

@@ -290,6 +290,27 @@
     repeat (3) @(negedge clk);
     counter_model[0][HIT] += 3;
     check_counters();
+
+    // Two write-backs in one cycle carry into the upper half
+    for (int low = 32'hFFFE; low <= 32'hFFFF; low++) begin
+      u_dut.u_counters.g_part[0].g_kind[3].count_reg = low;
+      counter_model[0][WBACK] = low + 2;
+      counter_model[0][MISS]++;
+      counter_model[0][EVICT]++;
+      evt_valid = 1;
+      evt_part = 0;
+      evt_hit = 0;
+      evt_evict = 1;
+      evt_wback = 1;
+      force u_dut.u_counters.maint_wback = 1'b1;
+      force u_dut.u_counters.maint_part = 2'd0;
+      @(negedge clk);
+      quiet_inputs();
+      release u_dut.u_counters.maint_wback;
+      release u_dut.u_counters.maint_part;
+      repeat (4) @(negedge clk);
+      check_counters();
+    end
     finish("counter_wrap");
 
     // A counter cleared under traffic restarts from the events of the clearing cycle

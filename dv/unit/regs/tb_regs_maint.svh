@@ -302,7 +302,7 @@
              steps_granted, mshr_waits, drains);
     check_read(OFF_MAINT_STATUS);
     check_read(OFF_IRQ_STATUS);
-    for (int p = 0; p < PARTS; p++) check_read(OFF_COUNTER + 16 * p + 12);
+    check_counters();
     write(OFF_MAINT_STATUS, 32'h2, 4'h1);
     maint_done_model = 0;
     check_read(OFF_MAINT_STATUS);
@@ -355,6 +355,12 @@
     wait_command("partition");
     start_range(34'h2_0000_0010, SETS + 7, 1, 0);
     wait_command("range_sets");
+
+    // Ranges whose line or end carries between the halves of the adders
+    start_range(34'h1_0001_FFFD, 6, 2, 0);
+    wait_command("range_lines_carry");
+    start_range(34'h0_0001_FFFF, SETS + 1, 3, 0);
+    wait_command("range_sets_carry");
     check_after("maint_scopes");
 
     // Random results, waits and write-back entries
@@ -379,7 +385,12 @@
     write(OFF_MAINT_LINES, 32'h7, 4'hF);
     write(OFF_MAINT_CMD, 32'h0000_0001, 4'h1);
     check_read(OFF_MAINT_STATUS);
-    wait_command("partition_random");
+
+    // Front events share the counters with the command's write-backs
+    fork
+      drive_counters(4000, 60);
+      wait_command("partition_random");
+    join
     check_after("maint_random");
 
     // A command written during initialization waits for its end
