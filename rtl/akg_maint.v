@@ -91,7 +91,7 @@ module akg_maint #(
   reg [WBUFS-1:0] wbuf_wait_reg;
   reg done_reg;
 
-  // Ways a command may act on
+  // Pick the ways a command may act on
   reg [WAYS-1:0] command_ways;
   reg [GROUPS-1:0] part_groups;
   integer w;
@@ -109,7 +109,7 @@ module akg_maint #(
     end
   end
 
-  // Step bookkeeping
+  // Decide what follows a step
   wire step_done = state_reg == ST_FLIGHT && tp_mt_done_valid;
   wire reissue = tp_mt_done_wait_wb || (tp_mt_done_acted && tp_mt_done_more);
   wire first_wait = !waited_reg && |tp_mt_done_ms;
@@ -239,6 +239,9 @@ module akg_maint #(
   end
 
   // Record the MSHRs at the first wait and the write-back entries at the end
+  // An entry whose fill commits in the result cycle is dropped at once, since it will not free
+  // again for this step. An entry that frees and is taken again in one cycle keeps its busy bit
+  // high, so the command then also waits for the new occupant.
   always @(posedge clk) begin
     if (step_done) mshr_wait_reg <= tp_mt_done_ms & ~mshr_freed;
     else if (state_reg == ST_WAIT_MSHR) mshr_wait_reg <= mshr_left;
@@ -252,7 +255,7 @@ module akg_maint #(
   wire [`AKG_LINE_W-1:0] range_high = high_sum_reg[`AKG_LINE_W] ? LAST_LINE :
       high_sum_reg[`AKG_LINE_W-1:0];
 
-  assign busy = state_reg != ST_IDLE;
+  assign busy = state_reg != ST_IDLE || done_reg;
   assign done = done_reg;
   assign maint_wback = step_done && tp_mt_done_wback;
   assign maint_part = part_reg;

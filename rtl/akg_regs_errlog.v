@@ -25,7 +25,7 @@ module akg_regs_errlog #(
   localparam integer INC_W = $clog2(SOURCES + 1);
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
-  // Register the sources
+  // Register the sources, dropping class 0, which names no error
   reg [SOURCES-1:0] in_valid_reg;
   reg [SOURCES*`AKG_ERR_W-1:0] in_code_reg;
   reg [SOURCES*`AKG_ADDR_W-1:0] in_addr_reg;

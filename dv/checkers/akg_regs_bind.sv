@@ -28,6 +28,7 @@ bind akg_regs akg_regs_chk #(
     .tp_mt_done_valid(tp_mt_done_valid),
     .maint_busy(maint_busy),
     .maint_done(maint_done),
+    .maint_done_reg(maint_done_reg),
     .rg_flt_clear(rg_flt_clear),
     .rg_flt_ovf_clear(rg_flt_ovf_clear)
 );

@@ -28,6 +28,7 @@ module akg_regs_chk #(
     input wire                    tp_mt_done_valid,
     input wire                    maint_busy,
     input wire                    maint_done,
+    input wire                    maint_done_reg,
     input wire [             3:0] rg_flt_clear,
     input wire                    rg_flt_ovf_clear
 );
@@ -106,16 +107,18 @@ module akg_regs_chk #(
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid |-> steps_out == 0);
 
-  // Completion ends a command and comes with no step outstanding
+  // Completion ends a command with no step outstanding, and BUSY falls as DONE rises
   a_done_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> !maint_busy && steps_out == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> steps_out == 0 ##1 !maint_busy);
 
   a_busy_falls :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) && $fell(
       maint_busy
-  ) |-> maint_done);
+  ) |-> $past(
+      maint_done
+  ) && maint_done_reg && irq_status_reg[1]);
 
   // Table clears come only from a write
   a_flt_clear_write :

@@ -1,4 +1,4 @@
-// Maintenance steps: tag pipe responder, step model and tests
+// Maintenance step responder, model and tests
 
   typedef struct packed {
     bit [1:0] op;
