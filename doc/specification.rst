@@ -449,7 +449,7 @@ they commit at T4, and an operation that replays counts nothing until it commits
 
 The requester's partition is the one in AxUSER[1:0], also for a stash write that allocates into
 another partition. Every front line operation that commits therefore counts exactly once as a HIT
-or a MISS. A counter shows an event within three cycles of the commit.
+or a MISS. A counter shows an operation at most four cycles after its commit at T4.
 
 Reset and initialization
 ------------------------
