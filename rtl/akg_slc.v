@@ -238,26 +238,86 @@ module akg_slc #(
   wire tp_init_done;
   wire [PARTS*GROUPS-1:0] rg_gmask;
   wire tp_evt_valid;
-  wire [`AKG_EVT_W-1:0] tp_evt_kind;
   wire [`AKG_PART_W-1:0] tp_evt_part;
-  wire tp_err_valid;
-  wire [`AKG_ERR_W-1:0] tp_err_code;
-  wire [`AKG_ADDR_W-1:0] tp_err_addr;
+  wire tp_evt_hit;
+  wire tp_evt_evict;
+  wire tp_evt_wback;
+  wire tp_tag_err_valid;
+  wire [`AKG_ERR_W-1:0] tp_tag_err_code;
+  wire [`AKG_ADDR_W-1:0] tp_tag_err_addr;
+  wire tp_state_err_valid;
+  wire [`AKG_ERR_W-1:0] tp_state_err_code;
+  wire [`AKG_ADDR_W-1:0] tp_state_err_addr;
+  wire tp_flt_err_valid;
+  wire [`AKG_ERR_W-1:0] tp_flt_err_code;
+  wire [`AKG_ADDR_W-1:0] tp_flt_err_addr;
   wire dt_err_valid;
   wire [`AKG_ERR_W-1:0] dt_err_code;
   wire [`AKG_ADDR_W-1:0] dt_err_addr;
   wire wb_err_valid;
   wire [`AKG_ERR_W-1:0] wb_err_code;
   wire [`AKG_ADDR_W-1:0] wb_err_addr;
-
-  // Tie the old tag pipe event ports of akg_regs, which reads none of them
-  assign tp_evt_kind = `AKG_EVT_HIT;
-  assign tp_err_valid = 1'b0;
-  assign tp_err_code = `AKG_ERR_NONE;
-  assign tp_err_addr = {`AKG_ADDR_W{1'b0}};
+  wire rg_mt_valid;
+  wire [1:0] rg_mt_op;
+  wire [SET_W-1:0] rg_mt_set;
+  wire [WAYS-1:0] rg_mt_ways;
+  wire rg_mt_range;
+  wire [`AKG_LINE_W-1:0] rg_mt_lo;
+  wire [`AKG_LINE_W-1:0] rg_mt_hi;
+  wire rg_mt_wb_claim;
+  wire tp_mt_ready;
+  wire tp_mt_done_valid;
+  wire tp_mt_done_acted;
+  wire tp_mt_done_wback;
+  wire tp_mt_done_more;
+  wire tp_mt_done_wait_wb;
+  wire [MSHRS-1:0] tp_mt_done_ms;
+  wire [3:0] rg_flt_clear;
+  wire rg_flt_ovf_clear;
+  wire [3:0] tp_flt_valid;
+  wire [4*`AKG_LINE_W-1:0] tp_flt_line;
+  wire tp_flt_ovf;
+  wire [`AKG_LINE_W-1:0] tp_flt_drop_line;
 
   // Combine initialization status
   assign init_done = tp_init_done && dt_init_done;
+
+  // Gather error sources of the register block
+  localparam ERR_SRCS = 11;
+  wire [ERR_SRCS-1:0] err_valid;
+  wire [ERR_SRCS*`AKG_ERR_W-1:0] err_code;
+  wire [ERR_SRCS*`AKG_ADDR_W-1:0] err_addr;
+
+  assign err_valid = {
+    3'b0,
+    wb_err_valid,
+    dt_err_valid,
+    tp_flt_err_valid,
+    tp_state_err_valid,
+    tp_tag_err_valid,
+    2'b0,
+    fe_err_valid
+  };
+  assign err_code = {
+    {3 * `AKG_ERR_W{1'b0}},
+    wb_err_code,
+    dt_err_code,
+    tp_flt_err_code,
+    tp_state_err_code,
+    tp_tag_err_code,
+    {2 * `AKG_ERR_W{1'b0}},
+    fe_err_code
+  };
+  assign err_addr = {
+    {3 * `AKG_ADDR_W{1'b0}},
+    wb_err_addr,
+    dt_err_addr,
+    tp_flt_err_addr,
+    tp_state_err_addr,
+    tp_tag_err_addr,
+    {2 * `AKG_ADDR_W{1'b0}},
+    fe_err_addr
+  };
 
   akg_front #(
       .PARTS(PARTS)
@@ -437,21 +497,21 @@ module akg_slc #(
       .dt_hold_req(dt_hold_req),
       .tp_init_done(tp_init_done),
       .rg_gmask(rg_gmask),
-      .rg_mt_valid(1'b0),
-      .rg_mt_op(2'd0),
-      .rg_mt_set({SET_W{1'b0}}),
-      .rg_mt_ways({WAYS{1'b0}}),
-      .rg_mt_range(1'b0),
-      .rg_mt_lo({`AKG_LINE_W{1'b0}}),
-      .rg_mt_hi({`AKG_LINE_W{1'b0}}),
-      .rg_mt_wb_claim(1'b0),
-      .tp_mt_ready(),
-      .tp_mt_done_valid(),
-      .tp_mt_done_acted(),
-      .tp_mt_done_wback(),
-      .tp_mt_done_more(),
-      .tp_mt_done_wait_wb(),
-      .tp_mt_done_ms(),
+      .rg_mt_valid(rg_mt_valid),
+      .rg_mt_op(rg_mt_op),
+      .rg_mt_set(rg_mt_set),
+      .rg_mt_ways(rg_mt_ways),
+      .rg_mt_range(rg_mt_range),
+      .rg_mt_lo(rg_mt_lo),
+      .rg_mt_hi(rg_mt_hi),
+      .rg_mt_wb_claim(rg_mt_wb_claim),
+      .tp_mt_ready(tp_mt_ready),
+      .tp_mt_done_valid(tp_mt_done_valid),
+      .tp_mt_done_acted(tp_mt_done_acted),
+      .tp_mt_done_wback(tp_mt_done_wback),
+      .tp_mt_done_more(tp_mt_done_more),
+      .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_ms(tp_mt_done_ms),
       .dt_rt_valid(1'b0),
       .dt_rt_set({SET_W{1'b0}}),
       .dt_rt_way({WAY_W{1'b0}}),
@@ -463,26 +523,26 @@ module akg_slc #(
       .tp_rt_done_retry(),
       .wb_fail_valid(1'b0),
       .wb_fail_line({`AKG_LINE_W{1'b0}}),
-      .rg_flt_clear(4'd0),
-      .rg_flt_ovf_clear(1'b0),
-      .tp_flt_valid(),
-      .tp_flt_line(),
-      .tp_flt_ovf(),
-      .tp_flt_drop_line(),
+      .rg_flt_clear(rg_flt_clear),
+      .rg_flt_ovf_clear(rg_flt_ovf_clear),
+      .tp_flt_valid(tp_flt_valid),
+      .tp_flt_line(tp_flt_line),
+      .tp_flt_ovf(tp_flt_ovf),
+      .tp_flt_drop_line(tp_flt_drop_line),
       .tp_evt_valid(tp_evt_valid),
       .tp_evt_part(tp_evt_part),
-      .tp_evt_hit(),
-      .tp_evt_evict(),
-      .tp_evt_wback(),
-      .tp_tag_err_valid(),
-      .tp_tag_err_code(),
-      .tp_tag_err_addr(),
-      .tp_state_err_valid(),
-      .tp_state_err_code(),
-      .tp_state_err_addr(),
-      .tp_flt_err_valid(),
-      .tp_flt_err_code(),
-      .tp_flt_err_addr()
+      .tp_evt_hit(tp_evt_hit),
+      .tp_evt_evict(tp_evt_evict),
+      .tp_evt_wback(tp_evt_wback),
+      .tp_tag_err_valid(tp_tag_err_valid),
+      .tp_tag_err_code(tp_tag_err_code),
+      .tp_tag_err_addr(tp_tag_err_addr),
+      .tp_state_err_valid(tp_state_err_valid),
+      .tp_state_err_code(tp_state_err_code),
+      .tp_state_err_addr(tp_state_err_addr),
+      .tp_flt_err_valid(tp_flt_err_valid),
+      .tp_flt_err_code(tp_flt_err_code),
+      .tp_flt_err_addr(tp_flt_err_addr)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -722,22 +782,41 @@ module akg_slc #(
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
       .init_done(init_done),
-      .fe_err_valid(fe_err_valid),
-      .fe_err_code(fe_err_code),
-      .fe_err_addr(fe_err_addr),
       .rg_gmask(rg_gmask),
+      .err_valid(err_valid),
+      .err_code(err_code),
+      .err_addr(err_addr),
       .tp_evt_valid(tp_evt_valid),
-      .tp_evt_kind(tp_evt_kind),
       .tp_evt_part(tp_evt_part),
-      .tp_err_valid(tp_err_valid),
-      .tp_err_code(tp_err_code),
-      .tp_err_addr(tp_err_addr),
-      .dt_err_valid(dt_err_valid),
-      .dt_err_code(dt_err_code),
-      .dt_err_addr(dt_err_addr),
-      .wb_err_valid(wb_err_valid),
-      .wb_err_code(wb_err_code),
-      .wb_err_addr(wb_err_addr)
+      .tp_evt_hit(tp_evt_hit),
+      .tp_evt_evict(tp_evt_evict),
+      .tp_evt_wback(tp_evt_wback),
+      .rg_mt_valid(rg_mt_valid),
+      .rg_mt_op(rg_mt_op),
+      .rg_mt_set(rg_mt_set),
+      .rg_mt_ways(rg_mt_ways),
+      .rg_mt_range(rg_mt_range),
+      .rg_mt_lo(rg_mt_lo),
+      .rg_mt_hi(rg_mt_hi),
+      .rg_mt_wb_claim(rg_mt_wb_claim),
+      .tp_mt_ready(tp_mt_ready),
+      .tp_mt_done_valid(tp_mt_done_valid),
+      .tp_mt_done_acted(tp_mt_done_acted),
+      .tp_mt_done_wback(tp_mt_done_wback),
+      .tp_mt_done_more(tp_mt_done_more),
+      .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_ms(tp_mt_done_ms),
+      .tp_fill_cmt_valid(tp_fill_cmt_valid),
+      .tp_fill_cmt_idx(tp_fill_cmt_idx),
+      .wb_busy({WBUFS{1'b0}}),
+      .wb_fail_valid(1'b0),
+      .tp_flt_valid(tp_flt_valid),
+      .tp_flt_line(tp_flt_line),
+      .tp_flt_ovf(tp_flt_ovf),
+      .tp_flt_drop_line(tp_flt_drop_line),
+      .rg_flt_clear(rg_flt_clear),
+      .rg_flt_ovf_clear(rg_flt_ovf_clear)
   );
+
 
 endmodule
