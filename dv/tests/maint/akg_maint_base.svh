@@ -335,9 +335,35 @@ class akg_maint_test extends akg_directed_test;
     foreach (expect_clean[i]) begin
       want = expected_line(expect_clean[i]);
       got = env.mem.peek(expect_clean[i]);
-      expect_true(got == want, $sformatf("%s: line %09h in memory differs from its last write when DONE is read (byte %0d)",
-                                         name, expect_clean[i], first_difference(got, want)));
+      expect_true(got == want, $sformatf("%s: line %09h in memory differs from its last write when DONE is read %0d cycles after the command (byte %0d, %s)",
+                                         name, expect_clean[i], cmd_done - cmd_start, first_difference(got, want),
+                                         write_back_times(expect_clean[i])));
     end
+  endfunction
+
+  // Apply the bytes that a write leaves in one line
+  function bit [511:0] with_write(bit [511:0] value, akg_axi_burst b, bit [33:0] line);
+    int unsigned low;
+    int unsigned high;
+    bit [39:0] beat;
+    for (int unsigned i = 0; i < b.beats(); i++) begin
+      b.lanes(i, low, high);
+      beat = b.beat_addr(i);
+      if (beat[39:6] != line) continue;
+      for (int unsigned k = low; k <= high; k++)
+        if (b.wstrb[i][k]) value[{beat[5], 5'(k)}*8+:8] = b.wdata[i][k*8+:8];
+    end
+    return value;
+  endfunction
+
+  // List the write-backs of a line since the command started, in cycles from its start
+  function string write_back_times(bit [33:0] line);
+    string text;
+    text = "";
+    for (int i = wback_mark; i < wback_line.size(); i++)
+      if (wback_line[i] == line) text = {text, $sformatf(" %0d", longint'(wback_cycle[i]) - longint'(cmd_start))};
+    if (text == "") return "no write-back address yet";
+    return {"write-back address at", text};
   endfunction
 
   function bit [511:0] expected_line(bit [33:0] line);

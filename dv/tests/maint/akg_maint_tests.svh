@@ -460,11 +460,7 @@ class akg_test_maint_inval_writes extends akg_maint_test;
         bit [33:0] l;
         bit [511:0] plus;
         l = 34'(first + i);
-        plus = env.mem.peek(l);
-        foreach (writes[i2]) begin
-          for (int k = 0; k < 64; k++)
-            if (writes[i2].wbyte.exists({l, 6'(k)})) plus[k*8+:8] = writes[i2].wbyte[{l, 6'(k)}];
-        end
+        plus = with_write(env.mem.peek(l), writes[i], l);
         images = new();
         images.images.push_back('{env.mem.peek(l), 64'd0});
         images.images.push_back('{plus, 64'd0});
@@ -474,8 +470,18 @@ class akg_test_maint_inval_writes extends akg_maint_test;
         got = {b.rdata[1], b.rdata[0]};
         if (got == plus) applied++;
         else if (got == env.mem.peek(l)) dropped++;
-        else akg_report::fail($sformatf("maint_inval_writes: line %09h holds neither memory's copy nor it with the write",
-                                        l));
+        else begin
+          bit [511:0] dirty;
+          bit [511:0] dirty_plus;
+          dirty = expected_line(l);
+          dirty_plus = with_write(dirty, writes[i], l);
+          akg_report::fail($sformatf("maint_inval_writes: round %0d, line %09h holds neither memory's copy nor it with the write (%s)",
+                                     round, l, got == dirty ? "it holds its dirty data from before the invalidate" :
+                                     (got == dirty_plus ? "it holds its dirty data with the write" : "it holds other data")));
+          for (int k = 0; k < 64; k++)
+            akg_report::debug($sformatf("  byte %0d got %02h memory %02h with write %02h dirty %02h", k, got[k*8+:8],
+                                        env.mem.peek(l) >> (k * 8) & 8'hFF, plus[k*8+:8], dirty[k*8+:8]));
+        end
         images = new();
         images.images.push_back('{got, 64'd0});
         env.scoreboard.image[l] = images;
@@ -688,6 +694,7 @@ class akg_test_reset_maint extends akg_maint_test;
       cache.reset();
       read = line_op(0, env.line_addr(5 + round, 0), -1, 0);
       write = line_op(1, env.line_addr(90 + round, 1), -1, 0);
+      note_write(write);
       send(read);
       send(write);
       case (round)
