@@ -342,7 +342,7 @@ class akg_maint_test extends akg_directed_test;
   endfunction
 
   // Apply the bytes that a write leaves in one line
-  function bit [511:0] with_write(bit [511:0] value, akg_axi_burst b, bit [33:0] line);
+  function bit [511:0] write_applied(bit [511:0] value, akg_axi_burst b, bit [33:0] line);
     int unsigned low;
     int unsigned high;
     bit [39:0] beat;

@@ -421,8 +421,6 @@ class akg_test_maint_inval_writes extends akg_maint_test;
     akg_axi_burst b;
     akg_line_op_t ops[$];
     bit [33:0] first;
-    bit [511:0] memory_copy[$];
-    bit [511:0] with_write[$];
     bit [511:0] got;
     akg_line_set images;
     int unsigned applied;
@@ -460,7 +458,7 @@ class akg_test_maint_inval_writes extends akg_maint_test;
         bit [33:0] l;
         bit [511:0] plus;
         l = 34'(first + i);
-        plus = with_write(env.mem.peek(l), writes[i], l);
+        plus = write_applied(env.mem.peek(l), writes[i], l);
         images = new();
         images.images.push_back('{env.mem.peek(l), 64'd0});
         images.images.push_back('{plus, 64'd0});
@@ -474,7 +472,7 @@ class akg_test_maint_inval_writes extends akg_maint_test;
           bit [511:0] dirty;
           bit [511:0] dirty_plus;
           dirty = expected_line(l);
-          dirty_plus = with_write(dirty, writes[i], l);
+          dirty_plus = write_applied(dirty, writes[i], l);
           akg_report::fail($sformatf("maint_inval_writes: round %0d, line %09h holds neither memory's copy nor it with the write (%s)",
                                      round, l, got == dirty ? "it holds its dirty data from before the invalidate" :
                                      (got == dirty_plus ? "it holds its dirty data with the write" : "it holds other data")));
