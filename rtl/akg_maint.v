@@ -42,10 +42,12 @@ module akg_maint #(
     input wire tp_mt_done_wback,
     input wire tp_mt_done_more,
     input wire tp_mt_done_wait_wb,
+    input wire [WAY_W-1:0] tp_mt_done_way,
     input wire [MSHRS-1:0] tp_mt_done_ms,
     input wire tp_fill_cmt_valid,
     input wire [MSHR_W-1:0] tp_fill_cmt_idx,
-    input wire [WBUFS-1:0] wb_busy
+    input wire [WBUFS-1:0] wb_busy,
+    input wire [WBUFS-1:0] wb_free_pulse
 );
 
   // Command encodings
@@ -84,6 +86,8 @@ module akg_maint #(
   reg [SET_W-1:0] left_reg;
   reg [SET_W-1:0] set_reg;
   reg [WAY_W-1:0] way_reg;
+  reg [GROUPS-1:0] groups_reg;
+  reg [WAYS-1:0] command_ways_reg;
   reg [WAYS-1:0] ways_reg;
   reg waited_reg;
   reg claim_reg;
@@ -91,19 +95,24 @@ module akg_maint #(
   reg [WBUFS-1:0] wbuf_wait_reg;
   reg done_reg;
 
-  // Pick the ways a command may act on
-  reg [WAYS-1:0] command_ways;
-  reg [GROUPS-1:0] part_groups;
+  // Pick the group mask of the command's partition
+  reg [GROUPS-1:0] start_groups;
   integer w;
 
   always @* begin
-    part_groups = {GROUPS{1'b0}};
+    start_groups = {GROUPS{1'b0}};
     for (w = 0; w < PARTS; w = w + 1)
-    if (part_reg == w[`AKG_PART_W-1:0]) part_groups = rg_gmask[w*GROUPS+:GROUPS];
+    if (start_part == w[`AKG_PART_W-1:0]) start_groups = rg_gmask[w*GROUPS+:GROUPS];
+  end
+
+  // Pick the ways a command may act on
+  reg [WAYS-1:0] command_ways;
+
+  always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
       case (scope_reg)
         SCOPE_SETWAY: command_ways[w] = way_reg == w[WAY_W-1:0];
-        SCOPE_PART: command_ways[w] = part_groups[w/4];
+        SCOPE_PART: command_ways[w] = groups_reg[w/4];
         default: command_ways[w] = 1'b1;
       endcase
     end
@@ -120,7 +129,8 @@ module akg_maint #(
   wire [MSHRS-1:0] mshr_freed = tp_fill_cmt_valid ? {{(MSHRS - 1) {1'b0}}, 1'b1} << tp_fill_cmt_idx :
       {MSHRS{1'b0}};
   wire [MSHRS-1:0] mshr_left = mshr_wait_reg & ~mshr_freed;
-  wire [WBUFS-1:0] wbuf_left = wbuf_wait_reg & wb_busy;
+  wire [WBUFS-1:0] wbuf_snap = wb_busy & ~wb_free_pulse;
+  wire [WBUFS-1:0] wbuf_left = wbuf_wait_reg & ~wb_free_pulse;
   wire advance = step_done && !reissue && !first_wait && !last_step;
 
   // Walk the steps
@@ -168,7 +178,7 @@ module akg_maint #(
         ST_WAIT_MSHR: if (mshr_left == {MSHRS{1'b0}}) state_reg <= ST_ISSUE;
 
         ST_SNAP:
-        if (wb_busy == {WBUFS{1'b0}}) begin
+        if (wbuf_snap == {WBUFS{1'b0}}) begin
           state_reg <= ST_IDLE;
           done_reg  <= 1'b1;
         end else begin
@@ -204,6 +214,7 @@ module akg_maint #(
       empty_reg <= 1'b1;
       set_reg <= {SET_W{1'b0}};
       way_reg <= {WAY_W{1'b0}};
+      groups_reg <= {GROUPS{1'b0}};
     end else if (state_reg == ST_IDLE && start) begin
       op_reg <= start_op;
       scope_reg <= start_scope;
@@ -215,6 +226,7 @@ module akg_maint #(
       empty_reg <= start_op == OP_NONE || (start_scope == SCOPE_RANGE && start_lines == 32'd0);
       set_reg <= start_scope == SCOPE_SETWAY ? start_set : {SET_W{1'b0}};
       way_reg <= start_way;
+      groups_reg <= start_groups;
     end else if (advance) begin
       line_reg <= range_by_line ? {line_high_next, line_low_next} : line_reg;
       left_reg <= left_reg - 1'b1;
@@ -227,28 +239,40 @@ module akg_maint #(
     if (!rst_n) begin
       low_sum_reg <= {(LOW_W + 1) {1'b0}};
       high_sum_reg <= {(`AKG_LINE_W + 1) {1'b0}};
-      ways_reg <= {WAYS{1'b0}};
+      command_ways_reg <= {WAYS{1'b0}};
     end else if (state_reg == ST_PREP) begin
       low_sum_reg <= {1'b0, line_reg[LOW_W-1:0]} + {1'b0, span_reg[LOW_W-1:0]};
     end else if (state_reg == ST_PLAN) begin
       high_sum_reg[`AKG_LINE_W:LOW_W] <= {1'b0, line_reg[`AKG_LINE_W-1:LOW_W]} +
           {{(HIGH_W - 31 + LOW_W) {1'b0}}, span_reg[31:LOW_W]} + {{HIGH_W{1'b0}}, low_sum_reg[LOW_W]};
       high_sum_reg[LOW_W-1:0] <= low_sum_reg[LOW_W-1:0];
-      ways_reg <= command_ways;
+      command_ways_reg <= command_ways;
     end
+  end
+
+  // Drop the way a step acted on from its later issues, so writes that dirty a cleaned way
+  // again cannot keep a set step going
+  wire [WAYS-1:0] acted_way = tp_mt_done_acted ?
+      {{(WAYS - 1) {1'b0}}, 1'b1} << tp_mt_done_way : {WAYS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) ways_reg <= {WAYS{1'b0}};
+    else if (state_reg == ST_PLAN) ways_reg <= command_ways;
+    else if (advance) ways_reg <= command_ways_reg;
+    else if (step_done) ways_reg <= ways_reg & ~acted_way;
   end
 
   // Record the MSHRs at the first wait and the write-back entries at the end
   // An entry whose fill commits in the result cycle is dropped at once, since it will not free
-  // again for this step. An entry that frees and is taken again in one cycle keeps its busy bit
-  // high, so the command then also waits for the new occupant.
+  // again for this step. Write-back bits fall on the entry's free pulse rather than its busy
+  // bit, because an entry freed and taken again in one cycle never shows busy low.
   always @(posedge clk) begin
     if (step_done) mshr_wait_reg <= tp_mt_done_ms & ~mshr_freed;
     else if (state_reg == ST_WAIT_MSHR) mshr_wait_reg <= mshr_left;
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_SNAP) wbuf_wait_reg <= wb_busy;
+    if (state_reg == ST_SNAP) wbuf_wait_reg <= wbuf_snap;
     else if (state_reg == ST_DRAIN) wbuf_wait_reg <= wbuf_left;
   end
 

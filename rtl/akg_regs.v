@@ -9,8 +9,9 @@ module akg_regs #(
     parameter PARTS    = 4,
     parameter GROUPS   = WAYS / 4,
     parameter SET_W    = $clog2(SETS),
+    parameter WAY_W    = $clog2(WAYS),
     parameter MSHR_W   = $clog2(MSHRS),
-    parameter ERR_SRCS = 11,
+    parameter ERR_SRCS = 12,
     parameter FLT_ROWS = 4
 ) (
     input wire clk,
@@ -50,10 +51,12 @@ module akg_regs #(
     input wire tp_mt_done_wback,
     input wire tp_mt_done_more,
     input wire tp_mt_done_wait_wb,
+    input wire [WAY_W-1:0] tp_mt_done_way,
     input wire [MSHRS-1:0] tp_mt_done_ms,
     input wire tp_fill_cmt_valid,
     input wire [MSHR_W-1:0] tp_fill_cmt_idx,
     input wire [WBUFS-1:0] wb_busy,
+    input wire [WBUFS-1:0] wb_free_pulse,
     input wire wb_fail_valid,
     input wire [FLT_ROWS-1:0] tp_flt_valid,
     input wire [FLT_ROWS*`AKG_LINE_W-1:0] tp_flt_line,
@@ -100,7 +103,6 @@ module akg_regs #(
   localparam [7:0] WBUFS_VALUE = WBUFS[7:0];
   localparam [2:0] PART_LIMIT = PARTS[2:0];
   localparam [GROUPS-1:0] ALL_GROUPS = {GROUPS{1'b1}};
-  localparam integer WAY_W = $clog2(WAYS);
   localparam integer COUNT_WORDS = 8;
   localparam integer SRC_FLT = 5;
 
@@ -413,10 +415,12 @@ module akg_regs #(
       .tp_mt_done_wback(tp_mt_done_wback),
       .tp_mt_done_more(tp_mt_done_more),
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_way(tp_mt_done_way),
       .tp_mt_done_ms(tp_mt_done_ms),
       .tp_fill_cmt_valid(tp_fill_cmt_valid),
       .tp_fill_cmt_idx(tp_fill_cmt_idx),
-      .wb_busy(wb_busy)
+      .wb_busy(wb_busy),
+      .wb_free_pulse(wb_free_pulse)
   );
 
   // Hold PREADY low while the block is in reset

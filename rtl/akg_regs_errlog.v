@@ -2,7 +2,7 @@
 `include "akg_defs.vh"
 
 module akg_regs_errlog #(
-    parameter SOURCES = 11,
+    parameter SOURCES = 12,
     parameter COUNT_WORDS = (1 << `AKG_ERR_W) / 2
 ) (
     input wire clk,

@@ -283,13 +283,13 @@ module akg_slc #(
   assign init_done = tp_init_done && dt_init_done;
 
   // Gather error sources of the register block
-  localparam ERR_SRCS = 11;
+  localparam ERR_SRCS = 12;
   wire [ERR_SRCS-1:0] err_valid;
   wire [ERR_SRCS*`AKG_ERR_W-1:0] err_code;
   wire [ERR_SRCS*`AKG_ADDR_W-1:0] err_addr;
 
   assign err_valid = {
-    3'b0,
+    4'b0,
     wb_err_valid,
     dt_err_valid,
     tp_flt_err_valid,
@@ -299,7 +299,7 @@ module akg_slc #(
     fe_err_valid
   };
   assign err_code = {
-    {3 * `AKG_ERR_W{1'b0}},
+    {4 * `AKG_ERR_W{1'b0}},
     wb_err_code,
     dt_err_code,
     tp_flt_err_code,
@@ -309,7 +309,7 @@ module akg_slc #(
     fe_err_code
   };
   assign err_addr = {
-    {3 * `AKG_ADDR_W{1'b0}},
+    {4 * `AKG_ADDR_W{1'b0}},
     wb_err_addr,
     dt_err_addr,
     tp_flt_err_addr,
@@ -766,7 +766,8 @@ module akg_slc #(
       .SETS(SETS),
       .MSHRS(MSHRS),
       .WBUFS(WBUFS),
-      .PARTS(PARTS)
+      .PARTS(PARTS),
+      .ERR_SRCS(ERR_SRCS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -805,10 +806,12 @@ module akg_slc #(
       .tp_mt_done_wback(tp_mt_done_wback),
       .tp_mt_done_more(tp_mt_done_more),
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_way({WAY_W{1'b0}}),
       .tp_mt_done_ms(tp_mt_done_ms),
       .tp_fill_cmt_valid(tp_fill_cmt_valid),
       .tp_fill_cmt_idx(tp_fill_cmt_idx),
       .wb_busy({WBUFS{1'b0}}),
+      .wb_free_pulse({WBUFS{1'b0}}),
       .wb_fail_valid(1'b0),
       .tp_flt_valid(tp_flt_valid),
       .tp_flt_line(tp_flt_line),

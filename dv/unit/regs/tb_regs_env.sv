@@ -18,7 +18,7 @@ module tb_regs_env #(
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
   localparam MSHR_W = $clog2(MSHRS);
-  localparam SRCS = 11;
+  localparam SRCS = 12;
   localparam FLT_ROWS = 4;
 
   // Register map as documented
@@ -100,10 +100,12 @@ module tb_regs_env #(
   reg mt_done_wback;
   reg mt_done_more;
   reg mt_done_wait_wb;
+  reg [WAY_W-1:0] mt_done_way;
   reg [MSHRS-1:0] mt_done_ms;
   reg fill_cmt_valid;
   reg [MSHR_W-1:0] fill_cmt_idx;
   reg [WBUFS-1:0] wb_busy;
+  reg [WBUFS-1:0] wb_free_pulse;
   reg wb_fail_valid;
   reg [FLT_ROWS-1:0] flt_valid;
   reg [FLT_ROWS*34-1:0] flt_line;
@@ -117,7 +119,8 @@ module tb_regs_env #(
       .SETS (SETS),
       .MSHRS(MSHRS),
       .WBUFS(WBUFS),
-      .PARTS(PARTS)
+      .PARTS(PARTS),
+      .ERR_SRCS(SRCS)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -156,10 +159,12 @@ module tb_regs_env #(
       .tp_mt_done_wback(mt_done_wback),
       .tp_mt_done_more(mt_done_more),
       .tp_mt_done_wait_wb(mt_done_wait_wb),
+      .tp_mt_done_way(mt_done_way),
       .tp_mt_done_ms(mt_done_ms),
       .tp_fill_cmt_valid(fill_cmt_valid),
       .tp_fill_cmt_idx(fill_cmt_idx),
       .wb_busy(wb_busy),
+      .wb_free_pulse(wb_free_pulse),
       .wb_fail_valid(wb_fail_valid),
       .tp_flt_valid(flt_valid),
       .tp_flt_line(flt_line),

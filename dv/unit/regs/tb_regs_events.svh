@@ -1,7 +1,11 @@
 // Error log, counters, failed-line table and interrupt tests
 
+  localparam [3:0] CLASS_DATA_CE = 4'd5;
+  localparam [3:0] CLASS_DATA_UE = 4'd6;
   localparam [3:0] CLASS_FLT_OVF = 4'd10;
   localparam SRC_FLT = 5;
+  localparam SRC_DATA = 6;
+  localparam SRC_SCRUB = 11;
 
   bit [11:0] ro_words[] = '{
       OFF_ERR_ADDR_LO,
@@ -165,6 +169,32 @@
     check_error_log();
     clear_error_log();
     finish("err_priority");
+
+    // The scrubber's source is captured alone, and loses to the data array's op reads
+    one_error(SRC_SCRUB, CLASS_DATA_CE);
+    check_error_log();
+    clear_error_log();
+    err_valid[SRC_DATA] = 1;
+    err_code[4*SRC_DATA+:4] = CLASS_DATA_CE;
+    err_addr[40*SRC_DATA+:40] = {$urandom, $urandom};
+    err_valid[SRC_SCRUB] = 1;
+    err_code[4*SRC_SCRUB+:4] = CLASS_DATA_UE;
+    err_addr[40*SRC_SCRUB+:40] = {$urandom, $urandom};
+    model_errors();
+    @(negedge clk);
+    quiet_inputs();
+    repeat (4) @(negedge clk);
+    check_error_log();
+    if (err_class_model != CLASS_DATA_CE) note_fail("model captured the scrubber's event");
+    err_valid[SRC_SCRUB] = 1;
+    err_code[4*SRC_SCRUB+:4] = CLASS_DATA_UE;
+    model_errors();
+    @(negedge clk);
+    quiet_inputs();
+    repeat (4) @(negedge clk);
+    check_error_log();
+    clear_error_log();
+    finish("err_scrubber");
 
     // Saturation of one class under every source at once
     for (int i = 0; i < 6000; i++) begin

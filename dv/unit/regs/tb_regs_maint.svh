@@ -12,7 +12,8 @@
   typedef enum {
     RESP_QUIET,
     RESP_SIMPLE,
-    RESP_RANDOM
+    RESP_RANDOM,
+    RESP_GREEDY
   } resp_mode_t;
 
   localparam [33:0] LAST_LINE = {34{1'b1}};
@@ -39,6 +40,19 @@
   bit [2:0] irq_status_model;
   bit done_pending;
   int unsigned done_due;
+  bit [WAYS-1:0] granted_ways;
+  bit [WBUFS-1:0] wb_taken_again;
+  int unsigned init_end_cyc;
+  int ways_dropped;
+  int wb_reused;
+
+  // Pick one set bit of a way mask at random, or the lowest
+  function automatic int pick_way(bit [WAYS-1:0] ways, bit lowest);
+    int found[$];
+    for (int w = 0; w < WAYS; w++) if (ways[w]) found.push_back(w);
+    if (found.size() == 0) return -1;
+    return lowest ? found[0] : found[$urandom%found.size()];
+  endfunction
 
   // Expected steps of a command that is accepted now
   task automatic command_started(bit [31:0] data);
@@ -102,11 +116,14 @@
   always @(negedge clk) begin
     bit [MSHRS-1:0] ms;
     int r;
+    int way;
     if (responder_mode == RESP_QUIET) begin
       mt_ready = 0;
       mt_done_valid = 0;
       fill_cmt_valid = 0;
       wb_busy = 0;
+      wb_free_pulse = 0;
+      wb_taken_again = 0;
     end else begin
       mt_ready = mt_valid && (responder_mode == RESP_SIMPLE || $urandom % 3 != 0);
       mt_done_valid = done_pending && cyc == done_due;
@@ -114,20 +131,35 @@
       mt_done_more = 0;
       mt_done_wback = 0;
       mt_done_wait_wb = 0;
+      mt_done_way = $urandom;
       mt_done_ms = 0;
       if (mt_done_valid && responder_mode == RESP_RANDOM && repeats < 6) begin
         r = $urandom % 100;
+        way = pick_way(granted_ways, 0);
         if (r < 10) begin
           mt_done_wait_wb = 1;
-        end else begin
+        end else if (way >= 0) begin
           mt_done_acted = $urandom % 2;
           mt_done_more  = $urandom % 4 == 0;
           mt_done_wback = mt_done_acted && $urandom % 2;
+          if (mt_done_acted) mt_done_way = way;
         end
         if ($urandom % 7 == 0) begin
           ms = 0;
           repeat (1 + $urandom % 3) ms[$urandom%MSHRS] = 1;
           mt_done_ms = ms;
+        end
+      end
+
+      // Act on the lowest way every time and always find another, as writes that dirty each
+      // cleaned way again would
+      if (mt_done_valid && responder_mode == RESP_GREEDY) begin
+        way = pick_way(granted_ways, 1);
+        if (way >= 0) begin
+          mt_done_acted = 1;
+          mt_done_more = 1;
+          mt_done_way = way;
+          mt_done_wback = cur_step.op != 2;
         end
       end
       fill_cmt_valid = 0;
@@ -139,11 +171,27 @@
         if (mt_done_ms != 0 && $urandom % 4 == 0)
           for (int i = 0; i < MSHRS; i++) if (mt_done_ms[i]) fill_cmt_idx = i;
       end
-      if (responder_mode == RESP_RANDOM) begin
-        for (int i = 0; i < WBUFS; i++)
-          if (wb_busy[i] ? $urandom % 5 == 0 : $urandom % 10 == 0) wb_busy[i] = !wb_busy[i];
+
+      // Occupy and free write-back entries, some freed and taken again in one cycle
+      if (responder_mode != RESP_SIMPLE) begin
+        for (int i = 0; i < WBUFS; i++) begin
+          if (wb_free_pulse[i] && !wb_taken_again[i]) wb_busy[i] = 0;
+          wb_free_pulse[i]  = 0;
+          wb_taken_again[i] = 0;
+          if (wb_busy[i]) begin
+            if ($urandom % 5 == 0) begin
+              wb_free_pulse[i]  = 1;
+              wb_taken_again[i] = $urandom % 3 == 0;
+              if (wb_taken_again[i]) wb_reused++;
+            end
+          end else if ($urandom % 10 == 0) begin
+            wb_busy[i] = 1;
+          end
+        end
       end else begin
         wb_busy = 0;
+        wb_free_pulse = 0;
+        wb_taken_again = 0;
       end
     end
   end
@@ -157,6 +205,7 @@
       claim_model = 0;
     end else begin
       freed = fill_cmt_valid ? MSHRS'(1) << fill_cmt_idx : '0;
+      if (!init_done) init_end_cyc = cyc;
       got = {mt_op, mt_set, mt_ways, mt_range, mt_lo, mt_hi};
 
       if (mt_wb_claim !== claim_model) note_fail($sformatf("rg_mt_wb_claim %0b", mt_wb_claim));
@@ -175,12 +224,12 @@
       // Completion
       case (end_phase)
         1: begin
-          wb_pending = wb_busy;
-          end_phase  = wb_busy == 0 ? 3 : 2;
-          if (wb_busy != 0) drains++;
+          wb_pending = wb_busy & ~wb_free_pulse;
+          end_phase  = wb_pending == 0 ? 3 : 2;
+          if (wb_pending != 0) drains++;
         end
         2: begin
-          wb_pending &= wb_busy;
+          wb_pending &= ~wb_free_pulse;
           if (wb_pending == 0) end_phase = 3;
         end
         3: begin
@@ -192,7 +241,9 @@
         end
         default: begin
           if (u_dut.maint_done === 1'b1) begin
-            if (command_busy && command_empty && cyc - command_start_cyc <= 8) begin
+            if (command_busy && command_empty && init_done &&
+                cyc - (command_start_cyc > init_end_cyc ? command_start_cyc : init_end_cyc) <= 8)
+            begin
               command_busy = 0;
               maint_done_model = 1;
               irq_status_model[IRQ_MAINT_DONE] = 1;
@@ -218,7 +269,9 @@
             repeats = 0;
           end else begin
             repeats++;
+            if (repeats > WAYS) note_fail("step issued more often than it has ways");
           end
+          granted_ways = got.ways;
           if (got.op !== cur_step.op || got.set !== cur_step.set || got.ways !== cur_step.ways ||
               got.range !== cur_step.range ||
               (cur_step.range && (got.lo !== cur_step.lo || got.hi !== cur_step.hi)))
@@ -248,6 +301,10 @@
       if (mt_done_valid) begin
         done_pending <= 0;
         if (mt_done_wback) counter_model[command_part][WBACK]++;
+        if (mt_done_acted) begin
+          cur_step.ways[mt_done_way] = 0;
+          ways_dropped++;
+        end
         claim_model = mt_done_wait_wb;
         if (mt_done_wait_wb || (mt_done_acted && mt_done_more)) begin
           step_repeat = 1;
@@ -298,8 +355,8 @@
 
   // Check DONE and the counters after a command, then clear DONE
   task automatic check_after(string what);
-    $display("[%s] %s: %0d steps granted, %0d MSHR waits, %0d write-back drains", NAME, what,
-             steps_granted, mshr_waits, drains);
+    $display("[%s] %s: %0d steps granted, %0d ways dropped, %0d MSHR waits, %0d write-back drains, %0d entries taken again",
+             NAME, what, steps_granted, ways_dropped, mshr_waits, drains, wb_reused);
     check_read(OFF_MAINT_STATUS);
     check_read(OFF_IRQ_STATUS);
     check_counters();
@@ -393,7 +450,18 @@
     join
     check_after("maint_random");
 
+    // Every step acts on each of its ways at most once, however often a way qualifies again
+    responder_mode = RESP_GREEDY;
+    start_range(34'h2_0000_0100, 5, 1, PARTS - 1);
+    wait_command("greedy_range");
+    start_range(34'h0_0000_0FFE, 3, 3, 0);
+    wait_command("greedy_range_invalidate");
+    start_setway($urandom % SETS, $urandom % WAYS, 1, 0);
+    wait_command("greedy_setway");
+    check_after("maint_greedy");
+
     // A command written during initialization waits for its end
+    responder_mode = RESP_RANDOM;
     init_done = 0;
     start_range(34'h40, 4, 1, 0);
     repeat (30) @(negedge clk);
@@ -401,6 +469,30 @@
     if (steps.size() != 4) note_fail("steps issued during initialization");
     init_done = 1;
     wait_command("during_init");
+
+    // The mask and registers are taken at the write, not when initialization ends
+    init_done = 0;
+    write(OFF_GMASK + 4 * (PARTS - 1), 32'h1, 4'h1);
+    start_part(PARTS - 1, 1);
+    write(OFF_GMASK + 4 * (PARTS - 1), 32'h2, 4'h1);
+    write(OFF_MAINT_LINES, 32'h0, 4'hF);
+    repeat (20) @(negedge clk);
+    init_done = 1;
+    wait_command("part_during_init");
+
+    // Commands that do nothing complete only once initialization has ended
+    init_done = 0;
+    write(OFF_MAINT_CMD, 32'h0000_0000, 4'h1);
+    repeat (20) @(negedge clk);
+    check_read(OFF_MAINT_STATUS);
+    init_done = 1;
+    wait_command("op_none_during_init");
+    init_done = 0;
+    start_range(34'h80, 0, 2, 0);
+    repeat (12) @(negedge clk);
+    check_read(OFF_MAINT_STATUS);
+    init_done = 1;
+    wait_command("no_lines_during_init");
     check_after("maint_init");
     responder_mode = RESP_QUIET;
   endtask
