@@ -6,5 +6,6 @@ rtl/akg_maint.v
 rtl/akg_regs.v
 dv/checkers/akg_regs_chk.sv
 dv/checkers/akg_regs_bind.sv
+dv/checkers/akg_apb_port_chk.sv
 dv/unit/regs/tb_regs_env.sv
 dv/unit/regs/tb_regs.sv

@@ -174,6 +174,28 @@ module tb_regs_env #(
       .rg_flt_ovf_clear(flt_ovf_clear)
   );
 
+  // Port rules of the register map
+  akg_apb_port_chk #(
+      .WAYS (WAYS),
+      .SETS (SETS),
+      .MSHRS(MSHRS),
+      .WBUFS(WBUFS),
+      .PARTS(PARTS)
+  ) u_port_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_paddr(paddr),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pready(pready),
+      .s_apb_prdata(prdata),
+      .s_apb_pslverr(pslverr),
+      .irq(irq)
+  );
+
   // Register models
   bit [31:0] mask_model[4];
   bit [2:0] irq_enable_model;
