@@ -35,7 +35,7 @@ port        width  direction  description
 ==========  =====  =========  ================================================================
 ``clk``     1      in         Clock, 600 MHz target
 ``rst_n``   1      in         Synchronous reset, active low
-``irq``     1      out        Level interrupt (held low in this release)
+``irq``     1      out        Level interrupt from the enabled causes in IRQ_STATUS
 ==========  =====  =========  ================================================================
 
 Subordinate port s_axi
@@ -128,8 +128,14 @@ APB port s_apb
 APB4 with a 12-bit address and 32-bit data (``s_apb_paddr``, ``s_apb_psel``, ``s_apb_penable``,
 ``s_apb_pwrite``, ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot``, ``s_apb_pready``,
 ``s_apb_prdata``, ``s_apb_pslverr``). ``s_apb_pready`` is high in the access phase, so every
-transfer takes two cycles. An unmapped address returns PSLVERR, reads zero and writes nothing.
-``s_apb_pprot`` is ignored. The register map is given in the Registers chapter.
+transfer takes two cycles. An unmapped address returns PSLVERR, reads zero and writes nothing. A
+refused MAINT_CMD write also returns PSLVERR and writes nothing. ``s_apb_pprot`` is ignored. The
+register map is given in the Registers chapter.
+
+``irq`` is registered. It rises in the cycle after an enabled cause is set in IRQ_STATUS and
+stays high until you clear the cause or its enable. Its causes are an error event, the end of a
+maintenance command, and a line that enters the failed-line table or is dropped because the
+table is full.
 
 Requests on s_axi
 -----------------

@@ -78,6 +78,7 @@ bits    field  reset  description
 15:8    MAJOR  0x00   Major version
 31:16   \-     0      Reserved, reads as zero
 ======  =====  =====  =================================
+
 BUILD0
 ------
 
@@ -159,9 +160,11 @@ MAINT_CMD
 ---------
 
 Offset 0x020, read-write. A write starts a maintenance command on the lines that MAINT_BASE_LO,
-MAINT_BASE_HI, MAINT_LINES and MAINT_SETWAY describe at that moment. A read returns the fields of
-the last command that was accepted. How a command walks the cache is given in the Maintenance
-section of the Specification.
+MAINT_BASE_HI, MAINT_LINES and MAINT_SETWAY describe at that moment, and a partition command
+also takes its partition's GMASK at that moment. You can write those registers while the command
+runs, for example to prepare the next command, and the running command is not affected. A read
+returns the fields of the last command that was accepted. How a command walks the cache is given
+in the Maintenance section of the Specification.
 
 ======  =====  =====  =========================================================================
 bits    field  reset  description
@@ -186,9 +189,10 @@ A write to MAINT_CMD is answered with PSLVERR and starts nothing in any of these
 * SCOPE is 1 and MAINT_SETWAY holds a set that is not below the number of sets or a way that is
   not below the number of ways.
 
-A write with PSTRB bit 0 low is ignored without an error and starts nothing. A write that is
-accepted sets BUSY from the next cycle. A command written while the arrays are still being
-initialized waits for STATUS.INIT_DONE and then starts, and BUSY reads 1 from the write.
+A refused write changes nothing, so MAINT_CMD still reads the last accepted command. A write with
+PSTRB bit 0 low is ignored without an error and starts nothing. A write that is accepted sets
+BUSY from the next cycle. A command written while the arrays are still being initialized waits
+for STATUS.INIT_DONE and then starts, and BUSY reads 1 from the write.
 
 MAINT_STATUS
 ------------
@@ -204,9 +208,10 @@ bits    field  reset  description
 ======  =====  =====  =========================================================================
 
 When a command completes, BUSY falls and DONE and IRQ_STATUS.MAINT_DONE rise in the same cycle.
-Starting a command leaves DONE as it is, so clear DONE before a command whose end you poll for.
-A command with OP 0, or a range command with MAINT_LINES 0, completes within eight cycles of the
-write once initialization has ended.
+Every accepted command completes. Starting a command leaves DONE as it is, so clear DONE before a
+command whose end you poll for. A command with OP 0, or a range command with MAINT_LINES 0,
+touches nothing and completes within eight cycles of the write, or of the end of initialization
+if you wrote it before STATUS.INIT_DONE was set.
 
 MAINT_BASE_LO and MAINT_BASE_HI
 -------------------------------
@@ -309,7 +314,8 @@ build, and the registers of partitions that the build lacks are unmapped.
 Bit g allows the partition to allocate into group g, which holds ways 4g to 4g+3. Hits are found
 in every way whatever the mask. A partition whose mask is zero allocates nothing, so its misses
 are served without allocation. A new mask applies to ops that commit after the write completes.
-Lines already reserved for fills in flight are filled as planned.
+Lines already reserved for fills in flight are filled as planned. A partition maintenance command
+keeps the mask it found when MAINT_CMD was written.
 
 ======  ======  =============  ==================================================
 bits    field   reset          description
@@ -341,7 +347,8 @@ FLT_CLEAR
 
 Offset 0x0C4, write-only, reads as zero. Writing 1 to a bit clears the matching state and writing
 0 leaves it. The clear takes effect at the end of the access phase, so the next read of
-FLT_STATUS shows it.
+FLT_STATUS shows it. A line dropped in the cycle of the overflow clear sets OVERFLOW again and is
+kept as the new dropped line.
 
 ======  ==========  ===================================================================
 bits    field       description

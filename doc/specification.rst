@@ -59,7 +59,8 @@ akg_repl         the grouped replacement policy, its state RAM with read-modify-
 akg_mshr         miss entries with up to four targets, the line buffer, fetch and fill requests
 akg_wbuf         write-back entries with their data, forwarding, the ``m_axi`` manager
 akg_data         two banks of half-lines with (72,64) SECDED, read-modify-write, the return port
-akg_regs         the APB4 registers: identification, configuration, status, group masks
+akg_regs         the APB4 registers, the error log, the partition counters, the interrupt and the
+                 maintenance engine
 ===============  ======================================================================================
 
 Normal operation
@@ -318,10 +319,12 @@ back.
 Error log
 ---------
 
-Every error event is logged by akg_regs. The units raise events on eleven sources that the log
+Every error event is logged by akg_regs. The units raise events on twelve sources that the log
 takes in parallel, and each source raises at most one event per cycle. An event is one RAM read
 (an operation's read or a scrub read) or one memory response. A read whose words show both a
-corrected and an uncorrectable error is logged with the uncorrectable class only.
+corrected and an uncorrectable error is logged with the uncorrectable class only. A tag lookup
+raises at most one event, with the worst class found over its ways and, in the address field,
+the set and the lowest way with that class.
 
 =====  =========  ==================================================================  ==========================================
 class  name       raised when                                                         address field
@@ -368,11 +371,12 @@ source  unit                                          classes
 3       tag pipe, tag entries                         TAG_CE, TAG_UE
 4       tag pipe, replacement state                   STATE
 5       tag pipe, failed-line table                   FLT_OVF
-6       data array and scrubber                       DATA_CE, DATA_UE
+6       data array, reads of operations               DATA_CE, DATA_UE
 7       write-back buffer, fetch responses            FILL
 8       write-back buffer, write responses            WBACK, WTHRU
 9       write-back buffer, data and strobe RAMs       WBUF_UE, BUF_CE
 10      MSHR line buffer                              MLB_UE, BUF_CE
+11      patrol scrubber                               DATA_CE, DATA_UE
 ======  ============================================  =============================
 
 The log shows an event in the capture, the counts and IRQ_STATUS within three cycles of the unit
@@ -386,7 +390,12 @@ range, of one set and way, or of the ways that a partition may allocate into. Yo
 command in the MAINT registers and start it with a write to MAINT_CMD. One command runs at a
 time.
 
-The engine in akg_regs breaks a command into steps and sends them to the tag pipe one at a time.
+The engine in akg_regs takes MAINT_BASE, MAINT_LINES, MAINT_SETWAY and, for a partition command,
+the partition's group mask when the MAINT_CMD write is accepted. You can write these registers
+again while the command runs, to prepare the next one, and the running command does not see it.
+A refused MAINT_CMD write changes nothing, not even the value that MAINT_CMD reads.
+
+The engine breaks a command into steps and sends them to the tag pipe one at a time.
 A step names one set, the ways it may act on and, for a range, the line addresses it may act on.
 The tag pipe grants steps at T0 like any other operation, and a step gets at least one T0 slot in
 every four cycles in which front operations also wait. At T4 a step acts on at most one way, so
@@ -400,7 +409,7 @@ address range      When MAINT_LINES is below the number of sets, one step per li
                    from set 0 upward, in every way, acting on lines within the range
 set and way        One step on the given set and way
 partition          One step per set, from set 0 upward, on the ways of the groups in the
-                   partition's group mask when the command starts
+                   partition's group mask when MAINT_CMD is written
 =================  ============================================================================
 
 A partition command acts on every line in those ways, whichever partition brought it in. A mask
@@ -416,10 +425,16 @@ and leaves through it as an eviction does. The engine sends a step again in thes
 * A qualifying way needed a write-back entry and none was free, so nothing was done. Until that
   step next commits, front operations do not take an entry that frees, so the step gets it.
 
+A step acts on each of its ways at most once. The tag pipe reports the way it acted on, and the
+engine removes that way from the step's ways before it sends the step again. Writes that dirty a
+cleaned way again therefore cannot keep a step going, and a command under write traffic always
+ends.
+
 Ways reserved for fills are skipped, because their old line has already left as a victim, but the
 command waits for those fills. When a step finds MSHRs it must wait for, the engine records them
 at the step's first wait, waits until each recorded MSHR has committed its fill, and then sends
-the step once more, so that it acts on a filled line that the command covers. It records nothing
+the step once more, so that it acts on a filled line that the command covers. An MSHR whose fill
+commits in the cycle of the step's result is not recorded. It records nothing
 at later waits of the same step, so misses that keep arriving in the set cannot starve it. A
 range step by line waits for an MSHR that holds its line. Any other step waits for every
 allocating MSHR that has reserved one of the step's ways in its set (and, for a range, whose line
@@ -427,17 +442,21 @@ is within the range).
 
 A command completes when its last step has committed and every write-back entry that was occupied
 in the cycle after that commit has had its B response, so memory then holds every line the
-command cleaned. Completion clears MAINT_STATUS.BUSY and sets MAINT_STATUS.DONE and
-IRQ_STATUS.MAINT_DONE. A command written during initialization starts when initialization ends,
-and MAINT_STATUS.BUSY reads 1 from the write. A command that steps through the sets sends one
+command cleaned. The engine waits for each such entry to free, and an entry that frees and takes
+another line in the same cycle counts as freed, so later traffic cannot hold the command back.
+Completion clears MAINT_STATUS.BUSY and sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE. Every
+accepted command completes this way, including a command with OP 0 and a range command with
+MAINT_LINES 0, which send no steps. A command written during initialization starts when
+initialization ends, and MAINT_STATUS.BUSY reads 1 from the write. A command that steps through the sets sends one
 step per set (2048 in the large build, 1024 in the small one) besides the steps it sends again,
 and a step takes at least five cycles.
 
 Counters
 --------
 
-Each partition has a HIT, a MISS, an EVICT and a WBACK counter. The counters count operations as
-they commit at T4, and an operation that replays counts nothing until it commits.
+Each partition has a HIT, a MISS, an EVICT and a WBACK counter. The counters count the outcome
+of each operation as it commits at T4, and an operation that replays counts nothing until it
+commits.
 
 .. list-table::
    :header-rows: 1
@@ -448,7 +467,8 @@ they commit at T4, and an operation that replays counts nothing until it commits
    * - front line operation that hits (read or write)
      - HIT of the requester's partition
    * - front line operation that allocates, merges, is forwarded, is served without allocation,
-       is written through, or is answered SLVERR
+       is written through, or is answered SLVERR at commit (a failed line, the failed-line
+       overflow flag, or both copies of a tag bad)
      - MISS of the requester's partition
    * - allocating miss whose victim way held a valid line
      - EVICT of the requester's partition, and WBACK too if the line was dirty
@@ -456,10 +476,14 @@ they commit at T4, and an operation that replays counts nothing until it commits
      - WBACK of the partition in MAINT_CMD.PART
    * - fill, retire, scrub, retry of a failed write-back
      - nothing
+   * - line operation of a malformed burst
+     - nothing
 
 The requester's partition is the one in AxUSER[1:0], also for a stash write that allocates into
 another partition. Every front line operation that commits therefore counts exactly once as a HIT
-or a MISS. A counter shows an operation at most four cycles after its commit at T4.
+or a MISS. A hit counts as a HIT even if its data later proves uncorrectable. A front operation
+and a maintenance step can each add to the same WBACK counter in one cycle, and both are counted.
+A counter shows an operation at most four cycles after its commit at T4.
 
 System operations
 ~~~~~~~~~~~~~~~~~
