@@ -26,6 +26,8 @@ bind akg_regs akg_regs_chk #(
     .rg_mt_hi(rg_mt_hi),
     .tp_mt_ready(tp_mt_ready),
     .tp_mt_done_valid(tp_mt_done_valid),
+    .tp_mt_done_acted(tp_mt_done_acted),
+    .tp_mt_done_way(tp_mt_done_way),
     .maint_busy(maint_busy),
     .maint_done(maint_done),
     .maint_done_reg(maint_done_reg),

@@ -3,7 +3,8 @@ module akg_regs_chk #(
     parameter PARTS  = 4,
     parameter GROUPS = 4,
     parameter SET_W  = 11,
-    parameter WAYS   = 16
+    parameter WAYS   = 16,
+    parameter WAY_W  = $clog2(WAYS)
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -26,6 +27,8 @@ module akg_regs_chk #(
     input wire [            33:0] rg_mt_hi,
     input wire                    tp_mt_ready,
     input wire                    tp_mt_done_valid,
+    input wire                    tp_mt_done_acted,
+    input wire [       WAY_W-1:0] tp_mt_done_way,
     input wire                    maint_busy,
     input wire                    maint_done,
     input wire                    maint_done_reg,
@@ -106,6 +109,33 @@ module akg_regs_chk #(
 
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid |-> steps_out == 0);
+
+  // A step is sent again without the ways it already acted on; a step of the same command
+  // with the same set and bounds is the same step, since the walk never repeats them
+  reg [WAYS-1:0] acted_ways;
+  reg [1 + SET_W + 68 - 1:0] step_key;
+  reg step_key_valid;
+  wire [1 + SET_W + 68 - 1:0] grant_key = {rg_mt_range, rg_mt_set, rg_mt_lo, rg_mt_hi};
+  wire grant = rg_mt_valid && tp_mt_ready;
+  wire same_step = step_key_valid && grant_key == step_key;
+
+  always @(posedge clk) begin
+    if (!rst_n || !maint_busy) begin
+      step_key_valid <= 1'b0;
+      acted_ways <= '0;
+    end else begin
+      if (grant) begin
+        step_key <= grant_key;
+        step_key_valid <= 1'b1;
+        if (!same_step) acted_ways <= '0;
+      end
+      if (tp_mt_done_valid && tp_mt_done_acted) acted_ways[tp_mt_done_way] <= 1'b1;
+    end
+  end
+
+  a_way_once :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && same_step |->
+      (rg_mt_ways & acted_ways) == '0);
 
   // Completion ends a command with no step outstanding, and BUSY falls as DONE rises
   a_done_ends :
