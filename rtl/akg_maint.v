@@ -251,7 +251,7 @@ module akg_maint #(
   end
 
   // Drop the way a step acted on from its later issues, so writes that dirty a cleaned way
-  // again cannot keep a set step going
+  // again cannot keep a step going
   wire [WAYS-1:0] acted_way = tp_mt_done_acted ?
       {{(WAYS - 1) {1'b0}}, 1'b1} << tp_mt_done_way : {WAYS{1'b0}};
 
