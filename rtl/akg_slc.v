@@ -451,6 +451,7 @@ module akg_slc #(
       .tp_mt_done_wback(),
       .tp_mt_done_more(),
       .tp_mt_done_wait_wb(),
+      .tp_mt_done_way(),
       .tp_mt_done_ms(),
       .dt_rt_valid(1'b0),
       .dt_rt_set({SET_W{1'b0}}),

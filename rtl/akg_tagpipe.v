@@ -121,6 +121,7 @@ module akg_tagpipe #(
     output wire tp_mt_done_wback,
     output wire tp_mt_done_more,
     output wire tp_mt_done_wait_wb,
+    output wire [WAY_W-1:0] tp_mt_done_way,
     output wire [MSHRS-1:0] tp_mt_done_ms,
     input wire dt_rt_valid,
     input wire [SET_W-1:0] dt_rt_set,
@@ -269,6 +270,7 @@ module akg_tagpipe #(
   wire t3_kill;
   wire [RECS-1:0] rec_line_hazard;
   reg [WAYS-1:0] t2_old_rsv;
+  reg [WAYS-1:0] t2_fill_free;
   reg [WAYS-1:0] t3_old_rsv;
   reg [WAYS-1:0] t4_victim_sel;
   wire [WAYS-1:0] rec_rsv;
@@ -362,6 +364,8 @@ module akg_tagpipe #(
   wire [TAG_W-1:0] sys_wback_tag;
   wire [MSHRS-1:0] step_wait_mask;
   wire step_busy;
+  wire retire_claim;
+  wire wb_claim;
   wire flt_drop_valid;
   wire [`AKG_ADDR_W-1:0] flt_drop_addr;
 
@@ -376,6 +380,7 @@ module akg_tagpipe #(
   reg h1_fix_inval;
   reg [WAY_W-1:0] h1_fix_way;
   reg h1_fill;
+  reg [WAY_W-1:0] h1_fill_way;
   reg h1_sys_write;
   reg h1_wb_valid;
   reg [WBUF_W-1:0] h1_wb_idx;
@@ -662,6 +667,20 @@ module akg_tagpipe #(
     else t3_old_rsv <= t2_old_rsv;
   end
 
+  // Release the ways of fills that commit ahead of the op
+  // The MSHR CAM still shows an entry whose fill commits in the three cycles
+  // after the op's T1. While the op is at T2 those fills are at T3, at T4 or
+  // one cycle past T4, so their ways are cleared from the CAM mask before the
+  // T3 register and the victim choice gains no logic.
+  always @* begin
+    for (u = 0; u < WAYS; u = u + 1) begin
+      t2_fill_free[u] =
+          (t2_same_set[0] && t3_fill && !t3_op[P_FNOAL] && t3_op[P_FWAY+:WAY_W] == u[WAY_W-1:0]) ||
+          (t2_same_set[1] && t4_fill && !t4_op[P_FNOAL] && t4_op[P_FWAY+:WAY_W] == u[WAY_W-1:0]) ||
+          (t2_same_set[2] && h1_fill && h1_fill_way == u[WAY_W-1:0]);
+    end
+  end
+
   // Register the CAM results into T3
   always @(posedge clk) begin
     t3_same_set    <= t2_same_set;
@@ -672,7 +691,7 @@ module akg_tagpipe #(
     t3_ms_full     <= ms_t2_full;
     t3_ms_has_read <= ms_t2_has_read;
     t3_ms_noalloc  <= ms_t2_noalloc;
-    t3_ms_rsv      <= ms_t2_rsv;
+    t3_ms_rsv      <= ms_t2_rsv & ~t2_fill_free;
     t3_wb_hit      <= wb_t2_hit;
     t3_wb_idx      <= wb_t2_idx;
     t3_wb_fwd      <= wb_t2_fwd;
@@ -838,9 +857,14 @@ module akg_tagpipe #(
       .tp_mt_done_wback  (tp_mt_done_wback),
       .tp_mt_done_more   (tp_mt_done_more),
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_way    (tp_mt_done_way),
       .tp_rt_done_valid  (tp_rt_done_valid),
-      .tp_rt_done_retry  (tp_rt_done_retry)
+      .tp_rt_done_retry  (tp_rt_done_retry),
+      .retire_claim      (retire_claim)
   );
+
+  // Keep front ops off a freeing write-back entry while a system op waits for one
+  assign wb_claim = rg_mt_wb_claim || retire_claim;
 
   // Find the MSHR entries a step must wait for
   akg_tagpipe_mswait #(
@@ -939,7 +963,7 @@ module akg_tagpipe #(
   assign need_mshr = t4_alloc || t4_noalloc;
   assign need_wbuf = (t4_alloc && t4_victim_dirty) || t4_wthru;
   assign no_mshr = need_mshr && !ms_free_valid;
-  assign no_wbuf = need_wbuf && (!wb_free_valid || rg_mt_wb_claim);
+  assign no_wbuf = need_wbuf && (!wb_free_valid || wb_claim);
 
   // Park only when no granted fill is still to free an entry
   assign fill_soon = t1_fill || t2_fill || t3_fill || (|fill_done_reg);
@@ -1046,6 +1070,7 @@ module akg_tagpipe #(
     h1_dirty_way <= t4_hit_way;
     h1_fix_inval <= t4_fix_inval;
     h1_fix_way   <= t4_fix_way;
+    h1_fill_way  <= t4_op[P_FWAY+:WAY_W];
     h2_dirty_way <= h1_dirty_way;
     h2_fix_inval <= h1_fix_inval;
     h2_fix_way   <= h1_fix_way;

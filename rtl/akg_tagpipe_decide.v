@@ -86,6 +86,7 @@ module akg_tagpipe_decide #(
   wire flt_resp;
   wire lookup_done;
   wire ms_refuse;
+  wire wb_write_hold;
   reg wb_reused;
   integer k;
   integer w;
@@ -155,11 +156,15 @@ module akg_tagpipe_decide #(
   // Pick the outcome
   // A line in the failed-line table is answered SLVERR, and so is every miss
   // while the table has overflowed. Neither touches the tags or the buffers.
+  // A clean line can stay in the array beside its own clean's write-back
+  // entry. A read hits it, but a write replays until the entry frees, so the
+  // line is never dirty in a way while an older copy waits for memory.
   assign front = op_valid;
   assign out_kill = front && op_kill;
   assign blocked = op_hazard || line_hazard || victim_hazard;
   assign flt_resp = front && !op_kill && !blocked && (flt_hit || (flt_ovf && !(|match)));
-  assign out_hit = front && !op_kill && !blocked && !flt_hit && (|match);
+  assign wb_write_hold = wb_hit && op_write && (|match);
+  assign out_hit = front && !op_kill && !blocked && !flt_hit && (|match) && !wb_write_hold;
   assign lookup_done = front && !op_kill && !blocked && !flt_hit && !flt_ovf && !(|match);
   assign out_fwd = lookup_done && wb_hit && !op_write && wb_fwd && !wb_reused;
   assign ms_refuse = ms_closed || ms_full || (op_write && (ms_has_read || ms_noalloc));
@@ -169,8 +174,8 @@ module akg_tagpipe_decide #(
   assign out_noalloc = lookup_done && !wb_hit && !ms_hit && !(|ue_live) && !victim_valid &&
       !op_write;
   assign out_wthru = lookup_done && !wb_hit && !ms_hit && !(|ue_live) && !victim_valid && op_write;
-  assign out_replay = front && !op_kill &&
-      (blocked || (lookup_done && wb_hit && !out_fwd) || (lookup_done && !wb_hit && ms_hit && ms_refuse));
+  assign out_replay = front && !op_kill && (blocked || (!flt_hit && wb_write_hold) ||
+      (lookup_done && wb_hit && !out_fwd) || (lookup_done && !wb_hit && ms_hit && ms_refuse));
 
   // Describe the victim
   assign victim_line_valid = way_valid[victim_way];

@@ -49,8 +49,10 @@ module akg_tagpipe_sysop #(
     output wire tp_mt_done_wback,
     output wire tp_mt_done_more,
     output wire tp_mt_done_wait_wb,
+    output wire [WAY_W-1:0] tp_mt_done_way,
     output wire tp_rt_done_valid,
-    output wire tp_rt_done_retry
+    output wire tp_rt_done_retry,
+    output wire retire_claim
 );
 
   localparam LINE_W = `AKG_LINE_W;
@@ -98,6 +100,7 @@ module akg_tagpipe_sysop #(
   wire rt_retry;
   wire rt_acts;
   reg [TAG_W-1:0] pick_tag;
+  reg retire_claim_reg;
   integer w;
 
   // Track the steps and retires in T1 to T4
@@ -242,7 +245,18 @@ module akg_tagpipe_sysop #(
   assign tp_mt_done_wback = tp_mt_done_valid && step_acts && step_needs_wb;
   assign tp_mt_done_more = tp_mt_done_valid && |(t4_qual & ~pick);
   assign tp_mt_done_wait_wb = tp_mt_done_valid && step_wait_wb;
+  assign tp_mt_done_way = pick_way;
   assign tp_rt_done_valid = t4_retire;
   assign tp_rt_done_retry = t4_retire && rt_retry;
+
+  // Claim the next free write-back entry for a retire that retried
+  // The claim lasts until that retire next reaches T4, so a stream of front
+  // evictions cannot take every entry that frees before it.
+  always @(posedge clk) begin
+    if (!rst_n) retire_claim_reg <= 1'b0;
+    else if (t4_retire) retire_claim_reg <= rt_retry;
+  end
+
+  assign retire_claim = retire_claim_reg;
 
 endmodule

@@ -1,6 +1,7 @@
 // Tag pipeline checker binding
 bind akg_tagpipe akg_tagpipe_chk #(
     .WAYS     (WAYS),
+    .WAY_W    (WAY_W),
     .MSHR_W   (MSHR_W),
     .DT_HOLD_W(DT_HOLD_W)
 ) u_chk (
@@ -40,12 +41,13 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .tp_mt_done_acted (tp_mt_done_acted),
     .tp_mt_done_wback (tp_mt_done_wback),
     .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+    .tp_mt_done_way   (tp_mt_done_way),
     .dt_rt_valid      (dt_rt_valid),
     .tp_rt_ready      (tp_rt_ready),
     .tp_rt_done_valid (tp_rt_done_valid),
     .tp_rt_done_retry (tp_rt_done_retry),
     .sys_valid        (sys_valid),
-    .rg_mt_wb_claim   (rg_mt_wb_claim),
+    .wb_claim         (wb_claim),
     .t4_sys           (t4_sys),
     .t3_front         (t3_front),
     .t3_match         (t3_match),

@@ -1,6 +1,7 @@
 // Tag pipeline checker
 module akg_tagpipe_chk #(
     parameter WAYS   = 16,
+    parameter WAY_W  = 4,
     parameter MSHR_W = 5,
     parameter DT_HOLD_W = 3
 ) (
@@ -40,12 +41,13 @@ module akg_tagpipe_chk #(
     input wire tp_mt_done_acted,
     input wire tp_mt_done_wback,
     input wire tp_mt_done_wait_wb,
+    input wire [WAY_W-1:0] tp_mt_done_way,
     input wire dt_rt_valid,
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
     input wire tp_rt_done_retry,
     input wire sys_valid,
-    input wire rg_mt_wb_claim,
+    input wire wb_claim,
     input wire t4_sys,
     input wire t3_front,
     input wire [WAYS-1:0] t3_match,
@@ -138,9 +140,15 @@ module akg_tagpipe_chk #(
   a_system_op_turn :
   assert property (sys_lost_reg <= 3'd3);
 
-  // A step waiting for a write-back entry keeps front ops off it
+  // A system op waiting for a write-back entry keeps front ops off it
   a_claim_kept :
-  assert property (rg_mt_wb_claim && tp_cmt_valid |-> !tp_wb_alloc_valid);
+  assert property (wb_claim && tp_cmt_valid |-> !tp_wb_alloc_valid);
+  a_retry_claims :
+  assert property (tp_rt_done_retry |=> wb_claim);
+
+  // A step that acted wrote the way it reports
+  a_step_way :
+  assert property (tp_mt_done_acted |-> array_wr_en == ({{(WAYS - 1) {1'b0}}, 1'b1} << tp_mt_done_way));
 
   // Commit reports and their side effects
   a_park_is_replay :

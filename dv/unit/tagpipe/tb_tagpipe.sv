@@ -141,6 +141,7 @@ module tb_tagpipe;
   wire tp_mt_done_wback;
   wire tp_mt_done_more;
   wire tp_mt_done_wait_wb;
+  wire [WAY_W-1:0] tp_mt_done_way;
   wire [MSHRS-1:0] tp_mt_done_ms;
   reg dt_rt_valid;
   reg [SET_W-1:0] dt_rt_set;
@@ -291,6 +292,7 @@ module tb_tagpipe;
       .tp_mt_done_wback(tp_mt_done_wback),
       .tp_mt_done_more(tp_mt_done_more),
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_way(tp_mt_done_way),
       .tp_mt_done_ms(tp_mt_done_ms),
       .dt_rt_valid(dt_rt_valid),
       .dt_rt_set(dt_rt_set),
@@ -457,10 +459,12 @@ module tb_tagpipe;
   retire_t rt_offer;
   bit step_busy = 0;
   bit rt_busy = 0;
+  bit rt_again = 0;
+  bit rt_claim = 0;
+  int n_rt_claim_wait = 0;
   int sys_pct = 0;
   int claim_pct = 0;
   int fill_set_q[$];
-  int ms_way_at_fill[$];
   longint fill_cycle_q[$];
   int n_step = 0;
   int n_step_acted = 0;
@@ -511,6 +515,10 @@ module tb_tagpipe;
   int state_err_pct = 0;
   int n_state_err = 0;
   int got_err[$];
+  bit [WAYS-1:0] t3_rsv_last = '0;
+  int n_fill_race = 0;
+  int n_fill_race_alloc = 0;
+  int n_wb_write_hold = 0;
 
   // Pack an error event for comparison
   function automatic int err_key(input int code, input int set, input int way);
@@ -558,7 +566,8 @@ module tb_tagpipe;
     busy = 0;
     for (int b = 0; b < WBUFS; b++) busy += wb[b].active;
     foreach (freed_line[i]) if (freed_line[i] == o.line) return 1;
-    return find_wbuf(o.line) >= 0 || find_mshr(o.line) >= 0 || busy == WBUFS || rg_mt_wb_claim;
+    return find_wbuf(o.line) >= 0 || find_mshr(o.line) >= 0 || busy == WBUFS || rg_mt_wb_claim ||
+        rt_claim;
   endfunction
 
   // Build a random op
@@ -621,6 +630,13 @@ module tb_tagpipe;
     end
     check(tp_rp_upd_valid, {who, ": no state update"});
 
+    // Expect the pending-way mask at T3 to hold exactly the ways still reserved at T4
+    check(t3_rsv_last == rsv, {who, $sformatf(": reserved ways %b at T3, expected %b", t3_rsv_last, rsv)});
+    if (fill_in_window(set)) begin
+      n_fill_race++;
+      if (tp_ms_alloc_valid && !tp_ms_alloc_noalloc) n_fill_race_alloc++;
+    end
+
     // Expect the outcome from the model
     if (seen_flt || (seen_ovf && hitw < 0)) begin
       n_flt_resp++;
@@ -635,6 +651,7 @@ module tb_tagpipe;
       end
       return;
     end else if (hitw >= 0) begin
+      check(!(o.write && b >= 0), {who, ": write hit a line that a write-back entry holds"});
       n_hit++;
       exp_evt[o.part][`AKG_EVT_HIT]++;
       check(tp_dop_valid && tp_dop_kind == (o.write ? `AKG_DOP_WRITE : `AKG_DOP_READ) &&
@@ -736,7 +753,6 @@ module tb_tagpipe;
     if (!ms[m].noalloc) begin
       fill_set_q.push_back(set);
       fill_cycle_q.push_back(cycle);
-      ms_way_at_fill.push_back(ms[m].way);
     end
     if (state_err_at.exists(ms[m].granted_at + 3)) begin
       exp_err.push_back(err_key(`AKG_ERR_STATE, set, 0));
@@ -809,6 +825,7 @@ module tb_tagpipe;
                 tp_mt_done_more == (count > 1), {who, $sformatf(
             ": report acted %0d wback %0d more %0d, expected way %0d of %0d", tp_mt_done_acted,
             tp_mt_done_wback, tp_mt_done_more, pick, count)});
+      check(tp_mt_done_way == pick, {who, $sformatf(": reported way %0d, acted on %0d", tp_mt_done_way, pick)});
       if (needs_wb) begin
         n_step_wback++;
         check(tp_wb_alloc_valid && !tp_wb_alloc_wthru &&
@@ -837,10 +854,6 @@ module tb_tagpipe;
     rsv = model_rsv(rt.set);
     ok = mtag[rt.set][rt.way].valid && !mtag[rt.set][rt.way].ue && !rsv[rt.way] &&
         (rt.any || mtag[rt.set][rt.way].tag == rt.tag);
-    foreach (fill_cycle_q[i])
-      if (fill_set_q[i] == rt.set && fill_cycle_q[i] >= cycle - 3 && fill_cycle_q[i] < cycle &&
-          ms_way_at_fill[i] == rt.way)
-        ok = 0;
     needs_wb = ok && mtag[rt.set][rt.way].dirty && !rt.clean;
     if (!ok) begin
       check(!tp_rt_done_retry && !tp_wb_alloc_valid && !tp_dop_valid, {who, ": acted on another line"});
@@ -975,7 +988,6 @@ module tb_tagpipe;
       while (fill_cycle_q.size() > 0 && fill_cycle_q[0] + 4 < cycle) begin
         void'(fill_set_q.pop_front());
         void'(fill_cycle_q.pop_front());
-        void'(ms_way_at_fill.pop_front());
       end
       if (tp_mt_done_valid) begin
         check(step_busy, "step report without a step");
@@ -986,6 +998,8 @@ module tb_tagpipe;
         check(rt_busy, "retire report without a retire");
         check_retire(rt_offer);
         rt_busy = 0;
+        rt_again = tp_rt_done_retry;
+        rt_claim = tp_rt_done_retry;
       end
 
       // Note a fill grant and the dirty bit that older writes give its tag
@@ -1016,6 +1030,14 @@ module tb_tagpipe;
         else if (tp_cmt_replay) begin
           int used;
           n_replay++;
+          if (rt_claim) n_rt_claim_wait++;
+          if (oq[0].write && find_wbuf(oq[0].line) >= 0) begin
+            int set;
+            set = oq[0].line % SETS;
+            for (int w = 0; w < WAYS; w++)
+              if (mtag[set][w].valid && !mtag[set][w].ue && mtag[set][w].tag == oq[0].line / SETS)
+                n_wb_write_hold++;
+          end
           used = 0;
           for (int m = 0; m < MSHRS; m++) used += ms[m].active;
           if (single_mode)
@@ -1160,8 +1182,9 @@ module tb_tagpipe;
         rg_mt_lo    <= step_offer.lo;
         rg_mt_hi    <= step_offer.hi;
       end
-      if (!rt_busy && !stop_issue && $urandom_range(99) < sys_pct) begin
-        rt_offer = new_retire();
+      if (!rt_busy && (rt_again || (!stop_issue && $urandom_range(99) < sys_pct))) begin
+        if (!rt_again) rt_offer = new_retire();
+        rt_again = 0;
         rt_busy = 1;
         dt_rt_valid <= 1'b1;
         dt_rt_set   <= rt_offer.set[SET_W-1:0];
@@ -1171,6 +1194,9 @@ module tb_tagpipe;
         dt_rt_clean <= rt_offer.clean;
       end
       if ($urandom_range(99) < 5) rg_mt_wb_claim <= $urandom_range(99) < claim_pct;
+
+      // Keep the reserved ways of the op at T3 for its commit
+      t3_rsv_last = tp_rp_t3_rsv;
 
       // Data hold requests and state errors at T3
       dt_hold_req <= ($urandom_range(99) < hold_pct);
@@ -1348,7 +1374,8 @@ module tb_tagpipe;
   // Compare error events
   task automatic compare_errors(input string when);
     check(exp_err.size() == got_err.size(), $sformatf(
-          "%s: %0d tag error events expected, %0d seen", when, exp_err.size(), got_err.size()));
+          "%s: %0d tag error events expected (%p), %0d seen (%p)", when, exp_err.size(), exp_err,
+          got_err.size(), got_err));
     foreach (exp_err[i])
       if (i < got_err.size())
         check(exp_err[i] == got_err[i], $sformatf(
@@ -1438,6 +1465,46 @@ module tb_tagpipe;
         compare_errors("uncorrectable tag error on a miss");
         drain();
         compare_tags("after uncorrectable tag errors");
+      end
+
+      // Errors in three ways of one set give one event per lookup, the worst class first
+      stop_issue = 1;
+      s = 4;
+      w = find_valid(s, -1);
+      w2 = (w >= 0) ? find_valid(s, w) : -1;
+      if (w2 < 0) fail("no two valid lines for the per-lookup error test");
+      else begin
+        int events_before;
+        int w3;
+        w3 = -1;
+        for (int x = WAYS - 1; x > w2; x--) if (mtag[s][x].valid) w3 = x;
+        flip(w, s, 3);
+        mtag[s][w].ce = 1;
+        flip(w2, s, 1);
+        flip(w2, s, 6);
+        flip(w2, s, COPY_W + 2);
+        flip(w2, s, COPY_W + 8);
+        mtag[s][w2].ue = 1;
+        if (w3 >= 0) begin
+          flip(w3, s, 0);
+          flip(w3, s, 4);
+          flip(w3, s, COPY_W + 1);
+          flip(w3, s, COPY_W + 7);
+          mtag[s][w3].ue = 1;
+        end
+        events_before = got_err.size();
+        directed(0, longint'(TAGS_USED + 4) * SETS + s);
+        repeat (2) @(posedge clk);
+        check(got_err.size() == events_before + 1, "a lookup with three bad ways raised more than one event");
+        compare_errors("uncorrectable and correctable tag errors in one lookup");
+        if (w3 >= 0) begin
+          directed(0, longint'(TAGS_USED + 5) * SETS + s);
+          compare_errors("second uncorrectable tag error of the set");
+        end
+        directed(0, longint'(TAGS_USED + 6) * SETS + s);
+        compare_errors("correctable tag error left by the earlier lookups");
+        drain();
+        compare_tags("after errors in several ways");
       end
     end
 
@@ -1551,9 +1618,11 @@ module tb_tagpipe;
     $display("steps %0d: acted %0d write-back %0d more %0d wait %0d mask %0d; retires %0d: acted %0d write-back %0d retry %0d",
              n_step, n_step_acted, n_step_wback, n_step_more, n_step_wait, n_step_ms, n_rt,
              n_rt_acted, n_rt_wback, n_rt_retry);
+    $display("front replays under a retire's claim %0d, writes held behind a write-back entry %0d",
+             n_rt_claim_wait, n_wb_write_hold);
     check(n_step_acted > 20 && n_step_wback > 5 && n_step_more > 5 && n_step_wait > 0 &&
-              n_step_ms > 0 && n_rt_acted > 20 && n_rt_wback > 5 && n_rt_retry > 0,
-          "system ops did not reach every outcome");
+              n_step_ms > 0 && n_rt_acted > 20 && n_rt_wback > 5 && n_rt_retry > 0 &&
+              n_rt_claim_wait > 0, "system ops did not reach every outcome");
 
     // Compare event counts
     for (int p = 0; p < PARTS; p++)
@@ -1565,6 +1634,9 @@ module tb_tagpipe;
              n_commit, n_hit, n_merge, n_fwd, n_alloc, n_noalloc, n_wthru, n_resp, n_kill);
     $display("replays %0d (parked %0d), fills %0d (errors %0d), state errors %0d", n_replay, n_park,
              n_fill, n_fill_err, n_state_err);
+    $display("commits within three cycles of a fill in their set %0d, allocating %0d", n_fill_race,
+             n_fill_race_alloc);
+    check(n_fill_race_alloc > 0, "no allocating miss met a fill that had just committed in its set");
     check(n_hit > 100 && n_merge > 20 && n_alloc > 100 && n_fwd > 0 && n_noalloc > 0 &&
               n_wthru > 0 && n_kill > 0 && n_replay > 0 && n_park > 0 && n_fill_err > 0 && n_state_err > 0,
           "traffic did not reach every outcome");
