@@ -16,6 +16,7 @@ rtl/akg_tagpipe_events.v
 rtl/akg_tagpipe_flt.v
 rtl/akg_tagpipe_sysop.v
 rtl/akg_tagpipe_mswait.v
+rtl/akg_tagpipe_arb.v
 rtl/akg_tagpipe.v
 rtl/akg_repl.v
 rtl/akg_mshr_queue.v

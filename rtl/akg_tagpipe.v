@@ -162,8 +162,6 @@ module akg_tagpipe #(
   localparam RECS = 3;
   localparam HOLD_W = 4;
   localparam DT_HOLD_W = 3;
-  localparam TURN_W = 2;
-  localparam [TURN_W-1:0] TURN_LAST = {TURN_W{1'b1}};
   localparam LINE_W = `AKG_LINE_W;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
@@ -188,24 +186,16 @@ module akg_tagpipe #(
   reg walk_done_reg;
   reg [SET_W-1:0] walk_set_reg;
 
-  // T0 holds
-  reg [HOLD_W-1:0] fill_hold_reg;
-  reg [HOLD_W-1:0] fill_hold_next;
-  reg write_hold_reg;
-  reg [DT_HOLD_W-1:0] dt_hold_reg;
-  reg [DT_HOLD_W-1:0] dt_hold_next;
+  // T0 arbitration
   wire t4_tag_write;
-  wire hold;
   wire grant_fill;
   wire grant_front;
   wire grant_sys;
   wire grant_step;
   wire grant_retire;
-  wire sys_valid;
   wire sys_first;
   wire [SET_W-1:0] t0_read_set;
-  reg [TURN_W-1:0] sys_wait_reg;
-  reg sys_turn_reg;
+  wire fill_recent;
   wire cancel;
 
   // Fill tag write
@@ -352,7 +342,6 @@ module akg_tagpipe #(
   wire t4_commit;
   wire t4_done;
   wire t4_fill_promote;
-  reg [1:0] fill_done_reg;
 
   // System op at T4
   wire sys_may_write;
@@ -435,19 +424,34 @@ module akg_tagpipe #(
   assign tp_init_done = walk_done_reg && rp_init_done;
 
   // Arbitrate T0
-  // A system op waits while another is in T1 to T3, so no system op has to
-  // see another's tag write. It goes ahead of front ops when no front op
-  // waits, or once the front has won three arbitrations over it.
   assign t4_tag_write = t4_dirty_set || t4_fix_valid || sys_may_write;
-  assign hold = !tp_init_done || t4_tag_write || (fill_hold_reg != {HOLD_W{1'b0}}) ||
-      write_hold_reg || (dt_hold_reg != {DT_HOLD_W{1'b0}});
-  assign sys_valid = (dt_rt_valid || rg_mt_valid) && !(t1_sys || t2_sys || t3_sys);
-  assign sys_first = sys_valid && (sys_turn_reg || !fe_op_valid);
-  assign grant_fill = ms_fill_valid && !hold;
-  assign grant_sys = sys_first && !hold && !ms_fill_valid;
-  assign grant_retire = grant_sys && dt_rt_valid;
-  assign grant_step = grant_sys && !dt_rt_valid;
-  assign grant_front = fe_op_valid && !hold && !ms_fill_valid && !sys_first;
+
+  akg_tagpipe_arb #(
+      .HOLD_W   (HOLD_W),
+      .DT_HOLD_W(DT_HOLD_W)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (tp_init_done),
+      .t4_tag_write    (t4_tag_write),
+      .fe_op_valid     (fe_op_valid),
+      .ms_fill_valid   (ms_fill_valid),
+      .rg_mt_valid     (rg_mt_valid),
+      .dt_rt_valid     (dt_rt_valid),
+      .sys_in_flight   (t1_sys || t2_sys || t3_sys),
+      .t4_fill         (t4_fill),
+      .ms_cmt_ntgt     (ms_cmt_ntgt),
+      .write_hit_commit(t4_commit && t4_hit && t4_write),
+      .dt_hold_req     (dt_hold_req),
+      .grant_fill      (grant_fill),
+      .grant_front     (grant_front),
+      .grant_sys       (grant_sys),
+      .grant_step      (grant_step),
+      .grant_retire    (grant_retire),
+      .sys_first       (sys_first),
+      .fill_recent     (fill_recent)
+  );
+
   assign tp_op_ready = grant_front;
   assign tp_mt_ready = grant_step;
   assign tp_rt_ready = grant_retire;
@@ -455,47 +459,6 @@ module akg_tagpipe #(
   assign tp_unpark = grant_fill;
   assign tp_rp_rd_valid = grant_fill || grant_front;
   assign tp_rp_rd_set = grant_fill ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
-
-  // Count the arbitrations a waiting system op lost
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sys_wait_reg <= {TURN_W{1'b0}};
-      sys_turn_reg <= 1'b0;
-    end else if (grant_sys) begin
-      sys_wait_reg <= {TURN_W{1'b0}};
-      sys_turn_reg <= 1'b0;
-    end else if (grant_front && sys_valid && (sys_wait_reg != TURN_LAST)) begin
-      sys_wait_reg <= sys_wait_reg + 1'b1;
-      sys_turn_reg <= (sys_wait_reg + 1'b1) == TURN_LAST;
-    end
-  end
-
-  // Count bubbles owed after fills and to akg_data
-  always @* begin
-    fill_hold_next = fill_hold_reg;
-    if (fill_hold_reg != {HOLD_W{1'b0}}) fill_hold_next = fill_hold_next - 1'b1;
-    if (t4_fill && (ms_cmt_ntgt > 3'd1))
-      fill_hold_next = fill_hold_next + {{(HOLD_W - 3) {1'b0}}, ms_cmt_ntgt - 3'd1};
-
-    dt_hold_next = dt_hold_reg;
-    if ((dt_hold_reg != {DT_HOLD_W{1'b0}}) && (fill_hold_reg == {HOLD_W{1'b0}}) && !write_hold_reg)
-      dt_hold_next = dt_hold_next - 1'b1;
-    if (dt_hold_req && (dt_hold_next != {DT_HOLD_W{1'b1}})) dt_hold_next = dt_hold_next + 1'b1;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_hold_reg  <= {HOLD_W{1'b0}};
-      write_hold_reg <= 1'b0;
-      dt_hold_reg    <= {DT_HOLD_W{1'b0}};
-      fill_done_reg  <= 2'b00;
-    end else begin
-      fill_hold_reg  <= fill_hold_next;
-      write_hold_reg <= t4_commit && t4_hit && t4_write;
-      dt_hold_reg    <= dt_hold_next;
-      fill_done_reg  <= {fill_done_reg[0], t4_fill};
-    end
-  end
 
   // Compare the granted fill with older front ops
   assign t1_line = t1_op[P_LINE+:LINE_W];
@@ -966,7 +929,7 @@ module akg_tagpipe #(
   assign no_wbuf = need_wbuf && (!wb_free_valid || wb_claim);
 
   // Park only when no granted fill is still to free an entry
-  assign fill_soon = t1_fill || t2_fill || t3_fill || (|fill_done_reg);
+  assign fill_soon = t1_fill || t2_fill || t3_fill || fill_recent;
   assign t4_replay_any = t4_front && !t4_kill && (t4_replay || t4_fill_hazard || no_mshr || no_wbuf);
   assign t4_commit = t4_front && !t4_kill && !t4_replay_any;
   assign t4_done = t4_commit || t4_fill;

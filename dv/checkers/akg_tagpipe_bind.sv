@@ -46,7 +46,7 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .tp_rt_ready      (tp_rt_ready),
     .tp_rt_done_valid (tp_rt_done_valid),
     .tp_rt_done_retry (tp_rt_done_retry),
-    .sys_valid        (sys_valid),
+    .sys_valid        (u_arb.sys_valid),
     .wb_claim         (wb_claim),
     .t4_sys           (t4_sys),
     .t3_front         (t3_front),
@@ -57,5 +57,5 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .array_wr_en      (array_wr_en),
     .walk_busy        (walk_busy_reg),
     .dt_hold_req      (dt_hold_req),
-    .dt_hold_reg      (dt_hold_reg)
+    .dt_hold_reg      (u_arb.dt_hold_reg)
 );

@@ -8,6 +8,7 @@ rtl/akg_tagpipe_events.v
 rtl/akg_tagpipe_flt.v
 rtl/akg_tagpipe_sysop.v
 rtl/akg_tagpipe_mswait.v
+rtl/akg_tagpipe_arb.v
 rtl/akg_tagpipe.v
 dv/checkers/akg_tagpipe_chk.sv
 dv/checkers/akg_tagpipe_bind.sv
