@@ -195,6 +195,16 @@ T3 or has committed in the last two cycles, so the front never waits for an unpa
 already passed. An MSHR accepts a merge at T4 in the same cycle as its fill grant, and the fill
 counts it.
 
+The reserved-way mask ``ms_t2_rsv`` also shows commits only up to the cycle before the op's T1,
+so it still holds the way of a fill that commits in the next three cycles. While the op is at
+T2 those fills are at T3, at T4 or one cycle past T4, and the tag pipe clears their ways from the
+mask as it registers it into T3. With the victims of the older allocations added, ``tp_rp_t3_rsv``
+then holds exactly the ways still reserved when the op commits, and the victim choice sees a
+registered mask and one OR.
+
+A write whose line matches a way while ``wb_t2_hit`` is set replays, because the line is the
+clean copy of a maintenance clean whose write-back is still in flight. A read of it hits.
+
 The failed-line table is compared with the line at T1, beside the write-back CAM, and a line
 inserted in that cycle is counted. The overflow flag is read at T3.
 
@@ -202,8 +212,9 @@ Counter events go to the requester's partition. One bundle (``tp_evt_*``) is sen
 a front op commits, with the hit, eviction and write-back flags of that op. A merge, a forward, a
 write-through and an SLVERR answer count as misses. Tag errors, state errors and failed-line
 overflows leave one cycle after T4 on three sources of their own, at most one event each per
-cycle, so none is held or dropped. Error events for tags and state carry the set in
-``err_addr[6 +: SET_W]`` and the way above it, in ``err_addr[6 + SET_W +: WAY_W]``.
+cycle, so none is held or dropped. A lookup raises one tag event at most, for the way it
+repairs. Error events for tags and state carry the set in ``err_addr[6 +: SET_W]`` and the way
+above it, in ``err_addr[6 + SET_W +: WAY_W]``.
 
 System ops
 ----------
@@ -221,8 +232,13 @@ with an EVICT data op. T0 is left empty whenever a system op is at T4, whether i
 A system op never replays. A front op at T3 replays when a system op in its set is at T4 or
 wrote a tag one or two cycles earlier, so system writes never enter the bypass of front
 lookups. A step whose set saw a fill commit while the step was in T1 to T3 reports
-``tp_mt_done_wait_wb`` and does nothing, because the filled way was reserved when the step
-looked at it.
+``tp_mt_done_wait_wb`` and does nothing, and the engine issues it again. A step that acts reports
+its way on ``tp_mt_done_way``.
+
+A retire that reports ``tp_rt_done_retry`` claims the next free write-back entry inside the tag
+pipe, as ``rg_mt_wb_claim`` does for a step, until the retire reaches T4 again. While either claim
+is up, a front op that needs an entry replays. akg_data must offer the retire again, because
+front evictions and write-throughs wait for it.
 
 The tag pipe keeps a copy of the active MSHR entries (line, reserved way, non-allocating flag)
 from its own allocations and fill commits. Every entry is compared with the held step in a
@@ -568,7 +584,9 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_mt_done_wait_wb   | 1            | tagpipe | regs        | Nothing done; issue the step again                                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_mt_done_ms        | MSHRS        | tagpipe | regs        | Active MSHR entries the step covers, at T4                                               |
+| tp_mt_done_way       | WAY_W        | tagpipe | regs        | The way the step acted on, with tp_mt_done_acted                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_ms        | MSHRS        | tagpipe | regs        | MSHR entries the step covers that are active after every older commit, at T4             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_rt_valid          | 1            | data    | tagpipe     | A retire is offered, held until tp_rt_ready                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -104,8 +104,8 @@ Every operation takes exactly one outcome at T4:
 outcome        condition                                             action
 =============  ====================================================  ==============================================
 read hit       tag match in a way that is not reserved               data read, promotion
-write hit      tag match in a way that is not reserved               data write (read-modify-write unless the half
-                                                                     is fully strobed), dirty set in the tag if the
+write hit      tag match in a way that is not reserved, and no       data write (read-modify-write unless the half
+               write-back entry holds the line                       is fully strobed), dirty set in the tag if the
                                                                      line was clean, promotion
 merge          an MSHR holds the line and takes merges               target added to the entry
 forward        read of a line held whole in the write-back buffer    data from the buffer, no allocation
@@ -141,7 +141,10 @@ fill looks up nothing. It writes the new tag, or an invalid entry after an error
 victim's old tag can never come back. The dirty bit is set when the entry holds a write target or
 when an older front write to the same line is still between T1 and T4. A line marked dirty in this
 way without a write only costs an extra write-back. The way stays reserved until the fill commits
-at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. No tag write other
+at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. From the next
+cycle on the way is free for every operation that reaches T4, even one whose MSHR lookup at T1
+still found the entry: such an operation read its tags after the fill's own tag write, so it can
+hit the new line or take the way as its victim. No tag write other
 than the fill's own touches a reserved way: an ECC repair or an invalidation aimed at it is
 dropped, and an ECC error in a reserved way fails no operation.
 
@@ -191,7 +194,10 @@ operations take effect in the order the front issued them.
    a whole line, because memory may still refuse the write. Every other operation on that line
    replays until the entry frees on its B response. No MSHR is
    allocated for such a line, so a refetch can never pass its own write-back. The manager also
-   holds back an AR whose line matches an outstanding AW.
+   holds back an AR whose line matches an outstanding AW. A line that a maintenance clean wrote
+   back stays valid and clean in its way while its write-back entry is busy. A read of it hits
+   the array (and counts as a hit), and a write replays until the entry frees, so a way never
+   holds a dirty line while a write-back entry holds the same line.
 #. akg_data executes operations in commit order and lands the writes to a row in commit order. A
    read of a row that has a write pending takes the merged data. A later write to such a row merges
    into the pending write or waits for it.
@@ -276,6 +282,11 @@ Errors
      - SLVERR if the operation misses in every healthy way
      - way invalidated without a write-back; logged
 
+A lookup logs at most one tag error. If any way has both copies bad, the event is TAG_UE with the
+lowest such way; otherwise it is TAG_CE with the lowest way that has one bad copy. Only that way is
+rewritten, and later lookups of the set log and repair the others one at a time. A reserved way's
+errors are neither logged nor repaired.
+
 Retiring lines with uncorrectable data, the failed-line table for write-backs that fail twice,
 the patrol scrubber and the error log registers are not built in this release. The Known issues
 list in the README says so. Their rules are settled here, so that the parts built later follow
@@ -340,7 +351,9 @@ operation goes first when no front operation waits, and also after front operati
 three arbitrations in which it waited, so it is granted at least once in every four cycles in
 which both wait. One system operation is between T1 and T3 at a time.
 
-A system operation looks its set up like a front operation and acts at T4. It never replays and
+A system operation looks its set up like a front operation and acts at T4. It uses the corrected
+copy of each tag, treats a way whose copies are both bad as invalid, and neither logs nor repairs
+tag or state errors. It never replays and
 is never cancelled by a front replay. A younger front operation in the same set replays until the
 system operation's tag write has reached the tag RAM, and one that forwards from a write-back
 entry replays if the system operation took that entry. T0 stays empty while a system operation
@@ -349,7 +362,9 @@ as an eviction and is read by an EVICT data operation.
 
 A way qualifies for a step when it is valid, not reserved, in the step's way mask, within the
 step's line range for a range step, and dirty for a clean. A step acts on the lowest qualifying
-way and reports whether another way still qualifies.
+way, reports that way, and reports whether another way still qualifies. The engine removes the
+reported way from the step's way mask before it issues the step again, so a step acts on each way
+of a set at most once.
 
 =====================================  =========================================================
 case at T4                             step action
@@ -359,15 +374,16 @@ clean                                  the line is written back and its tag is w
 invalidate                             the tag is written invalid, dirty data is discarded
 clean and invalidate                   a dirty line is written back, the tag is written invalid
 write-back needed, no entry free       nothing, the step asks to be issued again
-a fill in the set during T1 to T3      nothing, the step asks to be issued again, because the
-                                       filled way was reserved when the step looked at it
+a fill in the set during T1 to T3      nothing, the step asks to be issued again
 =====================================  =========================================================
 
 Each step also reports the MSHR entries it must wait for. For a range step these are the active
 entries whose line lies in the range and in the step's set. For a step by set they are the active
-allocating entries that have reserved a way of the set that is in the step's way mask. While
-akg_regs claims a write-back entry for a waiting step, a front operation that needs one replays,
-so the step takes the next entry that frees.
+allocating entries that have reserved a way of the set that is in the step's way mask. An entry
+whose fill committed before the step reached T4 is left out. While akg_regs claims a write-back
+entry for a waiting step, a front operation that needs one replays, so the step takes the next
+entry that frees. A retire that found no free entry makes the same claim inside the tag pipe
+until it reaches T4 again.
 
 =====================================  =========================================================
 case at T4                             retire action
