@@ -19,6 +19,9 @@ module akg_tagpipe_decide #(
     input wire flt_hit,
     input wire flt_ovf,
     input wire [WAYS*ENTRY_W-1:0] entry,
+    input wire [WAYS*ENTRY_W-1:0] copy0,
+    input wire [WAYS*ENTRY_W-1:0] copy1,
+    input wire [WAYS-1:0] copy0_taken,
     input wire [WAYS-1:0] entry_ce,
     input wire [WAYS-1:0] entry_ue,
     input wire ms_hit,
@@ -86,6 +89,7 @@ module akg_tagpipe_decide #(
   wire flt_resp;
   wire lookup_done;
   wire ms_refuse;
+  wire write_held;
   wire wb_write_hold;
   reg wb_reused;
   integer k;
@@ -114,12 +118,15 @@ module akg_tagpipe_decide #(
   assign rsv = ms_rsv | bypass_rsv;
 
   // Compare tags of every way
+  // Both corrected copies are compared and the copy is picked after the
+  // compare, so the wide copy select stays off the path to the hit.
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
       way_valid[w] = entry[w*ENTRY_W+VALID_BIT] && !bypass_inval[w] &&
           !(entry_ue[w] && !bypass_written[w]);
       way_dirty[w] = entry[w*ENTRY_W+DIRTY_BIT] || bypass_dirty[w];
-      tag_equal[w] = entry[w*ENTRY_W+:TAG_W] == op_tag;
+      tag_equal[w] = copy0_taken[w] ? (copy0[w*ENTRY_W+:TAG_W] == op_tag) :
+          (copy1[w*ENTRY_W+:TAG_W] == op_tag);
     end
   end
 
@@ -163,8 +170,9 @@ module akg_tagpipe_decide #(
   assign out_kill = front && op_kill;
   assign blocked = op_hazard || line_hazard || victim_hazard;
   assign flt_resp = front && !op_kill && !blocked && (flt_hit || (flt_ovf && !(|match)));
-  assign wb_write_hold = wb_hit && op_write && (|match);
-  assign out_hit = front && !op_kill && !blocked && !flt_hit && (|match) && !wb_write_hold;
+  assign write_held = wb_hit && op_write;
+  assign wb_write_hold = write_held && (|match);
+  assign out_hit = front && !op_kill && !blocked && !flt_hit && (|match) && !write_held;
   assign lookup_done = front && !op_kill && !blocked && !flt_hit && !flt_ovf && !(|match);
   assign out_fwd = lookup_done && wb_hit && !op_write && wb_fwd && !wb_reused;
   assign ms_refuse = ms_closed || ms_full || (op_write && (ms_has_read || ms_noalloc));
@@ -182,7 +190,7 @@ module akg_tagpipe_decide #(
   assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
 
   // Set the dirty bit of a clean write hit
-  assign dirty_set = out_hit && op_write && !way_dirty[hit_way];
+  assign dirty_set = out_hit && op_write && !(|(match & way_dirty));
 
   // Invalidate a way with both copies bad, else repair one copy
   assign fix_valid = (out_hit || out_fwd || out_merge || (out_resp && !flt_resp) || out_alloc ||
