@@ -519,6 +519,7 @@ module tb_tagpipe;
   int n_fill_race = 0;
   int n_fill_race_alloc = 0;
   int n_wb_write_hold = 0;
+  bit wb_slow = 0;
 
   // Pack an error event for comparison
   function automatic int err_key(input int code, input int set, input int way);
@@ -1033,9 +1034,12 @@ module tb_tagpipe;
           if (rt_claim) n_rt_claim_wait++;
           if (oq[0].write && find_wbuf(oq[0].line) >= 0) begin
             int set;
+            bit [WAYS-1:0] rsv;
             set = oq[0].line % SETS;
+            rsv = model_rsv(set);
             for (int w = 0; w < WAYS; w++)
-              if (mtag[set][w].valid && !mtag[set][w].ue && mtag[set][w].tag == oq[0].line / SETS)
+              if (!rsv[w] && mtag[set][w].valid && !mtag[set][w].ue &&
+                  mtag[set][w].tag == oq[0].line / SETS)
                 n_wb_write_hold++;
           end
           used = 0;
@@ -1091,7 +1095,8 @@ module tb_tagpipe;
         int b;
         b = tp_wb_alloc_idx;
         check(!wb[b].active, "allocation of a busy write-back entry");
-        wb[b] = '{1, tp_wb_alloc_line, tp_wb_alloc_wthru, cycle + 3, cycle + $urandom_range(8, 40)};
+        wb[b] = '{1, tp_wb_alloc_line, tp_wb_alloc_wthru, cycle + 3,
+                  cycle + (wb_slow ? 200 : $urandom_range(8, 40))};
       end
       if (tp_rp_upd_alloc) begin
         group_bottom[tp_ms_alloc_way/4] <= (group_bottom[tp_ms_alloc_way/4] + 1) % 4;
@@ -1623,6 +1628,54 @@ module tb_tagpipe;
     check(n_step_acted > 20 && n_step_wback > 5 && n_step_more > 5 && n_step_wait > 0 &&
               n_step_ms > 0 && n_rt_acted > 20 && n_rt_wback > 5 && n_rt_retry > 0 &&
               n_rt_claim_wait > 0, "system ops did not reach every outcome");
+
+    // A line that a clean wrote back stays in its way beside its write-back entry
+    $display("[%0d] phase 7: a cleaned line beside its write-back entry", cycle);
+    single_mode = 1;
+    hold_pct = 0;
+    fill_err_pct = 0;
+    stop_issue = 1;
+    begin
+      int s;
+      int w;
+      longint line;
+      int hits_before;
+      int held_before;
+      s = 5;
+      line = longint'(TAGS_USED + 7) * SETS + s;
+      directed(1, line);
+      wait_idle();
+      w = -1;
+      for (int x = WAYS - 1; x >= 0; x--)
+        if (mtag[s][x].valid && mtag[s][x].tag == line / SETS) w = x;
+      if (w < 0 || !mtag[s][w].dirty) fail("the written line is not dirty in the array");
+      else begin
+        wb_slow = 1;
+        step_offer = '{1, s, WAYS'(1) << w, 0, 0, 0};
+        step_busy = 1;
+        rg_mt_valid <= 1'b1;
+        rg_mt_op <= 2'd1;
+        rg_mt_set <= s[SET_W-1:0];
+        rg_mt_ways <= WAYS'(1) << w;
+        rg_mt_range <= 1'b0;
+        rg_mt_lo <= '0;
+        rg_mt_hi <= '0;
+        while (step_busy) @(posedge clk);
+        check(find_wbuf(line) >= 0 && mtag[s][w].valid && !mtag[s][w].dirty,
+              "the clean did not leave the line clean beside its write-back entry");
+        hits_before = n_hit;
+        directed(0, line);
+        check(n_hit == hits_before + 1, "a read of the cleaned line did not hit");
+        held_before = n_wb_write_hold;
+        wb_slow = 0;
+        directed(1, line);
+        check(n_wb_write_hold > held_before,
+              "a write to the cleaned line did not wait for its write-back entry");
+        check(n_hit == hits_before + 2, "the write did not hit once the entry freed");
+      end
+    end
+    drain();
+    compare_tags("after phase 7");
 
     // Compare event counts
     for (int p = 0; p < PARTS; p++)
