@@ -271,6 +271,7 @@ module akg_slc #(
   wire tp_mt_done_wback;
   wire tp_mt_done_more;
   wire tp_mt_done_wait_wb;
+  wire [WAY_W-1:0] tp_mt_done_way;
   wire [MSHRS-1:0] tp_mt_done_ms;
   wire [3:0] rg_flt_clear;
   wire rg_flt_ovf_clear;
@@ -511,6 +512,7 @@ module akg_slc #(
       .tp_mt_done_wback(tp_mt_done_wback),
       .tp_mt_done_more(tp_mt_done_more),
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_way(tp_mt_done_way),
       .tp_mt_done_ms(tp_mt_done_ms),
       .dt_rt_valid(1'b0),
       .dt_rt_set({SET_W{1'b0}}),
@@ -806,7 +808,7 @@ module akg_slc #(
       .tp_mt_done_wback(tp_mt_done_wback),
       .tp_mt_done_more(tp_mt_done_more),
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
-      .tp_mt_done_way({WAY_W{1'b0}}),
+      .tp_mt_done_way(tp_mt_done_way),
       .tp_mt_done_ms(tp_mt_done_ms),
       .tp_fill_cmt_valid(tp_fill_cmt_valid),
       .tp_fill_cmt_idx(tp_fill_cmt_idx),

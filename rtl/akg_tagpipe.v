@@ -121,6 +121,7 @@ module akg_tagpipe #(
     output wire tp_mt_done_wback,
     output wire tp_mt_done_more,
     output wire tp_mt_done_wait_wb,
+    output wire [WAY_W-1:0] tp_mt_done_way,
     output wire [MSHRS-1:0] tp_mt_done_ms,
     input wire dt_rt_valid,
     input wire [SET_W-1:0] dt_rt_set,
@@ -161,8 +162,6 @@ module akg_tagpipe #(
   localparam RECS = 3;
   localparam HOLD_W = 4;
   localparam DT_HOLD_W = 3;
-  localparam TURN_W = 2;
-  localparam [TURN_W-1:0] TURN_LAST = {TURN_W{1'b1}};
   localparam LINE_W = `AKG_LINE_W;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
@@ -187,24 +186,16 @@ module akg_tagpipe #(
   reg walk_done_reg;
   reg [SET_W-1:0] walk_set_reg;
 
-  // T0 holds
-  reg [HOLD_W-1:0] fill_hold_reg;
-  reg [HOLD_W-1:0] fill_hold_next;
-  reg write_hold_reg;
-  reg [DT_HOLD_W-1:0] dt_hold_reg;
-  reg [DT_HOLD_W-1:0] dt_hold_next;
+  // T0 arbitration
   wire t4_tag_write;
-  wire hold;
   wire grant_fill;
   wire grant_front;
   wire grant_sys;
   wire grant_step;
   wire grant_retire;
-  wire sys_valid;
   wire sys_first;
   wire [SET_W-1:0] t0_read_set;
-  reg [TURN_W-1:0] sys_wait_reg;
-  reg sys_turn_reg;
+  wire fill_recent;
   wire cancel;
 
   // Fill tag write
@@ -269,6 +260,7 @@ module akg_tagpipe #(
   wire t3_kill;
   wire [RECS-1:0] rec_line_hazard;
   reg [WAYS-1:0] t2_old_rsv;
+  reg [WAYS-1:0] t2_fill_free;
   reg [WAYS-1:0] t3_old_rsv;
   reg [WAYS-1:0] t4_victim_sel;
   wire [WAYS-1:0] rec_rsv;
@@ -350,7 +342,6 @@ module akg_tagpipe #(
   wire t4_commit;
   wire t4_done;
   wire t4_fill_promote;
-  reg [1:0] fill_done_reg;
 
   // System op at T4
   wire sys_may_write;
@@ -362,6 +353,8 @@ module akg_tagpipe #(
   wire [TAG_W-1:0] sys_wback_tag;
   wire [MSHRS-1:0] step_wait_mask;
   wire step_busy;
+  wire retire_claim;
+  wire wb_claim;
   wire flt_drop_valid;
   wire [`AKG_ADDR_W-1:0] flt_drop_addr;
 
@@ -376,6 +369,7 @@ module akg_tagpipe #(
   reg h1_fix_inval;
   reg [WAY_W-1:0] h1_fix_way;
   reg h1_fill;
+  reg [WAY_W-1:0] h1_fill_way;
   reg h1_sys_write;
   reg h1_wb_valid;
   reg [WBUF_W-1:0] h1_wb_idx;
@@ -430,19 +424,34 @@ module akg_tagpipe #(
   assign tp_init_done = walk_done_reg && rp_init_done;
 
   // Arbitrate T0
-  // A system op waits while another is in T1 to T3, so no system op has to
-  // see another's tag write. It goes ahead of front ops when no front op
-  // waits, or once the front has won three arbitrations over it.
   assign t4_tag_write = t4_dirty_set || t4_fix_valid || sys_may_write;
-  assign hold = !tp_init_done || t4_tag_write || (fill_hold_reg != {HOLD_W{1'b0}}) ||
-      write_hold_reg || (dt_hold_reg != {DT_HOLD_W{1'b0}});
-  assign sys_valid = (dt_rt_valid || rg_mt_valid) && !(t1_sys || t2_sys || t3_sys);
-  assign sys_first = sys_valid && (sys_turn_reg || !fe_op_valid);
-  assign grant_fill = ms_fill_valid && !hold;
-  assign grant_sys = sys_first && !hold && !ms_fill_valid;
-  assign grant_retire = grant_sys && dt_rt_valid;
-  assign grant_step = grant_sys && !dt_rt_valid;
-  assign grant_front = fe_op_valid && !hold && !ms_fill_valid && !sys_first;
+
+  akg_tagpipe_arb #(
+      .HOLD_W   (HOLD_W),
+      .DT_HOLD_W(DT_HOLD_W)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (tp_init_done),
+      .t4_tag_write    (t4_tag_write),
+      .fe_op_valid     (fe_op_valid),
+      .ms_fill_valid   (ms_fill_valid),
+      .rg_mt_valid     (rg_mt_valid),
+      .dt_rt_valid     (dt_rt_valid),
+      .sys_in_flight   (t1_sys || t2_sys || t3_sys),
+      .t4_fill         (t4_fill),
+      .ms_cmt_ntgt     (ms_cmt_ntgt),
+      .write_hit_commit(t4_commit && t4_hit && t4_write),
+      .dt_hold_req     (dt_hold_req),
+      .grant_fill      (grant_fill),
+      .grant_front     (grant_front),
+      .grant_sys       (grant_sys),
+      .grant_step      (grant_step),
+      .grant_retire    (grant_retire),
+      .sys_first       (sys_first),
+      .fill_recent     (fill_recent)
+  );
+
   assign tp_op_ready = grant_front;
   assign tp_mt_ready = grant_step;
   assign tp_rt_ready = grant_retire;
@@ -450,47 +459,6 @@ module akg_tagpipe #(
   assign tp_unpark = grant_fill;
   assign tp_rp_rd_valid = grant_fill || grant_front;
   assign tp_rp_rd_set = grant_fill ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
-
-  // Count the arbitrations a waiting system op lost
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sys_wait_reg <= {TURN_W{1'b0}};
-      sys_turn_reg <= 1'b0;
-    end else if (grant_sys) begin
-      sys_wait_reg <= {TURN_W{1'b0}};
-      sys_turn_reg <= 1'b0;
-    end else if (grant_front && sys_valid && (sys_wait_reg != TURN_LAST)) begin
-      sys_wait_reg <= sys_wait_reg + 1'b1;
-      sys_turn_reg <= (sys_wait_reg + 1'b1) == TURN_LAST;
-    end
-  end
-
-  // Count bubbles owed after fills and to akg_data
-  always @* begin
-    fill_hold_next = fill_hold_reg;
-    if (fill_hold_reg != {HOLD_W{1'b0}}) fill_hold_next = fill_hold_next - 1'b1;
-    if (t4_fill && (ms_cmt_ntgt > 3'd1))
-      fill_hold_next = fill_hold_next + {{(HOLD_W - 3) {1'b0}}, ms_cmt_ntgt - 3'd1};
-
-    dt_hold_next = dt_hold_reg;
-    if ((dt_hold_reg != {DT_HOLD_W{1'b0}}) && (fill_hold_reg == {HOLD_W{1'b0}}) && !write_hold_reg)
-      dt_hold_next = dt_hold_next - 1'b1;
-    if (dt_hold_req && (dt_hold_next != {DT_HOLD_W{1'b1}})) dt_hold_next = dt_hold_next + 1'b1;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_hold_reg  <= {HOLD_W{1'b0}};
-      write_hold_reg <= 1'b0;
-      dt_hold_reg    <= {DT_HOLD_W{1'b0}};
-      fill_done_reg  <= 2'b00;
-    end else begin
-      fill_hold_reg  <= fill_hold_next;
-      write_hold_reg <= t4_commit && t4_hit && t4_write;
-      dt_hold_reg    <= dt_hold_next;
-      fill_done_reg  <= {fill_done_reg[0], t4_fill};
-    end
-  end
 
   // Compare the granted fill with older front ops
   assign t1_line = t1_op[P_LINE+:LINE_W];
@@ -662,6 +630,20 @@ module akg_tagpipe #(
     else t3_old_rsv <= t2_old_rsv;
   end
 
+  // Release the ways of fills that commit ahead of the op
+  // The MSHR CAM still shows an entry whose fill commits in the three cycles
+  // after the op's T1. While the op is at T2 those fills are at T3, at T4 or
+  // one cycle past T4, so their ways are cleared from the CAM mask before the
+  // T3 register and the victim choice gains no logic.
+  always @* begin
+    for (u = 0; u < WAYS; u = u + 1) begin
+      t2_fill_free[u] =
+          (t2_same_set[0] && t3_fill && !t3_op[P_FNOAL] && t3_op[P_FWAY+:WAY_W] == u[WAY_W-1:0]) ||
+          (t2_same_set[1] && t4_fill && !t4_op[P_FNOAL] && t4_op[P_FWAY+:WAY_W] == u[WAY_W-1:0]) ||
+          (t2_same_set[2] && h1_fill && h1_fill_way == u[WAY_W-1:0]);
+    end
+  end
+
   // Register the CAM results into T3
   always @(posedge clk) begin
     t3_same_set    <= t2_same_set;
@@ -672,7 +654,7 @@ module akg_tagpipe #(
     t3_ms_full     <= ms_t2_full;
     t3_ms_has_read <= ms_t2_has_read;
     t3_ms_noalloc  <= ms_t2_noalloc;
-    t3_ms_rsv      <= ms_t2_rsv;
+    t3_ms_rsv      <= ms_t2_rsv & ~t2_fill_free;
     t3_wb_hit      <= wb_t2_hit;
     t3_wb_idx      <= wb_t2_idx;
     t3_wb_fwd      <= wb_t2_fwd;
@@ -736,6 +718,9 @@ module akg_tagpipe #(
       .flt_hit          (t3_flt_hit),
       .flt_ovf          (tp_flt_ovf),
       .entry            (t3_entry),
+      .copy0            (t3_copy0),
+      .copy1            (t3_copy1),
+      .copy0_taken      (t3_copy0_taken),
       .entry_ce         (t3_ce),
       .entry_ue         (t3_ue),
       .ms_hit           (t3_ms_hit),
@@ -838,9 +823,14 @@ module akg_tagpipe #(
       .tp_mt_done_wback  (tp_mt_done_wback),
       .tp_mt_done_more   (tp_mt_done_more),
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+      .tp_mt_done_way    (tp_mt_done_way),
       .tp_rt_done_valid  (tp_rt_done_valid),
-      .tp_rt_done_retry  (tp_rt_done_retry)
+      .tp_rt_done_retry  (tp_rt_done_retry),
+      .retire_claim      (retire_claim)
   );
+
+  // Keep front ops off a freeing write-back entry while a system op waits for one
+  assign wb_claim = rg_mt_wb_claim || retire_claim;
 
   // Find the MSHR entries a step must wait for
   akg_tagpipe_mswait #(
@@ -939,10 +929,10 @@ module akg_tagpipe #(
   assign need_mshr = t4_alloc || t4_noalloc;
   assign need_wbuf = (t4_alloc && t4_victim_dirty) || t4_wthru;
   assign no_mshr = need_mshr && !ms_free_valid;
-  assign no_wbuf = need_wbuf && (!wb_free_valid || rg_mt_wb_claim);
+  assign no_wbuf = need_wbuf && (!wb_free_valid || wb_claim);
 
   // Park only when no granted fill is still to free an entry
-  assign fill_soon = t1_fill || t2_fill || t3_fill || (|fill_done_reg);
+  assign fill_soon = t1_fill || t2_fill || t3_fill || fill_recent;
   assign t4_replay_any = t4_front && !t4_kill && (t4_replay || t4_fill_hazard || no_mshr || no_wbuf);
   assign t4_commit = t4_front && !t4_kill && !t4_replay_any;
   assign t4_done = t4_commit || t4_fill;
@@ -1046,6 +1036,7 @@ module akg_tagpipe #(
     h1_dirty_way <= t4_hit_way;
     h1_fix_inval <= t4_fix_inval;
     h1_fix_way   <= t4_fix_way;
+    h1_fill_way  <= t4_op[P_FWAY+:WAY_W];
     h2_dirty_way <= h1_dirty_way;
     h2_fix_inval <= h1_fix_inval;
     h2_fix_way   <= h1_fix_way;

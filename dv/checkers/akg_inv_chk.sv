@@ -60,6 +60,10 @@ module akg_inv_chk #(
     input wire tp_wb_alloc_valid,
     input wire [`AKG_LINE_W-1:0] tp_wb_alloc_line,
     input wire tp_wb_alloc_wthru,
+    input wire tp_dop_valid,
+    input wire [`AKG_DOP_W-1:0] tp_dop_kind,
+    input wire [SET_W-1:0] tp_dop_set,
+    input wire [`AKG_LINE_W-SET_W-1:0] tp_dop_tag,
     input wire tp_fill_grant,
     input wire ms_fill_valid,
     input wire [MSHR_W-1:0] ms_fill_idx,
@@ -227,8 +231,22 @@ module akg_inv_chk #(
     end
   end
 
+  // Find an allocation onto a way still reserved, and a write to a line in a write-back entry
+  reg way_held;
+  reg write_held;
+
+  always_comb begin
+    way_held = 1'b0;
+    write_held = 1'b0;
+    for (int a = 0; a < MSHRS; a++)
+      if (ms_valid[a] && !ms_noalloc[a] && ms_line[a][SET_W-1:0] == tp_ms_alloc_line[SET_W-1:0] &&
+          ms_way[a] == tp_ms_alloc_way)
+        way_held = 1'b1;
+    for (int a = 0; a < WBUFS; a++)
+      if (wb_valid[a] && wb_line[a] == {tp_dop_tag, tp_dop_set}) write_held = 1'b1;
+  end
+
   // Tag pipe rules that the unit proofs assume
-  wire [WAYS-1:0] t2_rsv_past = $past(ms_t2_rsv, 2);
   wire t4_new = tp_ms_alloc_valid || (tp_wb_alloc_valid && tp_wb_alloc_wthru);
 
   a_tp_lookup :
@@ -244,10 +262,13 @@ module akg_inv_chk #(
   a_tp_victim_hazard :
   assert property (t4_new |-> !victim_hazard);
   a_tp_way_free :
-  assert property (t4_rsv |-> !t2_rsv_past[tp_ms_alloc_way] && !way_taken);
+  assert property (t4_rsv |-> !way_held && !way_taken);
   a_tp_evict_free :
-  assert property (t4_evict |-> !evict_held && tp_wb_alloc_line != tp_ms_alloc_line &&
-      tp_wb_alloc_line[SET_W-1:0] == tp_ms_alloc_line[SET_W-1:0]);
+  assert property (t4_evict |-> !evict_held && (!tp_ms_alloc_valid ||
+      (tp_wb_alloc_line != tp_ms_alloc_line &&
+       tp_wb_alloc_line[SET_W-1:0] == tp_ms_alloc_line[SET_W-1:0])));
+  a_write_not_held :
+  assert property (tp_dop_valid && tp_dop_kind == `AKG_DOP_WRITE |-> !write_held);
 
   // Bound the wait of answered MSHRs and of written-back entries
   genvar e;
