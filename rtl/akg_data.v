@@ -9,7 +9,8 @@ module akg_data #(
     parameter SET_W  = $clog2(SETS),
     parameter WAY_W  = $clog2(WAYS),
     parameter MSHR_W = $clog2(MSHRS),
-    parameter WBUF_W = $clog2(WBUFS)
+    parameter WBUF_W = $clog2(WBUFS),
+    parameter TAG_W  = 34 - SET_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,12 +23,14 @@ module akg_data #(
     output wire [`AKG_SLOT_W-1:0] dt_wdb_rd_slot,
     input wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
     input wire [63:0] fe_wdb_rd_strb,
+    input wire [1:0] fe_wdb_rd_ue,
     input wire ms_dt_fill_valid,
     input wire [2:0] ms_dt_fill_ntgt,
     input wire [3:0] ms_dt_fill_tgt_write,
     input wire [4*`AKG_SLOT_W-1:0] ms_dt_fill_tgt_slot,
     input wire [1:0] ms_dt_fill_resp,
     input wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
+    input wire [7:0] ms_dt_fill_ue,
     input wire tp_dop_valid,
     input wire [`AKG_DOP_W-1:0] tp_dop_kind,
     input wire [SET_W-1:0] tp_dop_set,
@@ -43,6 +46,8 @@ module akg_data #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [WBUF_W-1:0] tp_dop_wbuf,
     input wire tp_dop_noalloc,
+    input wire [TAG_W-1:0] tp_dop_tag,
+    input wire tp_dop_dirty,
     output wire dt_hold_req,
     output wire dt_init_done,
     output wire dt_wb_valid,
@@ -50,16 +55,27 @@ module akg_data #(
     output wire [`AKG_LINE_BITS-1:0] dt_wb_data,
     output wire [63:0] dt_wb_strb,
     output wire dt_wb_poison,
+    output wire dt_wb_drop,
     output wire dt_wb_rd_valid,
     output wire [WBUF_W-1:0] dt_wb_rd_idx,
     input wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
+    input wire [1:0] wb_dt_rd_ue,
     input wire wb_dt_cmp_valid,
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     input wire [1:0] wb_dt_cmp_resp,
     output wire dt_wb_cmp_ready,
     output wire dt_err_valid,
     output wire [`AKG_ERR_W-1:0] dt_err_code,
-    output wire [`AKG_ADDR_W-1:0] dt_err_addr
+    output wire [`AKG_ADDR_W-1:0] dt_err_addr,
+    output wire dt_rt_valid,
+    output wire [SET_W-1:0] dt_rt_set,
+    output wire [WAY_W-1:0] dt_rt_way,
+    output wire [TAG_W-1:0] dt_rt_tag,
+    output wire dt_rt_any,
+    output wire dt_rt_clean,
+    input wire tp_rt_ready,
+    input wire tp_rt_done_valid,
+    input wire tp_rt_done_retry
 );
 
   localparam ROWS = SETS * WAYS;
@@ -73,6 +89,8 @@ module akg_data #(
   localparam FILL_DEPTH = 8;
   localparam FILL_W = 3;
   localparam FILL_THROTTLE = 3;
+  localparam RT_DEPTH = 16;
+  localparam RT_THROTTLE = 4;
   localparam CREDIT_W = 4;
   localparam [CREDIT_W-1:0] CREDIT_MAX = {CREDIT_W{1'b1}};
   localparam ERR_ADDR_PAD_W = `AKG_ADDR_W - ROW_W - 6;
@@ -174,6 +192,13 @@ module akg_data #(
   assign head_banks = head_write ? head_rmw : 2'b11;
   assign reissue_banks = (wq_head_valid && wq_head_defer) ? head_banks : 2'b00;
 
+  // Keep the tag of a deferred op for its reissue
+  reg [TAG_W-1:0] defer_tag_reg[0:WQ_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (ext_defer) defer_tag_reg[wq_tail_idx] <= tp_dop_tag;
+  end
+
   // Select the issued op
   wire iss_valid;
   wire [`AKG_DOP_W-1:0] iss_kind;
@@ -182,6 +207,8 @@ module akg_data #(
   wire [1:0] iss_banks;
   wire [WBUF_W-1:0] iss_wbuf;
   wire [WQ_W-1:0] iss_land_idx;
+  wire [TAG_W-1:0] iss_tag;
+  wire iss_clean;
 
   assign iss_valid = (ext_valid && !ext_defer && (tp_dop_kind != `AKG_DOP_RETIRE)) || reissue;
   assign iss_kind = reissue ? wq_head_kind : tp_dop_kind;
@@ -190,13 +217,42 @@ module akg_data #(
   assign iss_banks = reissue ? head_banks : ext_banks;
   assign iss_wbuf = reissue ? wq_head_wbuf : tp_dop_wbuf;
   assign iss_land_idx = reissue ? wq_head_idx : wq_tail_idx;
+  assign iss_tag = reissue ? defer_tag_reg[wq_head_idx] : tp_dop_tag;
+  assign iss_clean = !reissue && !tp_dop_dirty;
 
-  // Bank ports: ops first, then the head's pending write
+  // Patrol scrubber
+  wire land_go;
+  wire scrub_idle;
+  wire scrub_sel;
+  wire scrub_go;
+  wire [ROW_W-1:0] scrub_row;
+  wire scrub_written;
+
+  assign scrub_idle = !wq_head_ready && !(wq_head_valid && wq_head_defer);
+
+  akg_data_scrub #(
+      .ROW_W(ROW_W)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(init_done_reg),
+      .idle(scrub_idle),
+      .op_valid(tp_dop_valid),
+      .sel(scrub_sel),
+      .go(scrub_go),
+      .row(scrub_row),
+      .land_valid(land_go),
+      .land_row(wq_head_row),
+      .written(scrub_written)
+  );
+
+  // Bank ports: ops first, then the head's pending write, then the scrubber
   // A bank is enabled for a ready head even when its land waits on the other bank. That read is
   // never used, and it keeps the land decision off the enable pins of the macros. A reissue
-  // addresses the head's row like a land, so only a new op selects its own row.
+  // addresses the head's row like a land, so only a new op selects its own row. The scrubber's
+  // row is chosen from registers alone, and only a new op overrides it.
   wire [1:0] d0_banks;
-  wire land_go;
+  wire [ROW_W-1:0] idle_row;
   wire [1:0] bank_en;
   wire [1:0] bank_we;
   wire [ROW_W-1:0] bank_addr[0:1];
@@ -205,14 +261,16 @@ module akg_data #(
 
   assign d0_banks = !init_done_reg ? 2'b00 : (tp_dop_valid ? ext_banks : reissue_banks);
   assign land_go  = init_done_reg && wq_head_ready && ((wq_head_halves & d0_banks) == 2'b00);
+  assign idle_row = scrub_sel ? scrub_row : wq_head_row;
 
   genvar g;
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_bank
-      assign bank_en[g] = !init_done_reg || d0_banks[g] || (wq_head_ready && wq_head_halves[g]);
+      assign bank_en[g] = !init_done_reg || d0_banks[g] || (wq_head_ready && wq_head_halves[g]) ||
+          scrub_go;
       assign bank_we[g] = !init_done_reg || (land_go && wq_head_halves[g]);
       assign bank_addr[g] = !init_done_reg ? init_row_reg :
-          ((tp_dop_valid && ext_banks[g]) ? ext_row : wq_head_row);
+          ((tp_dop_valid && ext_banks[g]) ? ext_row : idle_row);
       assign bank_wdata[g] = init_done_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b0}};
     end
   endgenerate
@@ -262,6 +320,9 @@ module akg_data #(
   reg [WBUF_W-1:0] d1_wbuf_reg;
   reg [WQ_W-1:0] d1_land_idx_reg;
   reg d1_land_reg;
+  reg d1_scrub_reg;
+  reg d1_clean_reg;
+  reg [TAG_W-1:0] d1_tag_reg;
   reg d2_valid_reg;
   reg [`AKG_DOP_W-1:0] d2_kind_reg;
   reg [ROW_W-1:0] d2_row_reg;
@@ -272,20 +333,38 @@ module akg_data #(
   reg [WBUF_W-1:0] d2_wbuf_reg;
   reg [WQ_W-1:0] d2_land_idx_reg;
   reg d2_land_reg;
+  reg d2_scrub_reg;
+  reg d2_clean_reg;
+  reg [TAG_W-1:0] d2_tag_reg;
+  wire d0_row_write;
+
+  assign d0_row_write = ext_valid && (ext_write || ext_fill);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       d1_valid_reg <= 1'b0;
       d2_valid_reg <= 1'b0;
+      d1_scrub_reg <= 1'b0;
+      d2_scrub_reg <= 1'b0;
     end else begin
       d1_valid_reg <= iss_valid;
       d2_valid_reg <= d1_valid_reg;
+      d1_scrub_reg <= scrub_go;
+      d2_scrub_reg <= d1_scrub_reg;
     end
+  end
+
+  // Carry the line's clean state, cleared by any later write to the row
+  always @(posedge clk) begin
+    d1_clean_reg <= iss_clean;
+    d2_clean_reg <= d1_clean_reg && !(d0_row_write && (ext_row == d1_row_reg));
+    d1_tag_reg   <= iss_tag;
+    d2_tag_reg   <= d1_tag_reg;
   end
 
   always @(posedge clk) begin
     d1_kind_reg <= iss_kind;
-    d1_row_reg <= iss_row;
+    d1_row_reg <= scrub_go ? scrub_row : iss_row;
     d1_slot_reg <= iss_slot;
     d1_write_reg <= tp_dop_write;
     d1_resp_reg <= tp_dop_resp;
@@ -334,7 +413,8 @@ module akg_data #(
   wire [1:0] ce_half;
   wire ue_any;
   wire ce_any;
-  wire rmw_fail;
+  wire write_fail;
+  wire [1:0] read_banks;
   wire [1:0] rewrite_halves;
 
   assign corr_line = {corr_half[1], corr_half[0]};
@@ -344,12 +424,13 @@ module akg_data #(
   assign d2_wthru = d2_valid_reg && (d2_kind_reg == `AKG_DOP_WTHRU);
   assign d2_fwd = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FWD);
   assign d2_resp = d2_valid_reg && (d2_kind_reg == `AKG_DOP_RESP);
-  assign ue_half = {|double_error[1], |double_error[0]} & d2_banks_reg & {2{d2_valid_reg}};
-  assign ce_half = {|single_error[1], |single_error[0]} & d2_banks_reg & {2{d2_valid_reg}};
+  assign read_banks = (d2_banks_reg & {2{d2_valid_reg}}) | {2{d2_scrub_reg}};
+  assign ue_half = {|double_error[1], |double_error[0]} & read_banks;
+  assign ce_half = {|single_error[1], |single_error[0]} & read_banks;
   assign ue_any = |ue_half;
   assign ce_any = |ce_half;
-  assign rmw_fail = d2_write && ue_any;
-  assign rewrite_halves = (d2_read || d2_evict) ? (ce_half & ~ue_half) : 2'b00;
+  assign write_fail = d2_write && (ue_any || (fe_wdb_rd_ue != 2'b00));
+  assign rewrite_halves = (d2_read || d2_evict || d2_scrub_reg) ? (ce_half & ~ue_half) : 2'b00;
 
   // Return a fill's first target at once when no write data has to be merged. This uses the
   // return cycle that the fill's own slot leaves free, which the fill unit would reach a cycle late.
@@ -373,10 +454,20 @@ module akg_data #(
   wire [`AKG_LINE_BITS-1:0] pipe_ret_data;
   wire [1:0] read_resp_low;
   wire [1:0] read_resp_high;
+  wire [1:0] fwd_resp_low;
+  wire [1:0] fwd_resp_high;
+  wire [3:0] bypass_resp;
+  wire [1:0] fill_bad_half;
 
   assign pipe_ret = d2_read || d2_write || d2_fwd || d2_resp || fill_bypass;
   assign read_resp_low = ue_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
   assign read_resp_high = ue_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
+  assign fwd_resp_low = wb_dt_rd_ue[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
+  assign fwd_resp_high = wb_dt_rd_ue[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
+  assign fill_bad_half = {|ms_dt_fill_ue[7:4], |ms_dt_fill_ue[3:0]};
+  assign bypass_resp = (ms_dt_fill_resp != `AKG_RESP_OKAY) ? {ms_dt_fill_resp, ms_dt_fill_resp} :
+      {fill_bad_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY,
+       fill_bad_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY};
   assign pipe_ret_data = d2_fwd ? wb_dt_rd_data : (fill_bypass ? ms_dt_fill_data : corr_line);
 
   always @* begin
@@ -386,13 +477,15 @@ module akg_data #(
       pipe_ret_resp = {read_resp_high, read_resp_low};
     end else if (d2_write) begin
       pipe_ret_write = 1'b1;
-      if (rmw_fail) pipe_ret_resp = {`AKG_RESP_SLVERR, `AKG_RESP_SLVERR};
+      if (write_fail) pipe_ret_resp = {`AKG_RESP_SLVERR, `AKG_RESP_SLVERR};
     end else if (d2_resp) begin
       pipe_ret_write = d2_write_reg;
       pipe_ret_resp  = {d2_resp_reg, d2_resp_reg};
+    end else if (d2_fwd) begin
+      pipe_ret_resp = {fwd_resp_high, fwd_resp_low};
     end else if (fill_bypass) begin
       pipe_ret_write = ms_dt_fill_tgt_write[0];
-      pipe_ret_resp  = {ms_dt_fill_resp, ms_dt_fill_resp};
+      pipe_ret_resp  = bypass_resp;
     end
   end
 
@@ -455,6 +548,8 @@ module akg_data #(
   reg [`AKG_LINE_BITS-1:0] wb_data_reg;
   reg [63:0] wb_strb_reg;
   reg wb_poison_reg;
+  reg wb_drop_reg;
+  wire evict_drop;
 
   always @(posedge clk) begin
     if (!rst_n) wb_valid_reg <= 1'b0;
@@ -467,6 +562,7 @@ module akg_data #(
       wb_data_reg <= d2_evict ? corr_line : fe_wdb_rd_data;
       wb_strb_reg <= d2_evict ? {64{1'b1}} : fe_wdb_rd_strb;
       wb_poison_reg <= d2_evict && ue_any;
+      wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
     end
   end
 
@@ -475,6 +571,7 @@ module akg_data #(
   assign dt_wb_data = wb_data_reg;
   assign dt_wb_strb = wb_strb_reg;
   assign dt_wb_poison = wb_poison_reg;
+  assign dt_wb_drop = wb_drop_reg;
 
   // Report array errors
   reg err_valid_reg;
@@ -502,6 +599,7 @@ module akg_data #(
   reg merge_valid_reg;
   reg merge_rewrite_reg;
   reg merge_cancel_reg;
+  reg merge_scrub_reg;
   reg [WQ_W-1:0] merge_idx_reg;
   reg [ROW_W-1:0] merge_row_reg;
   reg [1:0] merge_halves_reg;
@@ -523,7 +621,8 @@ module akg_data #(
 
   always @(posedge clk) begin
     merge_rewrite_reg <= !d2_write;
-    merge_cancel_reg <= rmw_fail;
+    merge_cancel_reg <= write_fail;
+    merge_scrub_reg <= d2_scrub_reg;
     merge_idx_reg <= d2_land_idx_reg;
     merge_row_reg <= d2_row_reg;
     merge_halves_reg <= rewrite_halves;
@@ -546,11 +645,15 @@ module akg_data #(
   assign wq_upd_valid = merge_valid_reg && !merge_rewrite_reg;
 
   // Drop a rewrite that a newer write to the row would undo, or that finds the queue busy
+  // A scrub rewrite is also dropped when a write landed on the row after the scrub read, because
+  // the scrubber reads without waiting for the queue.
   wire d0_push;
+  wire scrub_stale;
   wire rewrite_ok;
 
   assign d0_push = ext_defer || ext_land;
-  assign rewrite_ok = merge_valid_reg && merge_rewrite_reg && !wq_check_hit &&
+  assign scrub_stale = merge_scrub_reg && scrub_written;
+  assign rewrite_ok = merge_valid_reg && merge_rewrite_reg && !wq_check_hit && !scrub_stale &&
       (wq_count < WQ_THROTTLE[WQ_W:0]);
 
   assign wq_push_valid = d0_push || rewrite_ok;
@@ -624,12 +727,14 @@ module akg_data #(
       .cap_tgt_slot(ms_dt_fill_tgt_slot),
       .cap_resp(ms_dt_fill_resp),
       .cap_data(ms_dt_fill_data),
+      .cap_ue(ms_dt_fill_ue),
       .cap_ret_skip(fill_bypass),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),
       .wdb_grant(!d0_wdb),
       .wdb_data(fe_wdb_rd_data),
       .wdb_strb(fe_wdb_rd_strb),
+      .wdb_ue(fe_wdb_rd_ue != 2'b00),
       .done_valid(fill_done_valid),
       .done_idx(fill_done_idx),
       .done_data(fill_done_data),
@@ -641,6 +746,71 @@ module akg_data #(
       .ret_grant(grant_fill),
       .count(fill_count)
   );
+
+  // Raise a retire for an uncorrectable read, read-modify-write or scrub read
+  reg rt_raise_reg;
+  reg rt_scrub_reg;
+  reg rt_rmw_reg;
+  reg rt_clean_reg;
+  reg [TAG_W-1:0] rt_tag_reg;
+  wire rt_raise;
+  wire rt_throttle;
+  wire queued_drop;
+  wire [ROW_W-1:0] rt_row;
+
+  always @(posedge clk) begin
+    if (!rst_n) rt_raise_reg <= 1'b0;
+    else rt_raise_reg <= ue_any && (d2_read || d2_write || d2_scrub_reg);
+  end
+
+  always @(posedge clk) begin
+    rt_scrub_reg <= d2_scrub_reg;
+    rt_rmw_reg   <= d2_write;
+    rt_clean_reg <= d2_clean_reg && !(d0_row_write && (ext_row == d2_row_reg));
+    rt_tag_reg   <= d2_tag_reg;
+  end
+
+  // Drop a scrub retire for a row that a write has changed since the read or will change. The
+  // next pass reads the row again.
+  assign rt_raise = rt_raise_reg && !(rt_scrub_reg && (wq_check_hit || scrub_written));
+
+  // Drop an eviction of a line that failed a read-modify-write while it was clean, including
+  // a failure raised in this cycle
+  assign evict_drop = queued_drop || (rt_raise_reg && rt_rmw_reg && rt_clean_reg &&
+      (merge_row_reg == d2_row_reg) && (rt_tag_reg == d2_tag_reg));
+
+  akg_data_retire #(
+      .DEPTH(RT_DEPTH),
+      .THROTTLE(RT_THROTTLE),
+      .ROW_W(ROW_W),
+      .TAG_W(TAG_W)
+  ) u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .raise_valid(rt_raise),
+      .raise_row(merge_row_reg),
+      .raise_tag(rt_tag_reg),
+      .raise_any(rt_scrub_reg),
+      .raise_rmw(rt_rmw_reg),
+      .raise_clean(rt_clean_reg),
+      .write_valid(d0_row_write),
+      .write_row(ext_row),
+      .evict_row(d2_row_reg),
+      .evict_tag(d2_tag_reg),
+      .evict_drop(queued_drop),
+      .rt_valid(dt_rt_valid),
+      .rt_row(rt_row),
+      .rt_tag(dt_rt_tag),
+      .rt_any(dt_rt_any),
+      .rt_clean(dt_rt_clean),
+      .rt_ready(tp_rt_ready),
+      .done_valid(tp_rt_done_valid),
+      .done_retry(tp_rt_done_retry),
+      .throttle(rt_throttle)
+  );
+
+  assign dt_rt_set = rt_row[ROW_W-1:WAY_W];
+  assign dt_rt_way = rt_row[WAY_W-1:0];
 
   // Ask the tag pipe for bubbles while queued work is blocked. Each request is counted as a credit
   // until a free cycle arrives, and the queues are throttled early enough to absorb the ops that
@@ -661,7 +831,8 @@ module akg_data #(
       {{FILL_W{1'b0}}, d1_valid_reg && (d1_kind_reg == `AKG_DOP_FILL)} +
       {{FILL_W{1'b0}}, d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)};
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
-  assign hold_next = init_done_reg && (throttle || (blocked && (credit_reg == {CREDIT_W{1'b0}})));
+  assign hold_next = init_done_reg && (throttle || (rt_throttle && !hold_reg) ||
+      (blocked && (credit_reg == {CREDIT_W{1'b0}})));
 
   // Prepare both credit values ahead of the late hold decision
   reg [CREDIT_W-1:0] credit_kept;

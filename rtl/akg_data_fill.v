@@ -17,6 +17,7 @@ module akg_data_fill #(
     input wire [ 4*`AKG_SLOT_W-1:0] cap_tgt_slot,
     input wire [               1:0] cap_resp,
     input wire [`AKG_LINE_BITS-1:0] cap_data,
+    input wire [               7:0] cap_ue,
     input wire                      cap_ret_skip,
 
     output wire                      wdb_req,
@@ -24,6 +25,7 @@ module akg_data_fill #(
     input  wire                      wdb_grant,
     input  wire [`AKG_LINE_BITS-1:0] wdb_data,
     input  wire [              63:0] wdb_strb,
+    input  wire                      wdb_ue,
 
     output wire            done_valid,
     output wire [WQ_W-1:0] done_idx,
@@ -50,6 +52,7 @@ module akg_data_fill #(
   reg [3:0] tgt_write_reg[0:DEPTH-1];
   reg [4*`AKG_SLOT_W-1:0] tgt_slot_reg[0:DEPTH-1];
   reg [1:0] resp_reg[0:DEPTH-1];
+  reg [7:0] bad_reg[0:DEPTH-1];
 
   reg [DEPTH-1:0] head_sel_reg;
   reg [DEPTH-1:0] line_sel_reg;
@@ -69,6 +72,9 @@ module akg_data_fill #(
   reg [TGT_W-1:0] ret_ptr_reg;
   reg [TGT_W-1:0] ret_ptr_next;
   reg [1:0] track_reg;
+  reg [1:0] track_tgt_reg[0:1];
+  reg [3:0] tgt_err_reg;
+  reg [3:0] tgt_err_next;
   reg done_valid_reg;
   reg [WQ_W-1:0] done_idx_reg;
   reg [575:0] done_data_reg;
@@ -102,6 +108,7 @@ module akg_data_fill #(
   reg head_land_sel;
   reg [WQ_W-1:0] head_land_idx_sel;
   reg [4*`AKG_SLOT_W-1:0] head_tgt_slot_sel;
+  reg [7:0] head_bad_sel;
   integer i;
 
   always @* begin
@@ -109,8 +116,10 @@ module akg_data_fill #(
     head_land_sel = 1'b0;
     head_land_idx_sel = {WQ_W{1'b0}};
     head_tgt_slot_sel = {(4 * `AKG_SLOT_W) {1'b0}};
+    head_bad_sel = 8'h00;
     for (i = 0; i < DEPTH; i = i + 1) begin
       head_line_sel = head_line_sel | (entry_line[i] & {`AKG_LINE_BITS{line_sel_reg[i]}});
+      head_bad_sel = head_bad_sel | (bad_reg[i] & {8{head_sel_reg[i]}});
       head_land_sel = head_land_sel | (land_reg[i] & head_sel_reg[i]);
       head_land_idx_sel = head_land_idx_sel | (land_idx_reg[i] & {WQ_W{head_sel_reg[i]}});
       head_tgt_slot_sel = head_tgt_slot_sel |
@@ -202,6 +211,30 @@ module akg_data_fill #(
     end
   end
 
+  // Track the words the memory delivered uncorrectable
+  // A target that covers a bad word whole makes it good again. A target whose write data was
+  // uncorrectable is dropped, and so is one that writes part of a bad word, because those bytes
+  // are stored under an uncorrectable code.
+  wire [7:0] touched;
+  wire [7:0] covered;
+  wire merge_apply;
+  wire merge_fail;
+  wire [1:0] merge_tgt;
+  wire [7:0] bad_merged;
+  genvar w;
+
+  generate
+    for (w = 0; w < 8; w = w + 1) begin : g_word
+      assign touched[w] = |wdb_strb[w*8+:8];
+      assign covered[w] = &wdb_strb[w*8+:8];
+    end
+  endgenerate
+
+  assign merge_tgt = track_tgt_reg[1];
+  assign merge_fail = merge && (wdb_ue || ((touched & ~covered & head_bad_sel) != 8'h00));
+  assign merge_apply = merge && !wdb_ue;
+  assign bad_merged = head_bad_sel & ~covered;
+
   // Finish once every write has merged
   assign finish = head_valid && !walking && (inflight_reg == 2'd0) && !done_reg;
 
@@ -223,10 +256,21 @@ module akg_data_fill #(
     else done_valid_reg <= finish && head_land_sel;
   end
 
+  // Store each bad word with two data bits inverted, so every later read finds a double error
+  reg [575:0] bad_code;
+  integer k;
+
+  always @* begin
+    bad_code = done_code;
+    for (k = 0; k < 8; k = k + 1) begin
+      if (head_bad_sel[k]) bad_code[k*72+:2] = ~done_code[k*72+:2];
+    end
+  end
+
   always @(posedge clk) begin
     if (finish) begin
       done_idx_reg  <= head_land_idx_sel;
-      done_data_reg <= done_code;
+      done_data_reg <= bad_code;
     end
   end
 
@@ -240,7 +284,15 @@ module akg_data_fill #(
   assign ret_req = returning && (ret_index < head_ntgt);
   assign ret_write = head_tgt_write[ret_index[1:0]];
   assign ret_slot = head_tgt_slot[ret_index[1:0]*`AKG_SLOT_W+:`AKG_SLOT_W];
-  assign ret_resp = {head_resp, head_resp};
+  wire [1:0] bad_half;
+  wire ret_target_err;
+
+  assign bad_half = {|head_bad_sel[7:4], |head_bad_sel[3:0]};
+  assign ret_target_err = ret_write ? tgt_err_reg[ret_index[1:0]] : 1'b0;
+  assign ret_resp = (head_resp != `AKG_RESP_OKAY) ? {head_resp, head_resp} :
+      (ret_write ? {2{ret_target_err ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY}} :
+       {bad_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY,
+        bad_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY});
   assign ret_data = head_line;
   assign last_return = ret_req && ret_grant && (ret_index + 1'b1 >= head_ntgt);
   assign pop = returning && ((ret_index >= head_ntgt) || last_return);
@@ -251,13 +303,16 @@ module akg_data_fill #(
     inflight_next = inflight_reg;
     done_next = done_reg;
     ret_ptr_next = ret_ptr_reg;
+    tgt_err_next = tgt_err_reg;
     if (issue) issued_next[next_write] = 1'b1;
+    if (merge_fail) tgt_err_next[merge_tgt] = 1'b1;
     if (issue && !merge) inflight_next = inflight_reg + 1'b1;
     if (merge && !issue) inflight_next = inflight_reg - 1'b1;
     if (finish) done_next = 1'b1;
     if (ret_req && ret_grant) ret_ptr_next = ret_ptr_reg + 1'b1;
     if (pop) begin
       issued_next = 4'b0000;
+      tgt_err_next = 4'b0000;
       done_next = 1'b0;
       ret_ptr_next = {TGT_W{1'b0}};
     end
@@ -271,6 +326,7 @@ module akg_data_fill #(
       tail_wrap_reg <= 1'b0;
       head_wrap_reg <= 1'b0;
       issued_reg <= 4'b0000;
+      tgt_err_reg <= 4'b0000;
       inflight_reg <= 2'd0;
       done_reg <= 1'b0;
       ret_ptr_reg <= {TGT_W{1'b0}};
@@ -283,11 +339,17 @@ module akg_data_fill #(
       if (cap_valid) {tail_wrap_reg, tail_reg} <= {tail_wrap_reg, tail_reg} + 1'b1;
       if (pop && head_sel_reg[DEPTH-1]) head_wrap_reg <= !head_wrap_reg;
       issued_reg <= issued_next;
+      tgt_err_reg <= tgt_err_next;
       inflight_reg <= inflight_next;
       done_reg <= done_next;
       ret_ptr_reg <= ret_ptr_next;
       track_reg <= {track_reg[0], issue};
     end
+  end
+
+  always @(posedge clk) begin
+    track_tgt_reg[0] <= next_write;
+    track_tgt_reg[1] <= track_tgt_reg[0];
   end
 
   // Capture descriptors
@@ -299,8 +361,10 @@ module akg_data_fill #(
       tgt_write_reg[tail_reg] <= cap_tgt_write;
       tgt_slot_reg[tail_reg] <= cap_tgt_slot;
       resp_reg[tail_reg] <= cap_resp;
+      bad_reg[tail_reg] <= cap_ue;
       ret_skip_reg[tail_reg] <= cap_ret_skip;
     end
+    if (merge_apply) bad_reg[head_index] <= bad_merged;
   end
 
   // Capture lines and merge write data
@@ -311,7 +375,7 @@ module akg_data_fill #(
       reg [`AKG_LINE_BITS-1:0] line_reg;
 
       always @(posedge clk) begin
-        if (merge && line_sel_reg[e]) line_reg <= merged;
+        if (merge_apply && line_sel_reg[e]) line_reg <= merged;
         else if (cap_valid && (tail_reg == e)) line_reg <= cap_data;
       end
 

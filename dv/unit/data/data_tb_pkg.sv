@@ -12,6 +12,8 @@ package data_tb_pkg;
   localparam int WRITE_SLOTS = 56;
   localparam int HOLD_DELAY = 5;
   localparam int QUIET = 400;
+  localparam int TAG_W = 34 - SET_W;
+  localparam int RT_DELAY = 4;
 
   localparam int READ = 0;
   localparam int WRITE = 1;
@@ -35,6 +37,11 @@ package data_tb_pkg;
     int ntgt;
     int nwr;
     int latency;
+    bit [1:0] wdb_ue;
+    bit [1:0] fwd_ue;
+    bit [7:0] fill_ue;
+    bit [3:0] tgt_wdb_ue;
+    bit expect_drop;
   } spec_t;
 
   typedef struct {
@@ -44,6 +51,7 @@ package data_tb_pkg;
     bit [23:0] tgt_slot;
     bit [1:0] resp;
     line_t data;
+    bit [7:0] ue;
   } fill_t;
 
   // Check bits computed from the code definition, independent of the RTL encoder
@@ -78,6 +86,11 @@ package data_tb_pkg;
     s.ntgt = 1;
     s.nwr = 0;
     s.latency = 0;
+    s.wdb_ue = 0;
+    s.fwd_ue = 0;
+    s.fill_ue = 0;
+    s.tgt_wdb_ue = 0;
+    s.expect_drop = 0;
     return s;
   endfunction
 
@@ -93,6 +106,27 @@ package data_tb_pkg;
     longint last_touch[ROWS];
     int cleared_level[ROWS][8];
     longint cleared_at[ROWS][8];
+
+    // Line tags and dirty bits as the tag pipe would send them
+    bit [TAG_W-1:0] row_tag[ROWS];
+    bit [TAG_W-1:0] old_tag[ROWS];
+    bit tag_history[ROWS][longint];
+    bit row_dirty[ROWS];
+
+    // Retire expectations: a clean-flag drop is allowed while the failed line is unwritten
+    bit drop_ok[ROWS];
+    bit rt_auto;
+    longint rt_done_due[$];
+    int retires;
+    int retires_any;
+    int retires_clean;
+    int retries;
+    int drops;
+    int stale_tags;
+
+    // Buffer read errors keyed by slot or entry
+    bit [1:0] wdb_ue[SLOTS];
+    bit [1:0] fwd_ue_req[longint];
 
     // Front buffers and expectations
     line_t wdb_data[SLOTS];
@@ -117,6 +151,8 @@ package data_tb_pkg;
     line_t wb_exp_data[WBUFS];
     bit [63:0] wb_exp_strb[WBUFS];
     bit wb_exp_poison[WBUFS];
+    bit wb_exp_drop[WBUFS];
+    bit wb_may_drop[WBUFS];
     bit [1:0] wb_exp_chk[WBUFS];
     int wb_exp_slot[WBUFS];
     bit cmp_enable;
@@ -136,6 +172,7 @@ package data_tb_pkg;
     bit random_ops;
     int idle_percent;
     bit flips_enable;
+    bit buffer_errors;
     spec_t op_q[$];
     int hot_rows[4];
 
@@ -156,12 +193,26 @@ package data_tb_pkg;
       random_ops = 0;
       idle_percent = 10;
       flips_enable = 0;
+      buffer_errors = 0;
       cmp_enable = 0;
       cmp_valid = 0;
       wr_bound = 1000;
       worst_write = 0;
+      rt_auto = 1;
+      retires = 0;
+      retires_any = 0;
+      retires_clean = 0;
+      retries = 0;
+      drops = 0;
+      stale_tags = 0;
+      for (int i = 0; i < SLOTS; i++) wdb_ue[i] = 0;
       for (int r = 0; r < ROWS; r++) begin
         mem[r] = '0;
+        row_tag[r] = {$urandom, $urandom};
+        old_tag[r] = row_tag[r];
+        tag_history[r][longint'(row_tag[r])] = 1;
+        row_dirty[r] = 0;
+        drop_ok[r] = 0;
         last_touch[r] = 0;
         for (int w = 0; w < 8; w++) begin
           flips[r][w] = 0;
@@ -203,9 +254,17 @@ package data_tb_pkg;
       vif.ms_dt_fill_tgt_slot = 0;
       vif.ms_dt_fill_resp = 0;
       vif.ms_dt_fill_data = '0;
+      vif.ms_dt_fill_ue = 0;
+      vif.tp_dop_tag = 0;
+      vif.tp_dop_dirty = 0;
       vif.fe_wdb_rd_data = '0;
       vif.fe_wdb_rd_strb = '0;
+      vif.fe_wdb_rd_ue = 0;
       vif.wb_dt_rd_data = '0;
+      vif.wb_dt_rd_ue = 0;
+      vif.tp_rt_ready = 0;
+      vif.tp_rt_done_valid = 0;
+      vif.tp_rt_done_retry = 0;
       vif.wb_dt_cmp_valid = 0;
       vif.wb_dt_cmp_slot = 0;
       vif.wb_dt_cmp_resp = 0;
@@ -296,6 +355,8 @@ package data_tb_pkg;
       vif.tp_dop_half_full = $urandom;
       vif.tp_dop_resp = 0;
       vif.tp_dop_noalloc = 0;
+      vif.tp_dop_tag = row_tag[row];
+      vif.tp_dop_dirty = row_dirty[row];
     endfunction
 
     // Apply one op to the model and drive it; returns 0 if a resource is busy
@@ -328,14 +389,17 @@ package data_tb_pkg;
           wdb_strb[slot] = strb;
           rmw = s.half[1:0] & ~s.full[1:0];
           fail_rmw = (rmw[0] && half_ue(s.row, 0)) || (rmw[1] && half_ue(s.row, 1));
-          if (!fail_rmw) begin
+          wdb_ue[slot] = s.wdb_ue;
+          if (!fail_rmw && s.wdb_ue == 0) begin
             for (int b = 0; b < 64; b++) if (strb[b]) mem[s.row][b*8+:8] = data[b*8+:8];
             for (int h = 0; h < 2; h++) if (s.half[h]) clear_half(s.row, h);
           end
-          set_write_expect(slot, fail_rmw ? 2'b10 : 2'b00);
+          set_write_expect(slot, (fail_rmw || s.wdb_ue != 0) ? 2'b10 : 2'b00);
           drive_op(WRITE, s.row, slot);
           vif.tp_dop_half = s.half[1:0];
           vif.tp_dop_half_full = s.half[1:0] & s.full[1:0];
+          drop_ok[s.row] = fail_rmw && !row_dirty[s.row];
+          row_dirty[s.row] = 1;
           last_touch[s.row] = cycle;
           if (write_bubbles) owed++;
         end
@@ -349,6 +413,8 @@ package data_tb_pkg;
           wb_exp_poison[idx] = |ue;
           wb_exp_chk[idx] = ~ue;
           wb_exp_slot[idx] = -1;
+          wb_exp_drop[idx] = s.expect_drop;
+          wb_may_drop[idx] = drop_ok[s.row];
           drive_op(EVICT, s.row, $urandom);
           vif.tp_dop_wbuf   = idx[1:0];
           last_touch[s.row] = cycle;
@@ -366,6 +432,9 @@ package data_tb_pkg;
           wb_exp_poison[idx] = 0;
           wb_exp_chk[idx] = 2'b11;
           wb_exp_slot[idx] = slot;
+          wdb_ue[slot] = s.wdb_ue;
+          wb_exp_drop[idx] = (s.wdb_ue != 0);
+          wb_may_drop[idx] = 0;
           drive_op(WTHRU, $urandom_range(ROWS - 1), slot);
           vif.tp_dop_wbuf = idx[1:0];
         end
@@ -374,7 +443,9 @@ package data_tb_pkg;
           if (slot < 0) return 0;
           idx = $urandom_range(WBUFS - 1);
           fwd_pending[idx]++;
-          set_read_expect(slot, wbuf_line[idx], 4'b0000, 2'b11, 0);
+          set_read_expect(slot, wbuf_line[idx], {s.fwd_ue[1] ? 2'b10 : 2'b00,
+                                                 s.fwd_ue[0] ? 2'b10 : 2'b00}, ~s.fwd_ue, 0);
+          fwd_ue_req[cycle] = s.fwd_ue;
           drive_op(FWD, $urandom_range(ROWS - 1), slot);
           vif.tp_dop_wbuf = idx[1:0];
         end
@@ -391,6 +462,9 @@ package data_tb_pkg;
           fill_t f;
           line_t line;
           int slots[4];
+          bit [7:0] bad;
+          bit [3:0] tgt_err;
+          bit [1:0] bad_half;
           if (count_free_write() < s.nwr || count_free_read() < s.ntgt - s.nwr) return 0;
           line = random_line();
           f.due = cycle + 2;
@@ -399,36 +473,61 @@ package data_tb_pkg;
           f.tgt_slot = $urandom;
           f.resp = s.resp[1:0];
           f.data = line;
+          f.ue = (s.resp == 0) ? s.fill_ue : 8'h00;
+          bad = f.ue;
+          tgt_err = 0;
           for (int t = 0; t < s.ntgt; t++) begin
             if (t < s.nwr) begin
+              bit [7:0] touched;
+              bit [7:0] covered;
               slots[t] = free_write_slot();
               wr_busy[slots[t]] = 1;
               wdb_data[slots[t]] = random_line();
               wdb_strb[slots[t]] = {$urandom, $urandom};
+              if ($urandom_range(3) == 0) wdb_strb[slots[t]][$urandom_range(7)*8+:8] = 8'hff;
+              wdb_ue[slots[t]] = {1'b0, s.tgt_wdb_ue[t]};
               f.tgt_write[t] = 1;
-              if (s.resp == 0)
+              for (int w = 0; w < 8; w++) begin
+                touched[w] = |wdb_strb[slots[t]][w*8+:8];
+                covered[w] = &wdb_strb[slots[t]][w*8+:8];
+              end
+              if (s.resp == 0 && s.tgt_wdb_ue[t]) tgt_err[t] = 1;
+              else if (s.resp == 0) begin
+                if ((touched & ~covered & bad) != 0) tgt_err[t] = 1;
+                bad &= ~covered;
                 for (int b = 0; b < 64; b++)
                 if (wdb_strb[slots[t]][b]) line[b*8+:8] = wdb_data[slots[t]][b*8+:8];
+              end
             end else begin
               slots[t] = free_read_slot();
               rd_busy[slots[t]] = 1;
             end
             f.tgt_slot[t*6+:6] = slots[t][5:0];
           end
+          bad_half = {|bad[7:4], |bad[3:0]};
           for (int t = 0; t < s.ntgt; t++) begin
-            if (t < s.nwr) set_write_expect(slots[t], s.resp[1:0]);
-            else
-              set_read_expect(slots[t], line, {s.resp[1:0], s.resp[1:0]},
-                              (s.resp == 0) ? 2'b11 : 2'b00, 0);
+            if (t < s.nwr) set_write_expect(slots[t], tgt_err[t] ? 2'b10 : s.resp[1:0]);
+            else if (s.resp == 0)
+              set_read_expect(slots[t], line, {bad_half[1] ? 2'b10 : 2'b00,
+                                               bad_half[0] ? 2'b10 : 2'b00}, ~bad_half, 0);
+            else set_read_expect(slots[t], line, {s.resp[1:0], s.resp[1:0]}, 2'b00, 0);
           end
           if (s.resp == 0 && !s.noalloc) begin
             mem[s.row] = line;
             for (int h = 0; h < 2; h++) clear_half(s.row, h);
+            for (int w = 0; w < 8; w++) if (bad[w]) flips[s.row][w] = 2;
           end
           fill_q.push_back(f);
           drive_op(FILL, s.row, $urandom);
           vif.tp_dop_resp = s.resp[1:0];
           vif.tp_dop_noalloc = s.noalloc;
+          if (s.resp == 0 && !s.noalloc) begin
+            old_tag[s.row] = row_tag[s.row];
+            row_tag[s.row] = {$urandom, $urandom};
+            tag_history[s.row][longint'(row_tag[s.row])] = 1;
+            row_dirty[s.row] = (s.nwr > 0);
+            drop_ok[s.row] = 0;
+          end
           last_touch[s.row] = cycle;
           if (s.ntgt > 1) owed += s.ntgt - 1;
         end
@@ -453,7 +552,13 @@ package data_tb_pkg;
       s.full  = $urandom_range(3);
       s.resp  = $urandom_range(3);
       s.write = $urandom;
+      if (buffer_errors && $urandom_range(99) < 4) begin
+        s.wdb_ue = $urandom_range(1, 3);
+        s.fwd_ue = $urandom_range(1, 3);
+      end
       if (s.kind == FILL) begin
+        if (buffer_errors && $urandom_range(99) < 8) s.fill_ue = 8'h1 << $urandom_range(7);
+        if (buffer_errors && $urandom_range(99) < 5) s.tgt_wdb_ue = 4'h1 << $urandom_range(3);
         pick = $urandom_range(99);
         s.ntgt = (pick < 5) ? 0 : (pick < 50) ? 1 : $urandom_range(2, 4);
         s.nwr = $urandom_range(s.ntgt);
@@ -513,7 +618,15 @@ package data_tb_pkg;
       if (vif.dt_wb_valid) begin
         s = vif.dt_wb_idx;
         if (!wb_busy[s]) fail($sformatf("unexpected write-back data for entry %0d", s));
-        else begin
+        else if (vif.dt_wb_drop || wb_exp_drop[s]) begin
+          if (!vif.dt_wb_drop) fail($sformatf("write-back entry %0d not dropped", s));
+          else if (!wb_exp_drop[s] && !wb_may_drop[s])
+            fail($sformatf("write-back entry %0d dropped", s));
+          else passed++;
+          drops++;
+          wb_busy[s] = 0;
+          if (wb_exp_slot[s] >= 0) wr_busy[wb_exp_slot[s]] = 0;
+        end else begin
           ok = (vif.dt_wb_strb == wb_exp_strb[s]) && (vif.dt_wb_poison == wb_exp_poison[s]);
           for (int h = 0; h < 2; h++)
           if (wb_exp_chk[s][h] && vif.dt_wb_data[h*256+:256] != wb_exp_data[s][h*256+:256]) ok = 0;
@@ -573,6 +686,25 @@ package data_tb_pkg;
       flips[row][word] = nbits;
     endfunction
 
+    // Take the offered retire and check that its row has held an uncorrectable word
+    function void grant_retire();
+      int row = {vif.dt_rt_set, vif.dt_rt_way};
+      bit found = 0;
+      for (int w = 0; w < 8; w++)
+      if (flips[row][w] == 2 || (cleared_level[row][w] == 2 && cycle - cleared_at[row][w] < QUIET))
+        found = 1;
+      if (!found) fail($sformatf("retire of row %0d without an uncorrectable word", row));
+      else if (!vif.dt_rt_any && !tag_history[row].exists(longint'(vif.dt_rt_tag)))
+        fail($sformatf("retire of row %0d names tag %h", row, vif.dt_rt_tag));
+      else if (!vif.dt_rt_any && vif.dt_rt_tag != row_tag[row] && vif.dt_rt_tag != old_tag[row])
+        stale_tags++;
+      else passed++;
+      retires++;
+      if (vif.dt_rt_any) retires_any++;
+      vif.tp_rt_ready = 1;
+      rt_done_due.push_back(cycle + RT_DELAY);
+    endfunction
+
     // Drive the inputs of the current cycle
     function void drive_inputs();
       spec_t s;
@@ -581,10 +713,12 @@ package data_tb_pkg;
       if (wdb_req.exists(cycle - 2)) begin
         vif.fe_wdb_rd_data = wdb_data[wdb_req[cycle-2]];
         vif.fe_wdb_rd_strb = wdb_strb[wdb_req[cycle-2]];
+        vif.fe_wdb_rd_ue = wdb_ue[wdb_req[cycle-2]];
         wdb_req.delete(cycle - 2);
       end else begin
         vif.fe_wdb_rd_data = random_line();
         vif.fe_wdb_rd_strb = {$urandom, $urandom};
+        vif.fe_wdb_rd_ue = $urandom;
       end
 
       if (wbuf_req.exists(cycle - 2)) begin
@@ -592,6 +726,10 @@ package data_tb_pkg;
         fwd_pending[wbuf_req[cycle-2]]--;
         wbuf_req.delete(cycle - 2);
       end else vif.wb_dt_rd_data = random_line();
+      if (fwd_ue_req.exists(cycle - 2)) begin
+        vif.wb_dt_rd_ue = fwd_ue_req[cycle-2];
+        fwd_ue_req.delete(cycle - 2);
+      end else vif.wb_dt_rd_ue = $urandom;
 
       if (fill_q.size() > 0 && fill_q[0].due == cycle) begin
         fill_t f = fill_q.pop_front();
@@ -601,10 +739,25 @@ package data_tb_pkg;
         vif.ms_dt_fill_tgt_slot = f.tgt_slot;
         vif.ms_dt_fill_resp = f.resp;
         vif.ms_dt_fill_data = f.data;
+        vif.ms_dt_fill_ue = f.ue;
       end else begin
         vif.ms_dt_fill_valid = 0;
         vif.ms_dt_fill_data  = random_line();
+        vif.ms_dt_fill_ue = $urandom;
       end
+
+      // Tag pipe retire port
+      vif.tp_rt_ready = 0;
+      vif.tp_rt_done_valid = 0;
+      vif.tp_rt_done_retry = 0;
+      if (rt_done_due.size() > 0 && rt_done_due[0] == cycle) begin
+        void'(rt_done_due.pop_front());
+        vif.tp_rt_done_valid = 1;
+        vif.tp_rt_done_retry = ($urandom_range(99) < 20);
+        if (vif.tp_rt_done_retry) retries++;
+        else if (vif.dt_rt_clean) retires_clean++;
+      end
+      if (rt_auto && vif.dt_rt_valid && $urandom_range(99) < 50) grant_retire();
 
       // Change a write-back entry that no forward is reading
       begin
@@ -673,6 +826,7 @@ package data_tb_pkg;
 
     function bit outstanding();
       if (op_q.size() > 0 || fill_q.size() > 0 || cmp_valid) return 1;
+      if (rt_auto && (vif.dt_rt_valid || rt_done_due.size() > 0)) return 1;
       for (int i = 0; i < SLOTS; i++) if (rd_busy[i] || wr_busy[i]) return 1;
       for (int i = 0; i < WBUFS; i++) if (wb_busy[i]) return 1;
       return 0;
@@ -842,6 +996,7 @@ package data_tb_pkg;
       random_ops   = 1;
       cmp_enable   = 1;
       flips_enable = 1;
+      buffer_errors = 1;
       for (int i = 0; i < cycles; i++) begin
         step();
         if (i % 5000 == 4999)
@@ -857,6 +1012,7 @@ package data_tb_pkg;
           );
       end
       flips_enable = 0;
+      buffer_errors = 0;
       drain("random traffic");
       random_ops = 0;
       cmp_enable = 0;

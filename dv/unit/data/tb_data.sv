@@ -38,12 +38,14 @@ module tb_data;
       .dt_wdb_rd_slot(vif.dt_wdb_rd_slot),
       .fe_wdb_rd_data(vif.fe_wdb_rd_data),
       .fe_wdb_rd_strb(vif.fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(vif.fe_wdb_rd_ue),
       .ms_dt_fill_valid(vif.ms_dt_fill_valid),
       .ms_dt_fill_ntgt(vif.ms_dt_fill_ntgt),
       .ms_dt_fill_tgt_write(vif.ms_dt_fill_tgt_write),
       .ms_dt_fill_tgt_slot(vif.ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(vif.ms_dt_fill_resp),
       .ms_dt_fill_data(vif.ms_dt_fill_data),
+      .ms_dt_fill_ue(vif.ms_dt_fill_ue),
       .tp_dop_valid(vif.tp_dop_valid),
       .tp_dop_kind(vif.tp_dop_kind),
       .tp_dop_set(vif.tp_dop_set),
@@ -56,6 +58,8 @@ module tb_data;
       .tp_dop_mshr(vif.tp_dop_mshr),
       .tp_dop_wbuf(vif.tp_dop_wbuf),
       .tp_dop_noalloc(vif.tp_dop_noalloc),
+      .tp_dop_tag(vif.tp_dop_tag),
+      .tp_dop_dirty(vif.tp_dop_dirty),
       .dt_hold_req(vif.dt_hold_req),
       .dt_init_done(vif.dt_init_done),
       .dt_wb_valid(vif.dt_wb_valid),
@@ -63,16 +67,27 @@ module tb_data;
       .dt_wb_data(vif.dt_wb_data),
       .dt_wb_strb(vif.dt_wb_strb),
       .dt_wb_poison(vif.dt_wb_poison),
+      .dt_wb_drop(vif.dt_wb_drop),
       .dt_wb_rd_valid(vif.dt_wb_rd_valid),
       .dt_wb_rd_idx(vif.dt_wb_rd_idx),
       .wb_dt_rd_data(vif.wb_dt_rd_data),
+      .wb_dt_rd_ue(vif.wb_dt_rd_ue),
       .wb_dt_cmp_valid(vif.wb_dt_cmp_valid),
       .wb_dt_cmp_slot(vif.wb_dt_cmp_slot),
       .wb_dt_cmp_resp(vif.wb_dt_cmp_resp),
       .dt_wb_cmp_ready(vif.dt_wb_cmp_ready),
       .dt_err_valid(vif.dt_err_valid),
       .dt_err_code(vif.dt_err_code),
-      .dt_err_addr(vif.dt_err_addr)
+      .dt_err_addr(vif.dt_err_addr),
+      .dt_rt_valid(vif.dt_rt_valid),
+      .dt_rt_set(vif.dt_rt_set),
+      .dt_rt_way(vif.dt_rt_way),
+      .dt_rt_tag(vif.dt_rt_tag),
+      .dt_rt_any(vif.dt_rt_any),
+      .dt_rt_clean(vif.dt_rt_clean),
+      .tp_rt_ready(vif.tp_rt_ready),
+      .tp_rt_done_valid(vif.tp_rt_done_valid),
+      .tp_rt_done_retry(vif.tp_rt_done_retry)
   );
 
   data_env env;
@@ -91,6 +106,11 @@ module tb_data;
         else u_dut.u_bank1.flip_bit(row, index);
       end
     end
+  end
+
+  // Count a scrub read as a touch of its row, so no flip is injected under a scrub rewrite
+  always @(negedge clk) begin
+    if (env != null && u_dut.scrub_go) env.last_touch[u_dut.scrub_row] = env.cycle;
   end
 
   // Watchdog
@@ -169,6 +189,8 @@ module tb_data;
     if (errors == 0) env.passed++;
     $display("%0d CE events, %0d UE events, worst write completion %0d cycles", env.ce_events,
              env.ue_events, env.worst_write);
+    $display("%0d retires (%0d from the scrubber, %0d clean, %0d retried), %0d write-backs dropped",
+             env.retires, env.retires_any, env.retires_clean, env.retries, env.drops);
     $display("%0d passed, %0d failed", env.passed, env.failed);
     if (env.failed != 0) $fatal(1, "tb_data failed");
     $finish;

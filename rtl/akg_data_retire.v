@@ -1,0 +1,128 @@
+// Data retire queue
+module akg_data_retire #(
+    parameter DEPTH    = 16,
+    parameter THROTTLE = 4,
+    parameter ROW_W    = 15,
+    parameter TAG_W    = 23,
+    parameter DEPTH_W  = $clog2(DEPTH)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire             raise_valid,
+    input wire [ROW_W-1:0] raise_row,
+    input wire [TAG_W-1:0] raise_tag,
+    input wire             raise_any,
+    input wire             raise_rmw,
+    input wire             raise_clean,
+
+    input wire             write_valid,
+    input wire [ROW_W-1:0] write_row,
+
+    input  wire [ROW_W-1:0] evict_row,
+    input  wire [TAG_W-1:0] evict_tag,
+    output wire             evict_drop,
+
+    output wire             rt_valid,
+    output wire [ROW_W-1:0] rt_row,
+    output wire [TAG_W-1:0] rt_tag,
+    output wire             rt_any,
+    output wire             rt_clean,
+    input  wire             rt_ready,
+    input  wire             done_valid,
+    input  wire             done_retry,
+
+    output wire throttle
+);
+
+  reg [DEPTH-1:0] valid_reg;
+  reg [DEPTH-1:0] any_reg;
+  reg [DEPTH-1:0] clean_reg;
+  reg [ROW_W-1:0] row_reg[0:DEPTH-1];
+  reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
+  reg [DEPTH_W-1:0] head_reg;
+  reg [DEPTH_W-1:0] tail_reg;
+  reg [DEPTH_W:0] count_reg;
+  reg inflight_reg;
+  reg [DEPTH-1:0] row_match;
+  reg [DEPTH-1:0] write_match;
+  reg [DEPTH-1:0] drop_match;
+  wire [DEPTH-1:0] head_sel;
+  wire [DEPTH-1:0] merge_sel;
+  wire raise_clean_now;
+  wire push;
+  wire pop;
+  integer i;
+
+  // Compare rows with the raised retire, a new write and an eviction
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      row_match[i] = valid_reg[i] && (row_reg[i] == raise_row);
+      write_match[i] = valid_reg[i] && write_valid && (row_reg[i] == write_row);
+      drop_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == evict_row) &&
+          (tag_reg[i] == evict_tag);
+    end
+  end
+
+  assign evict_drop = |drop_match;
+
+  // Merge a retire into a waiting entry for the same row
+  // The entry in flight is left alone, because the tag pipe may already have acted on it.
+  assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
+  assign merge_sel = row_match & ~(head_sel & {DEPTH{inflight_reg}});
+  assign raise_clean_now = raise_clean && !(write_valid && (write_row == raise_row));
+  assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
+  assign pop = done_valid && !done_retry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {DEPTH{1'b0}};
+      head_reg <= {DEPTH_W{1'b0}};
+      tail_reg <= {DEPTH_W{1'b0}};
+      count_reg <= {(DEPTH_W + 1) {1'b0}};
+      inflight_reg <= 1'b0;
+    end else begin
+      if (push) begin
+        valid_reg[tail_reg] <= 1'b1;
+        tail_reg <= tail_reg + 1'b1;
+      end
+      if (pop) begin
+        valid_reg[head_reg] <= 1'b0;
+        head_reg <= head_reg + 1'b1;
+      end
+      count_reg <= count_reg + {{DEPTH_W{1'b0}}, push} - {{DEPTH_W{1'b0}}, pop};
+      if (done_valid) inflight_reg <= 1'b0;
+      else if (rt_valid && rt_ready) inflight_reg <= 1'b1;
+    end
+  end
+
+  // Update entry fields
+  // A write to the row clears the clean flag. A retire raised by a read or the scrubber keeps the
+  // flag of the entry it merges into, unless it names another line.
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (raise_valid && merge_sel[i]) begin
+        any_reg[i] <= any_reg[i] || raise_any;
+        if (!raise_any) tag_reg[i] <= raise_tag;
+        if (raise_rmw) clean_reg[i] <= raise_clean_now;
+        else if (write_match[i] || (!raise_any && (tag_reg[i] != raise_tag))) clean_reg[i] <= 1'b0;
+      end else if (push && (tail_reg == i[DEPTH_W-1:0])) begin
+        row_reg[i] <= raise_row;
+        tag_reg[i] <= raise_tag;
+        any_reg[i] <= raise_any;
+        clean_reg[i] <= raise_rmw && raise_clean_now;
+      end else if (write_match[i]) begin
+        clean_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  // Offer the head until the tag pipe takes it
+  assign rt_valid = valid_reg[head_reg] && !inflight_reg;
+  assign rt_row = row_reg[head_reg];
+  assign rt_tag = tag_reg[head_reg];
+  assign rt_any = any_reg[head_reg];
+  assign rt_clean = clean_reg[head_reg];
+  assign throttle = (count_reg >= THROTTLE[DEPTH_W:0]);
+
+endmodule

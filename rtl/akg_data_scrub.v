@@ -1,0 +1,59 @@
+// Patrol scrubber
+module akg_data_scrub #(
+    parameter ROW_W = 15
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire             enable,
+    input  wire             idle,
+    input  wire             op_valid,
+    output wire             sel,
+    output wire             go,
+    output wire [ROW_W-1:0] row,
+
+    input  wire             land_valid,
+    input  wire [ROW_W-1:0] land_row,
+    output wire             written
+);
+
+  localparam GAP = 3;
+  localparam GAP_W = 2;
+
+  reg [ROW_W-1:0] row_reg;
+  reg [ROW_W-1:0] read_row_reg;
+  reg [GAP_W-1:0] gap_reg;
+  reg written_reg;
+
+  // Read one row at a time in cycles that ops and queued writes leave free
+  // The next read waits until this one has been decided at D3, so a single row compare covers
+  // the writes that land in between.
+  assign sel = enable && (gap_reg == {GAP_W{1'b0}}) && idle;
+  assign go  = sel && !op_valid;
+  assign row = row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_reg <= {ROW_W{1'b0}};
+      gap_reg <= {GAP_W{1'b0}};
+    end else if (go) begin
+      row_reg <= row_reg + 1'b1;
+      gap_reg <= GAP[GAP_W-1:0];
+    end else if (gap_reg != {GAP_W{1'b0}}) begin
+      gap_reg <= gap_reg - 1'b1;
+    end
+  end
+
+  // Note a write that lands on the row after the read
+  always @(posedge clk) begin
+    if (go) begin
+      read_row_reg <= row_reg;
+      written_reg  <= 1'b0;
+    end else if (land_valid && (land_row == read_row_reg)) begin
+      written_reg <= 1'b1;
+    end
+  end
+
+  assign written = written_reg;
+
+endmodule
