@@ -22,6 +22,8 @@ rtl/akg_data_row_enc.v
 rtl/akg_data_row_dec.v
 rtl/akg_data_wq.v
 rtl/akg_data_fill.v
+rtl/akg_data_scrub.v
+rtl/akg_data_retire.v
 rtl/akg_data.v
 rtl/akg_regs.v
 rtl/akg_slc.v

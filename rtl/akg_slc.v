@@ -246,6 +246,16 @@ module akg_slc #(
   wire dt_err_valid;
   wire [`AKG_ERR_W-1:0] dt_err_code;
   wire [`AKG_ADDR_W-1:0] dt_err_addr;
+  // Retire and write-back drop outputs wait for their consumers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dt_wb_drop;
+  wire dt_rt_valid;
+  wire [SET_W-1:0] dt_rt_set;
+  wire [WAY_W-1:0] dt_rt_way;
+  wire [33-SET_W:0] dt_rt_tag;
+  wire dt_rt_any;
+  wire dt_rt_clean;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire wb_err_valid;
   wire [`AKG_ERR_W-1:0] wb_err_code;
   wire [`AKG_ADDR_W-1:0] wb_err_addr;
@@ -613,12 +623,14 @@ module akg_slc #(
       .dt_wdb_rd_slot(dt_wdb_rd_slot),
       .fe_wdb_rd_data(fe_wdb_rd_data),
       .fe_wdb_rd_strb(fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(2'b00),
       .ms_dt_fill_valid(ms_dt_fill_valid),
       .ms_dt_fill_ntgt(ms_dt_fill_ntgt),
       .ms_dt_fill_tgt_write(ms_dt_fill_tgt_write),
       .ms_dt_fill_tgt_slot(ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(8'h00),
       .tp_dop_valid(tp_dop_valid),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
@@ -631,6 +643,8 @@ module akg_slc #(
       .tp_dop_mshr(tp_dop_mshr),
       .tp_dop_wbuf(tp_dop_wbuf),
       .tp_dop_noalloc(tp_dop_noalloc),
+      .tp_dop_tag({(34 - SET_W) {1'b0}}),
+      .tp_dop_dirty(1'b1),
       .dt_hold_req(dt_hold_req),
       .dt_init_done(dt_init_done),
       .dt_wb_valid(dt_wb_valid),
@@ -638,16 +652,27 @@ module akg_slc #(
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(2'b00),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
       .dt_err_valid(dt_err_valid),
       .dt_err_code(dt_err_code),
-      .dt_err_addr(dt_err_addr)
+      .dt_err_addr(dt_err_addr),
+      .dt_rt_valid(dt_rt_valid),
+      .dt_rt_set(dt_rt_set),
+      .dt_rt_way(dt_rt_way),
+      .dt_rt_tag(dt_rt_tag),
+      .dt_rt_any(dt_rt_any),
+      .dt_rt_clean(dt_rt_clean),
+      .tp_rt_ready(1'b0),
+      .tp_rt_done_valid(1'b0),
+      .tp_rt_done_retry(1'b0)
   );
 
   akg_regs #(
