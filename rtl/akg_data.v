@@ -82,7 +82,6 @@ module akg_data #(
   localparam ROW_W = SET_W + WAY_W;
   localparam ROW_BITS = 288;
   localparam HALF_BITS = 256;
-  localparam LINE_BYTES = `AKG_LINE_BITS / 8;
   localparam WQ_DEPTH = 16;
   localparam WQ_W = 4;
   localparam WQ_THROTTLE = 8;
@@ -92,7 +91,6 @@ module akg_data #(
   localparam RT_DEPTH = 16;
   localparam RT_THROTTLE = 4;
   localparam CREDIT_W = 4;
-  localparam [CREDIT_W-1:0] CREDIT_MAX = {CREDIT_W{1'b1}};
   localparam ERR_ADDR_PAD_W = `AKG_ADDR_W - ROW_W - 6;
   localparam [ERR_ADDR_PAD_W-1:0] ERR_ADDR_PAD = {ERR_ADDR_PAD_W{1'b0}};
 
@@ -432,115 +430,52 @@ module akg_data #(
   assign write_fail = d2_write && (ue_any || (fe_wdb_rd_ue != 2'b00));
   assign rewrite_halves = (d2_read || d2_evict || d2_scrub_reg) ? (ce_half & ~ue_half) : 2'b00;
 
-  // Return a fill's first target at once when no write data has to be merged. This uses the
-  // return cycle that the fill's own slot leaves free, which the fill unit would reach a cycle late.
+  // Return port
   wire fill_cap;
-  wire [3:0] fill_tgt_valid;
   wire fill_bypass;
+  wire grant_fill;
 
   assign fill_cap = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL) && ms_dt_fill_valid;
-  assign fill_tgt_valid = {
-    ms_dt_fill_ntgt > 3'd3, ms_dt_fill_ntgt > 3'd2, ms_dt_fill_ntgt > 3'd1, ms_dt_fill_ntgt > 3'd0
-  };
-  assign fill_bypass = fill_cap && (ms_dt_fill_ntgt != 3'd0) &&
-      (((ms_dt_fill_tgt_write & fill_tgt_valid) == 4'b0000) ||
-       (ms_dt_fill_resp != `AKG_RESP_OKAY));
 
-  // Return the line or completion of the op at D2. A write completes here, before its row lands,
-  // because every later op to the row is ordered behind the pending write.
-  wire pipe_ret;
-  reg pipe_ret_write;
-  reg [3:0] pipe_ret_resp;
-  wire [`AKG_LINE_BITS-1:0] pipe_ret_data;
-  wire [1:0] read_resp_low;
-  wire [1:0] read_resp_high;
-  wire [1:0] fwd_resp_low;
-  wire [1:0] fwd_resp_high;
-  wire [3:0] bypass_resp;
-  wire [1:0] fill_bad_half;
-
-  assign pipe_ret = d2_read || d2_write || d2_fwd || d2_resp || fill_bypass;
-  assign read_resp_low = ue_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
-  assign read_resp_high = ue_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
-  assign fwd_resp_low = wb_dt_rd_ue[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
-  assign fwd_resp_high = wb_dt_rd_ue[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
-  assign fill_bad_half = {|ms_dt_fill_ue[7:4], |ms_dt_fill_ue[3:0]};
-  assign bypass_resp = (ms_dt_fill_resp != `AKG_RESP_OKAY) ? {ms_dt_fill_resp, ms_dt_fill_resp} :
-      {fill_bad_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY,
-       fill_bad_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY};
-  assign pipe_ret_data = d2_fwd ? wb_dt_rd_data : (fill_bypass ? ms_dt_fill_data : corr_line);
-
-  always @* begin
-    pipe_ret_write = 1'b0;
-    pipe_ret_resp  = {`AKG_RESP_OKAY, `AKG_RESP_OKAY};
-    if (d2_read) begin
-      pipe_ret_resp = {read_resp_high, read_resp_low};
-    end else if (d2_write) begin
-      pipe_ret_write = 1'b1;
-      if (write_fail) pipe_ret_resp = {`AKG_RESP_SLVERR, `AKG_RESP_SLVERR};
-    end else if (d2_resp) begin
-      pipe_ret_write = d2_write_reg;
-      pipe_ret_resp  = {d2_resp_reg, d2_resp_reg};
-    end else if (d2_fwd) begin
-      pipe_ret_resp = {fwd_resp_high, fwd_resp_low};
-    end else if (fill_bypass) begin
-      pipe_ret_write = ms_dt_fill_tgt_write[0];
-      pipe_ret_resp  = bypass_resp;
-    end
-  end
-
-  // Share the remaining return cycles between fills and write-through completions
-  reg  ret_turn_reg;
-  wire grant_fill;
-  wire grant_cmp;
-
-  assign grant_fill = !pipe_ret && fill_ret_req && (!wb_dt_cmp_valid || !ret_turn_reg);
-  assign grant_cmp = !pipe_ret && wb_dt_cmp_valid && !grant_fill;
-  assign dt_wb_cmp_ready = grant_cmp;
-
-  reg ret_valid_reg;
-  reg ret_write_reg;
-  reg [`AKG_SLOT_W-1:0] ret_slot_reg;
-  reg [3:0] ret_resp_reg;
-  reg [`AKG_LINE_BITS-1:0] ret_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ret_valid_reg <= 1'b0;
-      ret_turn_reg  <= 1'b0;
-    end else begin
-      ret_valid_reg <= pipe_ret || grant_fill || grant_cmp;
-      if (grant_fill) ret_turn_reg <= 1'b1;
-      else if (grant_cmp) ret_turn_reg <= 1'b0;
-    end
-  end
-
-  // Load the return registers in every cycle
-  // They are read only with dt_ret_valid, so the late fill grant only selects and never enables.
-  always @(posedge clk) begin
-    if (pipe_ret) begin
-      ret_write_reg <= pipe_ret_write;
-      ret_slot_reg  <= fill_bypass ? ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0] : d2_slot_reg;
-      ret_resp_reg  <= pipe_ret_resp;
-      ret_data_reg  <= pipe_ret_data;
-    end else if (grant_fill) begin
-      ret_write_reg <= fill_ret_write;
-      ret_slot_reg  <= fill_ret_slot;
-      ret_resp_reg  <= fill_ret_resp;
-      ret_data_reg  <= fill_ret_data;
-    end else begin
-      ret_write_reg <= 1'b1;
-      ret_slot_reg  <= wb_dt_cmp_slot;
-      ret_resp_reg  <= {wb_dt_cmp_resp, wb_dt_cmp_resp};
-      ret_data_reg  <= fill_ret_data;
-    end
-  end
-
-  assign dt_ret_valid = ret_valid_reg;
-  assign dt_ret_write = ret_write_reg;
-  assign dt_ret_slot  = ret_slot_reg;
-  assign dt_ret_resp  = ret_resp_reg;
-  assign dt_ret_data  = ret_data_reg;
+  akg_data_ret u_ret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d2_read(d2_read),
+      .d2_write(d2_write),
+      .d2_fwd(d2_fwd),
+      .d2_resp(d2_resp),
+      .d2_op_write(d2_write_reg),
+      .d2_resp_code(d2_resp_reg),
+      .d2_slot(d2_slot_reg),
+      .ue_half(ue_half),
+      .write_fail(write_fail),
+      .corr_line(corr_line),
+      .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
+      .fill_cap(fill_cap),
+      .ms_dt_fill_ntgt(ms_dt_fill_ntgt),
+      .ms_dt_fill_tgt_write(ms_dt_fill_tgt_write),
+      .fill_first_slot(ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0]),
+      .ms_dt_fill_resp(ms_dt_fill_resp),
+      .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(ms_dt_fill_ue),
+      .bypass(fill_bypass),
+      .fill_ret_req(fill_ret_req),
+      .fill_ret_write(fill_ret_write),
+      .fill_ret_slot(fill_ret_slot),
+      .fill_ret_resp(fill_ret_resp),
+      .fill_ret_data(fill_ret_data),
+      .fill_grant(grant_fill),
+      .wb_dt_cmp_valid(wb_dt_cmp_valid),
+      .wb_dt_cmp_slot(wb_dt_cmp_slot),
+      .wb_dt_cmp_resp(wb_dt_cmp_resp),
+      .dt_wb_cmp_ready(dt_wb_cmp_ready),
+      .dt_ret_valid(dt_ret_valid),
+      .dt_ret_write(dt_ret_write),
+      .dt_ret_slot(dt_ret_slot),
+      .dt_ret_resp(dt_ret_resp),
+      .dt_ret_data(dt_ret_data)
+  );
 
   // Pass eviction and write-through data to the write-back buffer
   reg wb_valid_reg;
@@ -595,54 +530,42 @@ module akg_data #(
   // Report the set above the byte offset and the way above the set
   assign dt_err_addr  = {ERR_ADDR_PAD, err_row_reg[WAY_W-1:0], err_row_reg[ROW_W-1:WAY_W], 6'd0};
 
-  // Merge write data over the corrected row
-  reg merge_valid_reg;
-  reg merge_rewrite_reg;
-  reg merge_cancel_reg;
-  reg merge_scrub_reg;
-  reg [WQ_W-1:0] merge_idx_reg;
-  reg [ROW_W-1:0] merge_row_reg;
-  reg [1:0] merge_halves_reg;
-  reg [`AKG_LINE_BITS-1:0] merge_data_reg;
-  reg [`AKG_LINE_BITS-1:0] merge_data;
-  integer b;
-
-  always @* begin
-    for (b = 0; b < LINE_BYTES; b = b + 1) begin
-      merge_data[b*8+:8] = (d2_write && fe_wdb_rd_strb[b]) ? fe_wdb_rd_data[b*8+:8] :
-          corr_line[b*8+:8];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) merge_valid_reg <= 1'b0;
-    else merge_valid_reg <= d2_write || (rewrite_halves != 2'b00);
-  end
-
-  always @(posedge clk) begin
-    merge_rewrite_reg <= !d2_write;
-    merge_cancel_reg <= write_fail;
-    merge_scrub_reg <= d2_scrub_reg;
-    merge_idx_reg <= d2_land_idx_reg;
-    merge_row_reg <= d2_row_reg;
-    merge_halves_reg <= rewrite_halves;
-    merge_data_reg <= merge_data;
-  end
-
-  // Encode the merged row at D3
+  // Merge write data over the corrected row at D3
+  wire merge_valid;
+  wire merge_rewrite;
+  wire merge_cancel;
+  wire merge_scrub;
+  wire [WQ_W-1:0] merge_idx;
+  wire [ROW_W-1:0] merge_row;
+  wire [1:0] merge_halves;
   wire [575:0] merge_row_code;
 
-  akg_data_row_enc u_merge_enc_low (
-      .data(merge_data_reg[255:0]),
-      .row (merge_row_code[287:0])
+  akg_data_merge #(
+      .ROW_W(ROW_W),
+      .WQ_W (WQ_W)
+  ) u_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d2_write(d2_write),
+      .d2_scrub(d2_scrub_reg),
+      .d2_fail(write_fail),
+      .d2_land_idx(d2_land_idx_reg),
+      .d2_row(d2_row_reg),
+      .rewrite_halves(rewrite_halves),
+      .corr_line(corr_line),
+      .wdb_data(fe_wdb_rd_data),
+      .wdb_strb(fe_wdb_rd_strb),
+      .merge_valid(merge_valid),
+      .merge_rewrite(merge_rewrite),
+      .merge_cancel(merge_cancel),
+      .merge_scrub(merge_scrub),
+      .merge_idx(merge_idx),
+      .merge_row(merge_row),
+      .merge_halves(merge_halves),
+      .merge_code(merge_row_code)
   );
 
-  akg_data_row_enc u_merge_enc_high (
-      .data(merge_data_reg[511:256]),
-      .row (merge_row_code[575:288])
-  );
-
-  assign wq_upd_valid = merge_valid_reg && !merge_rewrite_reg;
+  assign wq_upd_valid = merge_valid && !merge_rewrite;
 
   // Drop a rewrite that a newer write to the row would undo, or that finds the queue busy
   // A scrub rewrite is also dropped when a write landed on the row after the scrub read, because
@@ -652,16 +575,16 @@ module akg_data #(
   wire rewrite_ok;
 
   assign d0_push = ext_defer || ext_land;
-  assign scrub_stale = merge_scrub_reg && scrub_written;
-  assign rewrite_ok = merge_valid_reg && merge_rewrite_reg && !wq_check_hit && !scrub_stale &&
+  assign scrub_stale = merge_scrub && scrub_written;
+  assign rewrite_ok = merge_valid && merge_rewrite && !wq_check_hit && !scrub_stale &&
       (wq_count < WQ_THROTTLE[WQ_W:0]);
 
   assign wq_push_valid = d0_push || rewrite_ok;
   assign wq_push_op = ext_valid && (ext_reads_row || ext_write || ext_fill);
   assign wq_push_defer = d0_push && ext_defer;
   assign wq_push_rewrite = !d0_push;
-  assign wq_push_row = d0_push ? ext_row : merge_row_reg;
-  assign wq_push_halves = d0_push ? (ext_fill ? 2'b11 : tp_dop_half) : merge_halves_reg;
+  assign wq_push_row = d0_push ? ext_row : merge_row;
+  assign wq_push_halves = d0_push ? (ext_fill ? 2'b11 : tp_dop_half) : merge_halves;
 
   akg_data_wq #(
       .DEPTH (WQ_DEPTH),
@@ -685,12 +608,12 @@ module akg_data #(
       .count(wq_count),
       .query_row(ext_row),
       .query_write_hit(wq_query_write_hit),
-      .check_row(merge_row_reg),
+      .check_row(merge_row),
       .check_hit(wq_check_hit),
       .upd_valid(wq_upd_valid),
-      .upd_idx(merge_idx_reg),
-      .upd_cancel(merge_cancel_reg),
-      .rewrite_valid(merge_valid_reg && merge_rewrite_reg),
+      .upd_idx(merge_idx),
+      .upd_cancel(merge_cancel),
+      .rewrite_valid(merge_valid && merge_rewrite),
       .merge_data(merge_row_code),
       .fill_valid(fill_done_valid),
       .fill_idx(fill_done_idx),
@@ -747,37 +670,9 @@ module akg_data #(
       .count(fill_count)
   );
 
-  // Raise a retire for an uncorrectable read, read-modify-write or scrub read
-  reg rt_raise_reg;
-  reg rt_scrub_reg;
-  reg rt_rmw_reg;
-  reg rt_clean_reg;
-  reg [TAG_W-1:0] rt_tag_reg;
-  wire rt_raise;
+  // Retire queue
   wire rt_throttle;
-  wire queued_drop;
   wire [ROW_W-1:0] rt_row;
-
-  always @(posedge clk) begin
-    if (!rst_n) rt_raise_reg <= 1'b0;
-    else rt_raise_reg <= ue_any && (d2_read || d2_write || d2_scrub_reg);
-  end
-
-  always @(posedge clk) begin
-    rt_scrub_reg <= d2_scrub_reg;
-    rt_rmw_reg   <= d2_write;
-    rt_clean_reg <= d2_clean_reg && !(d0_row_write && (ext_row == d2_row_reg));
-    rt_tag_reg   <= d2_tag_reg;
-  end
-
-  // Drop a scrub retire for a row that a write has changed since the read or will change. The
-  // next pass reads the row again.
-  assign rt_raise = rt_raise_reg && !(rt_scrub_reg && (wq_check_hit || scrub_written));
-
-  // Drop an eviction of a line that failed a read-modify-write while it was clean, including
-  // a failure raised in this cycle
-  assign evict_drop = queued_drop || (rt_raise_reg && rt_rmw_reg && rt_clean_reg &&
-      (merge_row_reg == d2_row_reg) && (rt_tag_reg == d2_tag_reg));
 
   akg_data_retire #(
       .DEPTH(RT_DEPTH),
@@ -787,17 +682,18 @@ module akg_data #(
   ) u_retire (
       .clk(clk),
       .rst_n(rst_n),
-      .raise_valid(rt_raise),
-      .raise_row(merge_row_reg),
-      .raise_tag(rt_tag_reg),
-      .raise_any(rt_scrub_reg),
-      .raise_rmw(rt_rmw_reg),
-      .raise_clean(rt_clean_reg),
+      .fail_valid(ue_any && (d2_read || d2_write || d2_scrub_reg)),
+      .fail_row(d2_row_reg),
+      .fail_tag(d2_tag_reg),
+      .fail_scrub(d2_scrub_reg),
+      .fail_rmw(d2_write),
+      .fail_clean(d2_clean_reg),
+      .scrub_stale(wq_check_hit || scrub_written),
       .write_valid(d0_row_write),
       .write_row(ext_row),
       .evict_row(d2_row_reg),
       .evict_tag(d2_tag_reg),
-      .evict_drop(queued_drop),
+      .evict_drop(evict_drop),
       .rt_valid(dt_rt_valid),
       .rt_row(rt_row),
       .rt_tag(dt_rt_tag),
@@ -812,50 +708,32 @@ module akg_data #(
   assign dt_rt_set = rt_row[ROW_W-1:WAY_W];
   assign dt_rt_way = rt_row[WAY_W-1:0];
 
-  // Ask the tag pipe for bubbles while queued work is blocked. Each request is counted as a credit
-  // until a free cycle arrives, and the queues are throttled early enough to absorb the ops that
-  // are already in the tag pipe.
-  reg hold_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-  reg [CREDIT_W-1:0] credit_next;
+  // Ask the tag pipe for bubbles
+  // The queues are throttled early enough to absorb the ops that are already in the tag pipe.
   wire free_d0;
   wire blocked;
   wire [FILL_W:0] fills_pending;
   wire throttle;
-  wire hold_next;
 
   assign free_d0 = init_done_reg && !tp_dop_valid;
   assign blocked = (wq_head_ready && !land_go) || (fill_wdb_req && d0_wdb) ||
-      (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !grant_cmp);
+      (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready);
   assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_valid && ext_fill} +
       {{FILL_W{1'b0}}, d1_valid_reg && (d1_kind_reg == `AKG_DOP_FILL)} +
       {{FILL_W{1'b0}}, d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)};
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
-  assign hold_next = init_done_reg && (throttle || (rt_throttle && !hold_reg) ||
-      (blocked && (credit_reg == {CREDIT_W{1'b0}})));
 
-  // Prepare both credit values ahead of the late hold decision
-  reg [CREDIT_W-1:0] credit_kept;
-  reg [CREDIT_W-1:0] credit_added;
-
-  always @* begin
-    credit_kept = credit_reg;
-    if (free_d0 && (credit_kept != {CREDIT_W{1'b0}})) credit_kept = credit_kept - 1'b1;
-    credit_added = credit_kept;
-    if (credit_added != CREDIT_MAX) credit_added = credit_added + 1'b1;
-    credit_next = hold_next ? credit_added : credit_kept;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_reg   <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
-    end else begin
-      hold_reg   <= hold_next;
-      credit_reg <= credit_next;
-    end
-  end
-
-  assign dt_hold_req = hold_reg;
+  akg_data_hold #(
+      .CREDIT_W(CREDIT_W)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(init_done_reg),
+      .free(free_d0),
+      .blocked(blocked),
+      .throttle(throttle),
+      .throttle_half(rt_throttle),
+      .hold_req(dt_hold_req)
+  );
 
 endmodule

@@ -71,8 +71,11 @@ module akg_data_fill #(
   reg done_next;
   reg [TGT_W-1:0] ret_ptr_reg;
   reg [TGT_W-1:0] ret_ptr_next;
-  reg [1:0] track_reg;
-  reg [1:0] track_tgt_reg[0:1];
+  reg [2:0] track_reg;
+  reg [1:0] track_tgt_reg[0:2];
+  reg [`AKG_LINE_BITS-1:0] wdb_data_reg;
+  reg [63:0] wdb_strb_reg;
+  reg wdb_ue_reg;
   reg [3:0] tgt_err_reg;
   reg [3:0] tgt_err_next;
   reg done_valid_reg;
@@ -202,12 +205,21 @@ module akg_data_fill #(
   assign wdb_req = walking;
   assign wdb_slot = head_tgt_slot[next_write*`AKG_SLOT_W+:`AKG_SLOT_W];
   assign issue = walking && wdb_grant;
-  assign merge = track_reg[1];
+  assign merge = track_reg[2];
+
+  // Register the write data before the merge
+  // The error flag arrives late from the write data buffer's decoder, and it gates every line
+  // register's enable, so it gets a cycle of its own.
+  always @(posedge clk) begin
+    wdb_data_reg <= wdb_data;
+    wdb_strb_reg <= wdb_strb;
+    wdb_ue_reg   <= wdb_ue;
+  end
 
   // Apply write data over the line
   always @* begin
     for (b = 0; b < LINE_BYTES; b = b + 1) begin
-      merged[b*8+:8] = wdb_strb[b] ? wdb_data[b*8+:8] : head_line[b*8+:8];
+      merged[b*8+:8] = wdb_strb_reg[b] ? wdb_data_reg[b*8+:8] : head_line[b*8+:8];
     end
   end
 
@@ -225,14 +237,14 @@ module akg_data_fill #(
 
   generate
     for (w = 0; w < 8; w = w + 1) begin : g_word
-      assign touched[w] = |wdb_strb[w*8+:8];
-      assign covered[w] = &wdb_strb[w*8+:8];
+      assign touched[w] = |wdb_strb_reg[w*8+:8];
+      assign covered[w] = &wdb_strb_reg[w*8+:8];
     end
   endgenerate
 
-  assign merge_tgt = track_tgt_reg[1];
-  assign merge_fail = merge && (wdb_ue || ((touched & ~covered & head_bad_sel) != 8'h00));
-  assign merge_apply = merge && !wdb_ue;
+  assign merge_tgt = track_tgt_reg[2];
+  assign merge_fail = merge && (wdb_ue_reg || ((touched & ~covered & head_bad_sel) != 8'h00));
+  assign merge_apply = merge && !wdb_ue_reg;
   assign bad_merged = head_bad_sel & ~covered;
 
   // Finish once every write has merged
@@ -330,7 +342,7 @@ module akg_data_fill #(
       inflight_reg <= 2'd0;
       done_reg <= 1'b0;
       ret_ptr_reg <= {TGT_W{1'b0}};
-      track_reg <= 2'b00;
+      track_reg <= 3'b000;
     end else begin
       if (pop) begin
         head_sel_reg <= {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
@@ -343,13 +355,14 @@ module akg_data_fill #(
       inflight_reg <= inflight_next;
       done_reg <= done_next;
       ret_ptr_reg <= ret_ptr_next;
-      track_reg <= {track_reg[0], issue};
+      track_reg <= {track_reg[1:0], issue};
     end
   end
 
   always @(posedge clk) begin
     track_tgt_reg[0] <= next_write;
     track_tgt_reg[1] <= track_tgt_reg[0];
+    track_tgt_reg[2] <= track_tgt_reg[1];
   end
 
   // Capture descriptors

@@ -9,12 +9,13 @@ module akg_data_retire #(
     input wire clk,
     input wire rst_n,
 
-    input wire             raise_valid,
-    input wire [ROW_W-1:0] raise_row,
-    input wire [TAG_W-1:0] raise_tag,
-    input wire             raise_any,
-    input wire             raise_rmw,
-    input wire             raise_clean,
+    input wire             fail_valid,
+    input wire [ROW_W-1:0] fail_row,
+    input wire [TAG_W-1:0] fail_tag,
+    input wire             fail_scrub,
+    input wire             fail_rmw,
+    input wire             fail_clean,
+    input wire             scrub_stale,
 
     input wire             write_valid,
     input wire [ROW_W-1:0] write_row,
@@ -43,6 +44,14 @@ module akg_data_retire #(
   reg [DEPTH_W-1:0] head_reg;
   reg [DEPTH_W-1:0] tail_reg;
   reg [DEPTH_W:0] count_reg;
+  reg raise_reg;
+  reg [ROW_W-1:0] raise_row_reg;
+  reg [TAG_W-1:0] raise_tag_reg;
+  reg raise_any_reg;
+  reg raise_rmw_reg;
+  reg raise_clean_reg;
+  wire raise_valid;
+  wire raise_drop;
   reg inflight_reg;
   reg [DEPTH-1:0] row_match;
   reg [DEPTH-1:0] write_match;
@@ -54,23 +63,46 @@ module akg_data_retire #(
   wire pop;
   integer i;
 
+  // Register a failed read at D3
+  // The clean flag already counts the writes committed while the op was at D1 and D2.
+  always @(posedge clk) begin
+    if (!rst_n) raise_reg <= 1'b0;
+    else raise_reg <= fail_valid;
+  end
+
+  always @(posedge clk) begin
+    raise_row_reg   <= fail_row;
+    raise_tag_reg   <= fail_tag;
+    raise_any_reg   <= fail_scrub;
+    raise_rmw_reg   <= fail_rmw;
+    raise_clean_reg <= fail_clean && !(write_valid && (write_row == fail_row));
+  end
+
+  // Drop a scrub retire for a row that a write has changed since the read or will change
+  // The next pass reads the row again.
+  assign raise_valid = raise_reg && !(raise_any_reg && scrub_stale);
+
   // Compare rows with the raised retire, a new write and an eviction
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      row_match[i] = valid_reg[i] && (row_reg[i] == raise_row);
+      row_match[i] = valid_reg[i] && (row_reg[i] == raise_row_reg);
       write_match[i] = valid_reg[i] && write_valid && (row_reg[i] == write_row);
       drop_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == evict_row) &&
           (tag_reg[i] == evict_tag);
     end
   end
 
-  assign evict_drop = |drop_match;
+  // Drop an eviction of a clean line that failed a read-modify-write, also while that failure
+  // is still at D3
+  assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg && (raise_row_reg == evict_row) &&
+      (raise_tag_reg == evict_tag);
+  assign evict_drop = (|drop_match) || raise_drop;
 
   // Merge a retire into a waiting entry for the same row
   // The entry in flight is left alone, because the tag pipe may already have acted on it.
   assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
   assign merge_sel = row_match & ~(head_sel & {DEPTH{inflight_reg}});
-  assign raise_clean_now = raise_clean && !(write_valid && (write_row == raise_row));
+  assign raise_clean_now = raise_clean_reg && !(write_valid && (write_row == raise_row_reg));
   assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
   assign pop = done_valid && !done_retry;
 
@@ -102,15 +134,15 @@ module akg_data_retire #(
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (raise_valid && merge_sel[i]) begin
-        any_reg[i] <= any_reg[i] || raise_any;
-        if (!raise_any) tag_reg[i] <= raise_tag;
-        if (raise_rmw) clean_reg[i] <= raise_clean_now;
-        else if (write_match[i] || (!raise_any && (tag_reg[i] != raise_tag))) clean_reg[i] <= 1'b0;
+        any_reg[i] <= any_reg[i] || raise_any_reg;
+        if (!raise_any_reg) tag_reg[i] <= raise_tag_reg;
+        if (raise_rmw_reg) clean_reg[i] <= raise_clean_now;
+        else if (write_match[i] || (!raise_any_reg && (tag_reg[i] != raise_tag_reg))) clean_reg[i] <= 1'b0;
       end else if (push && (tail_reg == i[DEPTH_W-1:0])) begin
-        row_reg[i] <= raise_row;
-        tag_reg[i] <= raise_tag;
-        any_reg[i] <= raise_any;
-        clean_reg[i] <= raise_rmw && raise_clean_now;
+        row_reg[i] <= raise_row_reg;
+        tag_reg[i] <= raise_tag_reg;
+        any_reg[i] <= raise_any_reg;
+        clean_reg[i] <= raise_rmw_reg && raise_clean_now;
       end else if (write_match[i]) begin
         clean_reg[i] <= 1'b0;
       end
