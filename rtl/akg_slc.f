@@ -24,6 +24,9 @@ rtl/akg_data_wq.v
 rtl/akg_data_fill.v
 rtl/akg_data_scrub.v
 rtl/akg_data_retire.v
+rtl/akg_data_ret.v
+rtl/akg_data_hold.v
+rtl/akg_data_merge.v
 rtl/akg_data.v
 rtl/akg_regs.v
 rtl/akg_slc.v
