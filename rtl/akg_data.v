@@ -197,6 +197,31 @@ module akg_data #(
     if (ext_defer) defer_tag_reg[wq_tail_idx] <= tp_dop_tag;
   end
 
+  // Decide the drop of a deferred eviction in the cycle it would have reached D2
+  // That keeps its place in commit order among failed read-modify-writes of the row. A reissue
+  // reaches D2 a cycle later at the earliest, and reads the decision there.
+  reg [1:0] snap_valid_reg;
+  reg [WQ_W-1:0] snap_idx_reg[0:1];
+  reg [ROW_W-1:0] snap_row_reg[0:1];
+  reg [TAG_W-1:0] snap_tag_reg[0:1];
+  reg [WQ_DEPTH-1:0] defer_drop_reg;
+  wire snap_drop;
+
+  always @(posedge clk) begin
+    if (!rst_n) snap_valid_reg <= 2'b00;
+    else snap_valid_reg <= {snap_valid_reg[0], ext_defer && ext_evict};
+  end
+
+  always @(posedge clk) begin
+    snap_idx_reg[0] <= wq_tail_idx;
+    snap_row_reg[0] <= ext_row;
+    snap_tag_reg[0] <= tp_dop_tag;
+    snap_idx_reg[1] <= snap_idx_reg[0];
+    snap_row_reg[1] <= snap_row_reg[0];
+    snap_tag_reg[1] <= snap_tag_reg[0];
+    if (snap_valid_reg[1]) defer_drop_reg[snap_idx_reg[1]] <= snap_drop;
+  end
+
   // Select the issued op
   wire iss_valid;
   wire [`AKG_DOP_W-1:0] iss_kind;
@@ -321,6 +346,7 @@ module akg_data #(
   reg d1_scrub_reg;
   reg d1_clean_reg;
   reg [TAG_W-1:0] d1_tag_reg;
+  reg d1_reissue_reg;
   reg d2_valid_reg;
   reg [`AKG_DOP_W-1:0] d2_kind_reg;
   reg [ROW_W-1:0] d2_row_reg;
@@ -334,6 +360,7 @@ module akg_data #(
   reg d2_scrub_reg;
   reg d2_clean_reg;
   reg [TAG_W-1:0] d2_tag_reg;
+  reg d2_reissue_reg;
   wire d0_row_write;
 
   assign d0_row_write = ext_valid && (ext_write || ext_fill);
@@ -358,6 +385,11 @@ module akg_data #(
     d2_clean_reg <= d1_clean_reg && !(d0_row_write && (ext_row == d1_row_reg));
     d1_tag_reg   <= iss_tag;
     d2_tag_reg   <= d1_tag_reg;
+  end
+
+  always @(posedge clk) begin
+    d1_reissue_reg <= reissue;
+    d2_reissue_reg <= d1_reissue_reg;
   end
 
   always @(posedge clk) begin
@@ -497,7 +529,8 @@ module akg_data #(
       wb_data_reg <= d2_evict ? corr_line : fe_wdb_rd_data;
       wb_strb_reg <= d2_evict ? {64{1'b1}} : fe_wdb_rd_strb;
       wb_poison_reg <= d2_evict && ue_any;
-      wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
+      wb_drop_reg <= d2_evict ? (d2_reissue_reg ? defer_drop_reg[d2_land_idx_reg] : evict_drop) :
+          (fe_wdb_rd_ue != 2'b00);
     end
   end
 
@@ -694,6 +727,9 @@ module akg_data #(
       .evict_row(d2_row_reg),
       .evict_tag(d2_tag_reg),
       .evict_drop(evict_drop),
+      .snap_row(snap_row_reg[1]),
+      .snap_tag(snap_tag_reg[1]),
+      .snap_drop(snap_drop),
       .rt_valid(dt_rt_valid),
       .rt_row(rt_row),
       .rt_tag(dt_rt_tag),

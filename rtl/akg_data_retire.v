@@ -23,6 +23,9 @@ module akg_data_retire #(
     input  wire [ROW_W-1:0] evict_row,
     input  wire [TAG_W-1:0] evict_tag,
     output wire             evict_drop,
+    input  wire [ROW_W-1:0] snap_row,
+    input  wire [TAG_W-1:0] snap_tag,
+    output wire             snap_drop,
 
     output wire             rt_valid,
     output wire [ROW_W-1:0] rt_row,
@@ -56,6 +59,7 @@ module akg_data_retire #(
   reg [DEPTH-1:0] row_match;
   reg [DEPTH-1:0] write_match;
   reg [DEPTH-1:0] drop_match;
+  reg [DEPTH-1:0] snap_match;
   wire [DEPTH-1:0] head_sel;
   wire [DEPTH-1:0] merge_sel;
   wire raise_clean_now;
@@ -89,19 +93,23 @@ module akg_data_retire #(
       write_match[i] = valid_reg[i] && write_valid && (row_reg[i] == write_row);
       drop_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == evict_row) &&
           (tag_reg[i] == evict_tag);
+      snap_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == snap_row) &&
+          (tag_reg[i] == snap_tag);
     end
   end
 
   // Drop an eviction of a clean line that failed a read-modify-write, also while that failure
   // is still at D3
-  assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg && (raise_row_reg == evict_row) &&
-      (raise_tag_reg == evict_tag);
+  assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg &&
+      (raise_row_reg == evict_row) && (raise_tag_reg == evict_tag);
   assign evict_drop = (|drop_match) || raise_drop;
+  assign snap_drop = (|snap_match) || (raise_reg && raise_rmw_reg && raise_clean_reg &&
+      (raise_row_reg == snap_row) && (raise_tag_reg == snap_tag));
 
   // Merge a retire into a waiting entry for the same row
-  // The entry in flight is left alone, because the tag pipe may already have acted on it.
+  // The head is left alone, because it is offered to the tag pipe or already in flight.
   assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
-  assign merge_sel = row_match & ~(head_sel & {DEPTH{inflight_reg}});
+  assign merge_sel = row_match & ~head_sel;
   assign raise_clean_now = raise_clean_reg && !(write_valid && (write_row == raise_row_reg));
   assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
   assign pop = done_valid && !done_retry;
@@ -137,11 +145,12 @@ module akg_data_retire #(
         any_reg[i] <= any_reg[i] || raise_any_reg;
         if (!raise_any_reg) tag_reg[i] <= raise_tag_reg;
         if (raise_rmw_reg) clean_reg[i] <= raise_clean_now;
-        else if (write_match[i] || (!raise_any_reg && (tag_reg[i] != raise_tag_reg))) clean_reg[i] <= 1'b0;
+        else if (write_match[i] || (!raise_any_reg && (tag_reg[i] != raise_tag_reg)))
+          clean_reg[i] <= 1'b0;
       end else if (push && (tail_reg == i[DEPTH_W-1:0])) begin
-        row_reg[i] <= raise_row_reg;
-        tag_reg[i] <= raise_tag_reg;
-        any_reg[i] <= raise_any_reg;
+        row_reg[i]   <= raise_row_reg;
+        tag_reg[i]   <= raise_tag_reg;
+        any_reg[i]   <= raise_any_reg;
         clean_reg[i] <= raise_rmw_reg && raise_clean_now;
       end else if (write_match[i]) begin
         clean_reg[i] <= 1'b0;
@@ -151,9 +160,9 @@ module akg_data_retire #(
 
   // Offer the head until the tag pipe takes it
   assign rt_valid = valid_reg[head_reg] && !inflight_reg;
-  assign rt_row = row_reg[head_reg];
-  assign rt_tag = tag_reg[head_reg];
-  assign rt_any = any_reg[head_reg];
+  assign rt_row   = row_reg[head_reg];
+  assign rt_tag   = tag_reg[head_reg];
+  assign rt_any   = any_reg[head_reg];
   assign rt_clean = clean_reg[head_reg];
   assign throttle = (count_reg >= THROTTLE[DEPTH_W:0]);
 

@@ -1,6 +1,10 @@
 // Data array checker binding
 bind akg_data akg_data_chk #(
     .ROW_W(ROW_W),
+    .SET_W(SET_W),
+    .WAY_W(WAY_W),
+    .TAG_W(TAG_W),
+    .RT_DEPTH(RT_DEPTH),
     .WQ_W(WQ_W),
     .WQ_DEPTH(WQ_DEPTH),
     .FILL_W(FILL_W),
@@ -31,5 +35,23 @@ bind akg_data akg_data_chk #(
     .wq_head_idx(wq_head_idx),
     .wq_head_row(wq_head_row),
     .fill_cap(fill_cap),
-    .fill_count(fill_count)
+    .fill_count(fill_count),
+    .scrub_go(scrub_go),
+    .reissue(reissue),
+    .d0_banks(d0_banks),
+    .read_banks(read_banks),
+    .ue_any(ue_any),
+    .ce_any(ce_any),
+    .dt_err_valid(dt_err_valid),
+    .dt_rt_valid(dt_rt_valid),
+    .dt_rt_set(dt_rt_set),
+    .dt_rt_way(dt_rt_way),
+    .dt_rt_tag(dt_rt_tag),
+    .dt_rt_any(dt_rt_any),
+    .tp_rt_ready(tp_rt_ready),
+    .tp_rt_done_valid(tp_rt_done_valid),
+    .rt_push(u_retire.push),
+    .rt_pop(u_retire.pop),
+    .rt_count(u_retire.count_reg),
+    .rt_inflight(u_retire.inflight_reg)
 );

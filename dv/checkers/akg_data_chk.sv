@@ -3,6 +3,10 @@
 
 module akg_data_chk #(
     parameter ROW_W = 15,
+    parameter SET_W = 11,
+    parameter WAY_W = 4,
+    parameter TAG_W = 23,
+    parameter RT_DEPTH = 16,
     parameter WQ_W = 4,
     parameter WQ_DEPTH = 16,
     parameter FILL_W = 2,
@@ -34,7 +38,25 @@ module akg_data_chk #(
     input wire [WQ_W-1:0] wq_head_idx,
     input wire [ROW_W-1:0] wq_head_row,
     input wire fill_cap,
-    input wire [FILL_W:0] fill_count
+    input wire [FILL_W:0] fill_count,
+    input wire scrub_go,
+    input wire reissue,
+    input wire [1:0] d0_banks,
+    input wire [1:0] read_banks,
+    input wire ue_any,
+    input wire ce_any,
+    input wire dt_err_valid,
+    input wire dt_rt_valid,
+    input wire [SET_W-1:0] dt_rt_set,
+    input wire [WAY_W-1:0] dt_rt_way,
+    input wire [TAG_W-1:0] dt_rt_tag,
+    input wire dt_rt_any,
+    input wire tp_rt_ready,
+    input wire tp_rt_done_valid,
+    input wire rt_push,
+    input wire rt_pop,
+    input wire [$clog2(RT_DEPTH):0] rt_count,
+    input wire rt_inflight
 );
 
   default clocking cb @(posedge clk);
@@ -73,9 +95,41 @@ module akg_data_chk #(
   a_bank_we_en :
   assert property ((bank_we & ~bank_en) == 2'b00);
 
+  // Scrub reads only in cycles that no op, reissue or pending write uses
+  a_scrub_free_cycle :
+  assert property (scrub_go |-> !tp_dop_valid && !reissue && !wq_head_ready && (d0_banks == 2'b00));
+  a_scrub_no_land :
+  assert property (scrub_go |-> !land_go);
+
+  // One error event for every bank read that found an error, the next cycle
+  a_err_per_read :
+  assert property (dt_err_valid == $past((read_banks != 2'b00) && (ue_any || ce_any)));
+
+  // Retire offer held until taken; only one retire in the tag pipe at a time
+  a_rt_held :
+  assert property (dt_rt_valid && !tp_rt_ready |=> dt_rt_valid && $stable(
+      {dt_rt_set, dt_rt_way, dt_rt_tag, dt_rt_any}
+  ));
+  a_rt_ready_with_valid :
+  assert property (tp_rt_ready |-> dt_rt_valid);
+  a_rt_one_in_flight :
+  assert property (tp_rt_ready |=> !dt_rt_valid throughout tp_rt_done_valid [-> 1]);
+  a_rt_done_in_flight :
+  assert property (tp_rt_done_valid |-> rt_inflight);
+
+  // Never lose a retire to a full queue
+  a_rt_no_overflow :
+  assert property (rt_push |-> (rt_count < RT_DEPTH) || rt_pop);
+  a_rt_pop_nonempty :
+  assert property (rt_pop |-> rt_count != 0);
+  c_rt_queue_half :
+  cover property (rt_count >= RT_DEPTH / 2);
+
   // Outputs known out of reset
   a_known :
-  assert property (!$isunknown({dt_ret_valid, dt_hold_req, dt_init_done}));
+  assert property (!$isunknown(
+      {dt_ret_valid, dt_hold_req, dt_init_done, dt_err_valid, dt_rt_valid}
+  ));
 
   // A ready pending write lands within a bound
   int unsigned wait_cycles;

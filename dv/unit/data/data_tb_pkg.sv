@@ -14,6 +14,7 @@ package data_tb_pkg;
   localparam int QUIET = 400;
   localparam int TAG_W = 34 - SET_W;
   localparam int RT_DELAY = 4;
+  localparam int SCRUB_QUIET = 120;
 
   localparam int READ = 0;
   localparam int WRITE = 1;
@@ -104,6 +105,7 @@ package data_tb_pkg;
     line_t mem[ROWS];
     int flips[ROWS][8];
     longint last_touch[ROWS];
+    longint scrub_touch[ROWS];
     int cleared_level[ROWS][8];
     longint cleared_at[ROWS][8];
 
@@ -123,6 +125,7 @@ package data_tb_pkg;
     int retries;
     int drops;
     int stale_tags;
+    int last_rt_row;
 
     // Buffer read errors keyed by slot or entry
     bit [1:0] wdb_ue[SLOTS];
@@ -214,6 +217,7 @@ package data_tb_pkg;
         row_dirty[r] = 0;
         drop_ok[r] = 0;
         last_touch[r] = 0;
+        scrub_touch[r] = 0;
         for (int w = 0; w < 8; w++) begin
           flips[r][w] = 0;
           cleared_level[r][w] = 0;
@@ -443,8 +447,8 @@ package data_tb_pkg;
           if (slot < 0) return 0;
           idx = $urandom_range(WBUFS - 1);
           fwd_pending[idx]++;
-          set_read_expect(slot, wbuf_line[idx], {s.fwd_ue[1] ? 2'b10 : 2'b00,
-                                                 s.fwd_ue[0] ? 2'b10 : 2'b00}, ~s.fwd_ue, 0);
+          set_read_expect(slot, wbuf_line[idx], {
+                          s.fwd_ue[1] ? 2'b10 : 2'b00, s.fwd_ue[0] ? 2'b10 : 2'b00}, ~s.fwd_ue, 0);
           fwd_ue_req[cycle] = s.fwd_ue;
           drive_op(FWD, $urandom_range(ROWS - 1), slot);
           vif.tp_dop_wbuf = idx[1:0];
@@ -486,7 +490,7 @@ package data_tb_pkg;
               wdb_strb[slots[t]] = {$urandom, $urandom};
               if ($urandom_range(3) == 0) wdb_strb[slots[t]][$urandom_range(7)*8+:8] = 8'hff;
               wdb_ue[slots[t]] = {1'b0, s.tgt_wdb_ue[t]};
-              f.tgt_write[t] = 1;
+              f.tgt_write[t]   = 1;
               for (int w = 0; w < 8; w++) begin
                 touched[w] = |wdb_strb[slots[t]][w*8+:8];
                 covered[w] = &wdb_strb[slots[t]][w*8+:8];
@@ -508,8 +512,9 @@ package data_tb_pkg;
           for (int t = 0; t < s.ntgt; t++) begin
             if (t < s.nwr) set_write_expect(slots[t], tgt_err[t] ? 2'b10 : s.resp[1:0]);
             else if (s.resp == 0)
-              set_read_expect(slots[t], line, {bad_half[1] ? 2'b10 : 2'b00,
-                                               bad_half[0] ? 2'b10 : 2'b00}, ~bad_half, 0);
+              set_read_expect(slots[t], line, {
+                              bad_half[1] ? 2'b10 : 2'b00, bad_half[0] ? 2'b10 : 2'b00}, ~bad_half,
+                              0);
             else set_read_expect(slots[t], line, {s.resp[1:0], s.resp[1:0]}, 2'b00, 0);
           end
           if (s.resp == 0 && !s.noalloc) begin
@@ -661,7 +666,9 @@ package data_tb_pkg;
       int word = $urandom_range(7);
       int first;
       int second;
-      if (cycle - last_touch[row] < QUIET || flips[row][word] != 0) return;
+      if (cycle - last_touch[row] < QUIET || cycle - scrub_touch[row] < SCRUB_QUIET ||
+          flips[row][word] != 0)
+        return;
       first = $urandom_range(71);
       flip_row.push_back(row);
       flip_bank.push_back(word / 4);
@@ -700,6 +707,7 @@ package data_tb_pkg;
         stale_tags++;
       else passed++;
       retires++;
+      last_rt_row = row;
       if (vif.dt_rt_any) retires_any++;
       vif.tp_rt_ready = 1;
       rt_done_due.push_back(cycle + RT_DELAY);
@@ -713,12 +721,12 @@ package data_tb_pkg;
       if (wdb_req.exists(cycle - 2)) begin
         vif.fe_wdb_rd_data = wdb_data[wdb_req[cycle-2]];
         vif.fe_wdb_rd_strb = wdb_strb[wdb_req[cycle-2]];
-        vif.fe_wdb_rd_ue = wdb_ue[wdb_req[cycle-2]];
+        vif.fe_wdb_rd_ue   = wdb_ue[wdb_req[cycle-2]];
         wdb_req.delete(cycle - 2);
       end else begin
         vif.fe_wdb_rd_data = random_line();
         vif.fe_wdb_rd_strb = {$urandom, $urandom};
-        vif.fe_wdb_rd_ue = $urandom;
+        vif.fe_wdb_rd_ue   = $urandom;
       end
 
       if (wbuf_req.exists(cycle - 2)) begin
@@ -742,7 +750,7 @@ package data_tb_pkg;
         vif.ms_dt_fill_ue = f.ue;
       end else begin
         vif.ms_dt_fill_valid = 0;
-        vif.ms_dt_fill_data  = random_line();
+        vif.ms_dt_fill_data = random_line();
         vif.ms_dt_fill_ue = $urandom;
       end
 
@@ -992,9 +1000,125 @@ package data_tb_pkg;
       run_ops("fills with merged targets and error responses", ops);
     endtask
 
+    // Wait for a retire of the row, taking the ones ahead of it; check its clean flag
+    task expect_retire(string name, int row, bit clean, bit retry = 0);
+      int n = 0;
+      bit seen = 0;
+      while (!seen && n < 300) begin
+        step();
+        n++;
+        if (vif.dt_rt_valid && !vif.tp_rt_ready) begin
+          seen = ({vif.dt_rt_set, vif.dt_rt_way} == row);
+          if (seen && vif.dt_rt_clean != clean)
+            fail($sformatf("%s: retire of row %0d clean %0d", name, row, vif.dt_rt_clean));
+          grant_retire();
+          while (rt_done_due.size() > 0) begin
+            step();
+            if (seen && retry && vif.tp_rt_done_valid && !vif.tp_rt_done_retry) begin
+              vif.tp_rt_done_retry = 1;
+              retries++;
+            end
+          end
+          if (seen && retry) begin
+            seen  = 0;
+            retry = 0;
+          end
+        end
+      end
+      if (!seen) fail($sformatf("%s: no retire of row %0d", name, row));
+      $display("[%0d] %s done: %0d passed, %0d failed", cycle, name, passed, failed);
+    endtask
+
+    // Retires with the scrubber held off by the testbench top
+    task test_retire();
+      spec_t ops[$];
+      spec_t s;
+      rt_auto = 0;
+      for (int r = 1; r < 4; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      run_ops("retire setup", ops);
+
+      inject(1, 2, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(READ, 1));
+      run_ops("uncorrectable read", ops);
+      expect_retire("read raises a retire", 1, 0);
+
+      row_dirty[2] = 0;
+      inject(2, 1, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(WRITE, 2, 1, 0));
+      s = make_spec(EVICT, 2);
+      s.expect_drop = 1;
+      ops.push_back(s);
+      run_ops("failed read-modify-write of a clean line, then its eviction", ops);
+      expect_retire("clean retire, retried once", 2, 1, 1);
+
+      row_dirty[3] = 0;
+      inject(3, 5, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(WRITE, 3, 2, 0));
+      ops.push_back(make_spec(WRITE, 3, 1, 1));
+      ops.push_back(make_spec(EVICT, 3));
+      run_ops("failed read-modify-write, then a write to the line", ops);
+      expect_retire("later write clears the clean flag", 3, 0);
+
+      row_dirty[4] = 1;
+      inject(4, 0, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(WRITE, 4, 1, 0));
+      ops.push_back(make_spec(EVICT, 4));
+      run_ops("failed read-modify-write of a dirty line", ops);
+      expect_retire("dirty line retire is not clean", 4, 0);
+      if (vif.dt_rt_valid) fail("retire queue not empty");
+      rt_auto = 1;
+    endtask
+
+    // Write data, forward and line buffer errors
+    task test_buffer_errors();
+      spec_t ops[$];
+      spec_t s;
+      s = make_spec(WRITE, 8, 3, 3);
+      ops.push_back(s);
+      s.wdb_ue = 1;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 8));
+      s = make_spec(WRITE, 8, 2, 0);
+      s.wdb_ue = 2;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 8));
+      s = make_spec(WTHRU, 0);
+      s.wdb_ue = 3;
+      ops.push_back(s);
+      s = make_spec(FWD, 0);
+      s.fwd_ue = 2;
+      ops.push_back(s);
+      s = make_spec(FILL, 26);
+      s.ntgt = 2;
+      s.fill_ue = 8'h20;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 26));
+      s = make_spec(FILL, 27);
+      s.ntgt = 3;
+      s.nwr = 2;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 27));
+      s = make_spec(FILL, 28);
+      s.ntgt = 3;
+      s.nwr = 2;
+      s.fill_ue = 8'h03;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 28));
+      run_ops("buffer read errors", ops);
+    endtask
+
     task test_random(int cycles);
-      random_ops   = 1;
-      cmp_enable   = 1;
+      random_ops = 1;
+      cmp_enable = 1;
       flips_enable = 1;
       buffer_errors = 1;
       for (int i = 0; i < cycles; i++) begin
@@ -1011,7 +1135,7 @@ package data_tb_pkg;
               worst_write
           );
       end
-      flips_enable = 0;
+      flips_enable  = 0;
       buffer_errors = 0;
       drain("random traffic");
       random_ops = 0;

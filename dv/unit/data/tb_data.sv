@@ -108,9 +108,9 @@ module tb_data;
     end
   end
 
-  // Count a scrub read as a touch of its row, so no flip is injected under a scrub rewrite
+  // Note scrub reads, so no flip is injected under a scrub rewrite
   always @(negedge clk) begin
-    if (env != null && u_dut.scrub_go) env.last_touch[u_dut.scrub_row] = env.cycle;
+    if (env != null && u_dut.scrub_go) env.scrub_touch[u_dut.scrub_row] = env.cycle;
   end
 
   // Watchdog
@@ -153,6 +153,80 @@ module tb_data;
     return errors;
   endfunction
 
+  // Count scrub rewrites dropped because the row was written
+  int scrub_drops = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.merge_valid && u_dut.merge_rewrite && u_dut.merge_scrub && !u_dut.rewrite_ok)
+      scrub_drops++;
+  end
+
+  function automatic bit row_matches(int row);
+    for (int b = 0; b < 2; b++)
+    for (int w = 0; w < 4; w++)
+    if (bank_row(b, row) [w*72+:72] != encode_word(env.mem[row][b*256+w*64+:64])) return 0;
+    return 1;
+  endfunction
+
+  // Step until the scrubber reads the row
+  task automatic wait_scrub(int row);
+    int n = 0;
+    do begin
+      env.step();
+      n++;
+    end while (!(u_dut.scrub_go && u_dut.scrub_row == row) && n < 8 * ROWS);
+    if (n >= 8 * ROWS) env.fail($sformatf("scrubber never read row %0d", row));
+  endtask
+
+  task automatic test_scrub();
+    spec_t ops[$];
+    int ce_before = env.ce_events;
+    int ue_before = env.ue_events;
+    int drops_before;
+
+    env.inject(5, 3, 1);
+    wait_scrub(5);
+    repeat (20) env.step();
+    if (!row_matches(5)) env.fail("scrubber left the flipped bit in row 5");
+    if (env.ce_events == ce_before) env.fail("no corrected-error event from the scrubber");
+    env.flips[5][3] = 0;
+    $display("[%0d] scrubber rewrites a corrected row done: %0d passed, %0d failed", env.cycle,
+             env.passed, env.failed);
+
+    env.inject(6, 6, 2);
+    wait_scrub(6);
+    repeat (40) env.step();
+    if (env.ue_events == ue_before) env.fail("no uncorrectable-error event from the scrubber");
+    if (env.last_rt_row != 6 || env.retires_any == 0) env.fail("no scrubber retire of row 6");
+    $display("[%0d] scrubber retires an uncorrectable row done: %0d passed, %0d failed", env.cycle,
+             env.passed, env.failed);
+
+    // Write the row right behind the scrub read
+    drops_before = scrub_drops;
+    env.inject(7, 0, 1);
+    wait_scrub(7);
+    env.op_q.push_back(make_spec(WRITE, 7, 3, 3));
+    env.drain("write queued behind a scrub read");
+    ops.push_back(make_spec(READ, 7));
+    env.run_ops("scrub rewrite dropped behind a queued write", ops);
+    if (scrub_drops == drops_before) env.fail("scrub rewrite of row 7 not dropped");
+
+    // Land a read-modify-write on the row between the scrub read and its rewrite. The write must
+    // commit right after the scrub read of the row before, so a bubble owed to the unit can spoil
+    // an attempt. The flip goes in only then, so the scrubber cannot fix it a pass early.
+    drops_before = scrub_drops;
+    for (int attempt = 1; attempt <= 8 && scrub_drops == drops_before; attempt++) begin
+      wait_scrub(8);
+      env.inject(9, 1, 1);
+      env.op_q.push_back(make_spec(WRITE, 9, 1, 0));
+      env.drain($sformatf("write landing under a scrub read, attempt %0d", attempt));
+      ops.delete();
+      ops.push_back(make_spec(READ, 9));
+      env.run_ops("read after the landed write", ops);
+    end
+    if (scrub_drops == drops_before) env.fail("scrub rewrite of row 9 not dropped");
+  endtask
+
   initial begin
     int init_cycles;
     int errors;
@@ -182,6 +256,11 @@ module tb_data;
     env.test_starvation();
     env.test_errors();
     env.test_fill();
+    force u_dut.u_scrub.enable = 1'b0;
+    env.test_retire();
+    release u_dut.u_scrub.enable;
+    env.test_buffer_errors();
+    test_scrub();
     env.test_random(60000);
 
     errors = check_array("after random traffic");
