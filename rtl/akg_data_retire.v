@@ -18,6 +18,7 @@ module akg_data_retire #(
     input wire             scrub_stale,
 
     input wire             write_valid,
+    input wire             write_fill,
     input wire [ROW_W-1:0] write_row,
 
     input  wire [ROW_W-1:0] evict_row,
@@ -41,6 +42,7 @@ module akg_data_retire #(
 
   reg [DEPTH-1:0] valid_reg;
   reg [DEPTH-1:0] any_reg;
+  reg [DEPTH-1:0] void_reg;
   reg [DEPTH-1:0] clean_reg;
   reg [ROW_W-1:0] row_reg[0:DEPTH-1];
   reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
@@ -112,7 +114,8 @@ module akg_data_retire #(
   assign merge_sel = row_match & ~head_sel;
   assign raise_clean_now = raise_clean_reg && !(write_valid && (write_row == raise_row_reg));
   assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
-  assign pop = done_valid && !done_retry;
+  assign pop = (done_valid && !done_retry) ||
+      (valid_reg[head_reg] && void_reg[head_reg] && !inflight_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -138,11 +141,14 @@ module akg_data_retire #(
 
   // Update entry fields
   // A write to the row clears the clean flag. A retire raised by a read or the scrubber keeps the
-  // flag of the entry it merges into, unless it names another line.
+  // flag of the entry it merges into, unless it names another line. A fill replaces the failed
+  // line, so a waiting entry for its row is voided and later popped without an offer. The head
+  // is never voided, because the tag pipe may hold it.
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (raise_valid && merge_sel[i]) begin
-        any_reg[i] <= any_reg[i] || raise_any_reg;
+        any_reg[i]  <= any_reg[i] || raise_any_reg;
+        void_reg[i] <= 1'b0;
         if (!raise_any_reg) tag_reg[i] <= raise_tag_reg;
         if (raise_rmw_reg) clean_reg[i] <= raise_clean_now;
         else if (write_match[i] || (!raise_any_reg && (tag_reg[i] != raise_tag_reg)))
@@ -151,15 +157,17 @@ module akg_data_retire #(
         row_reg[i]   <= raise_row_reg;
         tag_reg[i]   <= raise_tag_reg;
         any_reg[i]   <= raise_any_reg;
+        void_reg[i]  <= 1'b0;
         clean_reg[i] <= raise_rmw_reg && raise_clean_now;
       end else if (write_match[i]) begin
         clean_reg[i] <= 1'b0;
+        if (write_fill && !head_sel[i]) void_reg[i] <= 1'b1;
       end
     end
   end
 
   // Offer the head until the tag pipe takes it
-  assign rt_valid = valid_reg[head_reg] && !inflight_reg;
+  assign rt_valid = valid_reg[head_reg] && !void_reg[head_reg] && !inflight_reg;
   assign rt_row   = row_reg[head_reg];
   assign rt_tag   = tag_reg[head_reg];
   assign rt_any   = any_reg[head_reg];
