@@ -130,21 +130,29 @@ The tag pipe sends at most one data op per cycle at T4, and akg_data must accept
 kind         action in akg_data
 ===========  =========================================================================================
 READ         Read both half-lines of (set, way); return the line on ``dt_ret_*`` to the RDB slot,
-             SLVERR on a half with an uncorrectable word.
+             SLVERR on a half with an uncorrectable word, and raise a retire for ``tp_dop_tag``.
 WRITE        Read the WDB slot; write its strobed bytes into the touched half-lines, by
              read-modify-write for a half that is not fully strobed; return a write completion.
-             SLVERR and no write if the read of an RMW is uncorrectable.
+             SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised with
+             the clean flag ``!tp_dop_dirty``) or if ``fe_wdb_rd_ue`` is set.
 EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with all
-             strobes set, and ``dt_wb_poison`` if a word is uncorrectable.
-WTHRU        Read the WDB slot and pass data and strobes to the write-back entry.
-FWD          Read write-back entry ``tp_dop_wbuf`` through ``dt_wb_rd_*`` and return the line.
+             strobes set, and ``dt_wb_poison`` if a word is uncorrectable. ``dt_wb_drop`` is set
+             if the line failed a read-modify-write while clean and its flag still holds.
+WTHRU        Read the WDB slot and pass data and strobes to the write-back entry, with
+             ``dt_wb_drop`` if ``fe_wdb_rd_ue`` is set.
+FWD          Read write-back entry ``tp_dop_wbuf`` through ``dt_wb_rd_*`` and return the line,
+             SLVERR on a half flagged by ``wb_dt_rd_ue``.
 FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, apply the write targets
              in order over the line, write both half-lines of (set, way) unless ``tp_dop_noalloc``,
              then return the line to every read target and a completion to every write target.
              With an error response, write nothing and return the response to every target.
+             A word flagged in ``ms_dt_fill_ue`` is stored with two data bits inverted, so it reads
+             as a double error, and a read target gets SLVERR on its half. A write target whose
+             WDB read has ``fe_wdb_rd_ue`` is not applied, and one that writes part of a flagged
+             word is answered SLVERR. A target that covers a flagged word whole makes it good.
 RESP         Return ``tp_dop_resp`` to the slot without touching the array (read or write by
              ``tp_dop_write``).
-RETIRE       Reserved for retire ops.
+RETIRE       Not sent. A retire that writes its line back reaches akg_data as an EVICT.
 ===========  =========================================================================================
 
 akg_data lands writes to a row in commit order. A read of a row that has a write pending returns
@@ -153,6 +161,34 @@ free. akg_data pulses ``dt_hold_req`` whenever queued work needs a cycle that th
 flight will not leave free, so no queued item can be starved by a stream of read hits. The return port carries one item per cycle. A read hit returns in D3 unless an
 older item is still queued, so the read-hit latency of 9 cycles from the AR handshake holds on an
 idle slice.
+
+The write data of a fill target is registered once before it is merged, because the WDB error
+flag arrives late and gates the enable of every line register. A fill with write targets
+therefore returns its first target one cycle later than before.
+
+Retires and the scrubber
+------------------------
+
+An uncorrectable READ, WRITE or scrub read raises a retire at D3. The retire queue holds 16
+entries, one per row, and a raise for a row that already waits merges into its entry (never into
+the head, which is offered or in flight). The head is offered on ``dt_rt_*`` and held until
+``tp_rt_ready``. Only one retire is in the tag pipe at a time, so ``dt_rt_clean`` always belongs
+to it, and the head leaves the queue at ``tp_rt_done_valid`` without ``tp_rt_done_retry``. With
+four entries or more, ``dt_hold_req`` is raised in every other cycle, which leaves T0 cycles for
+the tag pipe to grant the retires.
+
+The clean flag of a failed RMW starts as ``!tp_dop_dirty`` and is cleared by every WRITE or FILL
+to the row that commits from the cycle after the RMW on. A deferred RMW raises its retire with the
+flag clear. An EVICT is dropped when a queued or just-raised retire for its row and tag holds the
+flag at the EVICT's D2. An EVICT that is deferred behind a pending write takes that decision in
+the cycle it would have reached D2, and uses it when it reissues, so a younger failed RMW never
+drops an older eviction. A FILL to a row voids a waiting retire for it (not the head), which then
+leaves the queue without an offer.
+
+The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
+no deferred head and no ready head, then waits three cycles, so one scrub read is decided at D3
+before the next starts. A WRITE that lands on the row in between, or a queued write to the row at
+D3, drops both the rewrite and the retire of that read.
 
 MSHR entries
 ------------
@@ -254,6 +290,8 @@ Unit interface
 | fe_wdb_rd_data       | LINE_BITS    | front   | data        | WDB data, two cycles after the request                                                   |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_wdb_rd_strb       | 64           | front   | data        | WDB byte strobes, two cycles after the request                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_rd_ue         | 2            | front   | data        | Per half, an uncorrectable WDB word (a strobe word error sets both), with the data       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_err_valid         | 1            | front   | regs        | Error event                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -367,6 +405,8 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_dt_fill_data      | LINE_BITS    | mshr    | data        | Line from the line buffer                                                                |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_ue        | 8            | mshr    | data        | Per 64-bit word, uncorrectable in the line buffer                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_fetch_valid       | 1            | mshr    | wbuf        | Fetch request                                                                            |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_fetch_idx         | MSHR_W       | mshr    | wbuf        | Entry, used as ARID                                                                      |
@@ -429,6 +469,10 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_noalloc       | 1            | tagpipe | data        | Fill of a non-allocating entry                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_tag           | TAG_W        | tagpipe | data        | Tag of the line a READ, WRITE or EVICT hit                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_dirty         | 1            | tagpipe | data        | The line was dirty before this op (WRITE)                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_hold_req          | 1            | data    | tagpipe     | Request one T0 bubble (pulse per bubble)                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_init_done         | 1            | data    | top         | Data initialization walk finished                                                        |
@@ -443,11 +487,15 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_poison         | 1            | data    | wbuf        | Uncorrectable data, written back with AWUSER poison                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_drop           | 1            | data    | wbuf        | Write nothing to memory (eviction frees, write-through completes with SLVERR)            |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (priority over the W channel)                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_idx         | WBUF_W       | data    | wbuf        | Entry                                                                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_dt_rd_data        | LINE_BITS    | wbuf    | data        | Entry data, two cycles after the request                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_rd_ue          | 2            | wbuf    | data        | Per half, the forwarded data is uncorrectable, with the data                             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_dt_cmp_valid      | 1            | wbuf    | data        | Write-through completion                                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -478,6 +526,24 @@ Unit interface
 | dt_err_code          | ERR_W        | data    | regs        | Error class                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_err_addr          | ADDR_W       | data    | regs        | Set and way                                                                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_valid          | 1            | data    | tagpipe     | Retire offered, held until tp_rt_ready                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_set            | SET_W        | data    | tagpipe     | Set                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_way            | WAY_W        | data    | tagpipe     | Way                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_tag            | TAG_W        | data    | tagpipe     | Tag the retire was raised for (zero for the scrubber)                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_any            | 1            | data    | tagpipe     | Raised by the scrubber: act on whatever line the way holds                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_clean          | 1            | data    | tagpipe     | Live clean flag of the retire in flight, sampled at its T4                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_ready          | 1            | tagpipe | data        | Retire granted at T0                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free: nothing done, offer it again                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_err_valid         | 1            | wbuf    | regs        | Error event                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -262,13 +262,20 @@ Errors
      - row rewritten; logged
    * - data double-bit error on a read
      - SLVERR on the affected beats
-     - logged
+     - line retired; logged
    * - data double-bit error on a read-modify-write
-     - write not applied, SLVERR on B
-     - logged
+     - write not applied, SLVERR on B, also for a write merged into it
+     - line retired; logged
    * - data double-bit error on an eviction
-     - written back with ``m_axi_awuser[0]`` set
+     - written back with ``m_axi_awuser[0]`` set, or nothing written back if the line failed a
+       read-modify-write while it was clean (see Retired lines)
      - logged
+   * - data single-bit error found by the scrubber
+     - none
+     - row rewritten unless an operation wrote it after the scrub read; logged
+   * - data double-bit error found by the scrubber
+     - none
+     - line retired; logged
    * - tag error in one copy
      - the good copy is used
      - both copies rewritten; logged
@@ -295,15 +302,41 @@ Retired lines
 ~~~~~~~~~~~~~
 
 A line with uncorrectable data is evicted by a retire operation from akg_data through the tag
-pipe. A clean line is invalidated, and a dirty line is read again and written back, with poison
-if that read is uncorrectable. The retire operation carries the tag it was raised for and does
-nothing if the way now holds another line. A retire raised by a failed read-modify-write also
-says whether the line was clean before that write. The line is then invalidated without a
-write-back, unless another write to the line was queued behind the failed one or committed
-before the retire, because only then does the cache hold data that memory lacks. A write merged
-into the failed read-modify-write is answered SLVERR too. Until the retire commits, akg_data
-keeps the failed line and its flag, and an eviction of that line in that window writes nothing
-back.
+pipe. A read, a read-modify-write or a scrub read that finds an uncorrectable word raises one. An
+eviction that finds one does not, because the line leaves anyway. A clean line is invalidated,
+and a dirty line is read again and written back, with poison if that read is uncorrectable. The
+retire operation carries the tag it was raised for and does nothing if the way now holds another
+line. A retire raised by the scrubber acts on whatever line the way holds.
+
+A retire raised by a failed read-modify-write also says whether the line was clean before that
+write. The line is then invalidated without a write-back, unless another write to the line was
+queued behind the failed one or committed before the retire, because only then does the cache
+hold data that memory lacks. A write merged into the failed read-modify-write is answered SLVERR
+too. Until the retire commits, akg_data keeps the failed line and its flag, and an eviction of
+that line that commits while the flag holds writes nothing back. A retire that the tag pipe
+cannot carry out for want of a write-back entry is offered again.
+
+Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
+A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble
+in every other cycle until the queue drains below four.
+
+Patrol scrubber
+~~~~~~~~~~~~~~~
+
+The scrubber walks every row of the data array in the order ``set * WAYS + way``, reading both
+banks of a row together. It reads only in a cycle that no data operation, deferred operation or
+ready pending write uses, and at most one row in four cycles, so it never delays an operation.
+An idle slice therefore reads every row once in ``4 * SETS * WAYS`` cycles (131072 in the large
+build, 32768 in the small one), and traffic stretches the pass.
+
+Every scrub read that finds an error logs DATA_CE or DATA_UE with its set and way, like an
+operation's read. A row with a single-bit error is rewritten with the corrected data through the
+same queue as any other pending write. The rewrite is dropped if an operation wrote the row after
+the scrub read or has a write to it pending, so stale data never overwrites newer data, and the
+next pass finds any error that is left. A row with an uncorrectable word raises a retire for
+whatever line the way holds, with the same exception. Note that a bit flipped in the array may
+be corrected by the scrubber before any operation reads it, so the corrected-error event can
+precede the read.
 
 Maintenance
 -----------
