@@ -40,7 +40,7 @@ module akg_data #(
     input wire [1:0] tp_dop_half,
     input wire [1:0] tp_dop_half_full,
     input wire [1:0] tp_dop_resp,
-    // The fill descriptor is matched by its fixed delay, so the entry number is not needed.
+    // The fill descriptor is matched by its fixed delay, so the entry number is unused.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [MSHR_W-1:0] tp_dop_mshr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -94,7 +94,7 @@ module akg_data #(
   localparam ERR_ADDR_PAD_W = `AKG_ADDR_W - ROW_W - 6;
   localparam [ERR_ADDR_PAD_W-1:0] ERR_ADDR_PAD = {ERR_ADDR_PAD_W{1'b0}};
 
-  // Initialization walk
+  // Walk the rows after reset
   reg [ROW_W-1:0] init_row_reg;
   reg init_done_reg;
 
@@ -110,7 +110,7 @@ module akg_data #(
 
   assign dt_init_done = init_done_reg;
 
-  // Work queue
+  // Work queue wires
   wire wq_push_valid;
   wire wq_push_op;
   wire wq_push_defer;
@@ -135,7 +135,7 @@ module akg_data #(
   wire [1:0] wq_head_half_full;
   wire [WBUF_W-1:0] wq_head_wbuf;
 
-  // Fill unit
+  // Fill unit wires
   wire fill_wdb_req;
   wire [`AKG_SLOT_W-1:0] fill_wdb_slot;
   wire fill_done_valid;
@@ -177,7 +177,7 @@ module akg_data #(
   assign ext_land = ext_valid && !ext_defer && (ext_write ||
       (ext_fill && (tp_dop_resp == `AKG_RESP_OKAY) && !tp_dop_noalloc));
 
-  // Reissue a deferred op in a cycle with no new op
+  // Reissue a deferred op
   wire reissue;
   wire head_write;
   wire [1:0] head_rmw;
@@ -190,16 +190,16 @@ module akg_data #(
   assign head_banks = head_write ? head_rmw : 2'b11;
   assign reissue_banks = (wq_head_valid && wq_head_defer) ? head_banks : 2'b00;
 
-  // Keep the tag of a deferred op for its reissue
+  // Keep deferred tags
   reg [TAG_W-1:0] defer_tag_reg[0:WQ_DEPTH-1];
 
   always @(posedge clk) begin
     if (ext_defer) defer_tag_reg[wq_tail_idx] <= tp_dop_tag;
   end
 
-  // Decide the drop of a deferred eviction in the cycle it would have reached D2
-  // That keeps its place in commit order among failed read-modify-writes of the row. A reissue
-  // reaches D2 a cycle later at the earliest, and reads the decision there.
+  // Decide deferred eviction drops
+  // The decision is taken in the cycle the eviction would have reached D2, which keeps its commit
+  // order among failed writes of the row. A reissue reaches D2 later and reads it there.
   reg [1:0] snap_valid_reg;
   reg [WQ_W-1:0] snap_idx_reg[0:1];
   reg [ROW_W-1:0] snap_row_reg[0:1];
@@ -243,7 +243,7 @@ module akg_data #(
   assign iss_tag = reissue ? defer_tag_reg[wq_head_idx] : tp_dop_tag;
   assign iss_clean = !reissue && !tp_dop_dirty;
 
-  // Patrol scrubber
+  // Run the patrol scrubber
   wire land_go;
   wire scrub_idle;
   wire scrub_sel;
@@ -269,11 +269,10 @@ module akg_data #(
       .written(scrub_written)
   );
 
-  // Bank ports: ops first, then the head's pending write, then the scrubber
-  // A bank is enabled for a ready head even when its land waits on the other bank. That read is
-  // never used, and it keeps the land decision off the enable pins of the macros. A reissue
-  // addresses the head's row like a land, so only a new op selects its own row. The scrubber's
-  // row is chosen from registers alone, and only a new op overrides it.
+  // Drive the bank ports
+  // A bank is enabled for a ready head even when its land waits on the other bank, which keeps
+  // the land decision off the macro enables. The idle row (head or scrubber) is chosen from
+  // registers, and only a new op overrides it.
   wire [1:0] d0_banks;
   wire [ROW_W-1:0] idle_row;
   wire [1:0] bank_en;
@@ -322,7 +321,7 @@ module akg_data #(
       .rdata(bank_rdata[1])
   );
 
-  // Write data buffer and write-back buffer reads
+  // Read the write data and write-back buffers
   wire d0_wdb;
 
   assign d0_wdb = (ext_valid && (ext_write || (tp_dop_kind == `AKG_DOP_WTHRU))) ||
@@ -332,7 +331,7 @@ module akg_data #(
   assign dt_wb_rd_valid = ext_valid && (tp_dop_kind == `AKG_DOP_FWD);
   assign dt_wb_rd_idx = tp_dop_wbuf;
 
-  // D1 and D2 stages
+  // Stage ops through D1 and D2
   reg d1_valid_reg;
   reg [`AKG_DOP_W-1:0] d1_kind_reg;
   reg [ROW_W-1:0] d1_row_reg;
@@ -379,7 +378,7 @@ module akg_data #(
     end
   end
 
-  // Carry the line's clean state, cleared by any later write to the row
+  // Carry the clean flag and tag
   always @(posedge clk) begin
     d1_clean_reg <= iss_clean;
     d2_clean_reg <= d1_clean_reg && !(d0_row_write && (ext_row == d1_row_reg));
@@ -462,7 +461,7 @@ module akg_data #(
   assign write_fail = d2_write && (ue_any || (fe_wdb_rd_ue != 2'b00));
   assign rewrite_halves = (d2_read || d2_evict || d2_scrub_reg) ? (ce_half & ~ue_half) : 2'b00;
 
-  // Return port
+  // Share the return port
   wire fill_cap;
   wire fill_bypass;
   wire grant_fill;
@@ -509,7 +508,7 @@ module akg_data #(
       .dt_ret_data(dt_ret_data)
   );
 
-  // Pass eviction and write-through data to the write-back buffer
+  // Pass data to the write-back buffer
   reg wb_valid_reg;
   reg [WBUF_W-1:0] wb_idx_reg;
   reg [`AKG_LINE_BITS-1:0] wb_data_reg;
@@ -551,8 +550,8 @@ module akg_data #(
     else err_valid_reg <= ue_any || ce_any;
   end
 
-  // Load the code and row in every cycle, because they are read only with dt_err_valid and the
-  // decoders' error flags are late
+  // Load the code in every cycle
+  // It is read only with dt_err_valid, which keeps the late decoder flags off the enables.
   always @(posedge clk) begin
     err_code_reg <= ue_any ? `AKG_ERR_DATA_UE : `AKG_ERR_DATA_CE;
     err_row_reg  <= d2_row_reg;
@@ -560,10 +559,10 @@ module akg_data #(
 
   assign dt_err_valid = err_valid_reg;
   assign dt_err_code  = err_code_reg;
-  // Report the set above the byte offset and the way above the set
+  // Place the set and way
   assign dt_err_addr  = {ERR_ADDR_PAD, err_row_reg[WAY_W-1:0], err_row_reg[ROW_W-1:WAY_W], 6'd0};
 
-  // Merge write data over the corrected row at D3
+  // Merge write data at D3
   wire merge_valid;
   wire merge_rewrite;
   wire merge_cancel;
@@ -600,9 +599,10 @@ module akg_data #(
 
   assign wq_upd_valid = merge_valid && !merge_rewrite;
 
-  // Drop a rewrite that a newer write to the row would undo, or that finds the queue busy
-  // A scrub rewrite is also dropped when a write landed on the row after the scrub read, because
-  // the scrubber reads without waiting for the queue.
+  // Drop stale rewrites
+  // A rewrite is dropped when a newer write to the row is queued or the queue is busy. A scrub
+  // rewrite is also dropped when a write landed after the scrub read, because the scrubber does
+  // not wait for the queue.
   wire d0_push;
   wire scrub_stale;
   wire rewrite_ok;
@@ -667,7 +667,7 @@ module akg_data #(
       .reissue_go(reissue)
   );
 
-  // Fill merge and returns
+  // Merge fills and return targets
 
   akg_data_fill #(
       .DEPTH(FILL_DEPTH),
@@ -703,7 +703,7 @@ module akg_data #(
       .count(fill_count)
   );
 
-  // Retire queue
+  // Queue retires
   wire rt_throttle;
   wire [ROW_W-1:0] rt_row;
 

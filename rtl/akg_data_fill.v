@@ -105,7 +105,7 @@ module akg_data_fill #(
   reg [`AKG_LINE_BITS-1:0] merged;
   integer b;
 
-  // Select the head line and data fields through one-hot head pointers
+  // Select the head line and fields
   // The line select has its own copy of the pointer to keep its fan-out off the control fields.
   reg [`AKG_LINE_BITS-1:0] head_line_sel;
   reg head_land_sel;
@@ -130,7 +130,7 @@ module akg_data_fill #(
     end
   end
 
-  // Select the control fields behind the head
+  // Select the next head's controls
   wire [ DEPTH-1:0] next_sel;
   reg  [CTRL_W-1:0] next_ctrl;
 
@@ -144,9 +144,8 @@ module akg_data_fill #(
     end
   end
 
-  // Count entries by pointer difference
-  // The head pointer is one-hot and both pointers carry a wrap bit, so the late pop decision
-  // passes through no adder.
+  // Count entries
+  // The one-hot head and the wrap bits keep the late pop decision out of the adder.
   always @* begin
     head_index = {DEPTH_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -157,7 +156,7 @@ module akg_data_fill #(
   assign count_now  = {tail_wrap_reg, tail_reg} - {head_wrap_reg, head_index};
   assign last_entry = (count_now == {{DEPTH_W{1'b0}}, 1'b1});
 
-  // Track an empty queue in a register
+  // Track an empty queue
   always @(posedge clk) begin
     if (!rst_n) head_valid_reg <= 1'b0;
     else head_valid_reg <= cap_valid || (head_valid_reg && !(pop && last_entry));
@@ -165,9 +164,7 @@ module akg_data_fill #(
 
   assign head_valid = head_valid_reg;
 
-  // Keep the head's control fields in registers
-  // They are loaded from the entry behind the head when the head pops, or from the capture port
-  // when that entry is written in the same cycle, so the head's control logic starts at registers.
+  // Register the head's control fields
   // Both candidates are prepared ahead, so the late pop only selects between them.
   reg  [CTRL_W-1:0] head_ctrl_reg;
   wire [CTRL_W-1:0] cap_ctrl;
@@ -187,7 +184,7 @@ module akg_data_fill #(
   assign head_line = head_line_sel;
   assign count = count_now;
 
-  // Read write data of the targets in order; an error response merges nothing
+  // Read target write data in order
   assign head_tgt_valid = {head_ntgt > 3'd3, head_ntgt > 3'd2, head_ntgt > 3'd1, head_ntgt > 3'd0};
   assign pending_write = (head_resp == `AKG_RESP_OKAY) ?
       (head_tgt_write & head_tgt_valid & ~issued_reg) : 4'b0000;
@@ -207,26 +204,25 @@ module akg_data_fill #(
   assign issue = walking && wdb_grant;
   assign merge = track_reg[2];
 
-  // Register the write data before the merge
-  // The error flag arrives late from the write data buffer's decoder, and it gates every line
-  // register's enable, so it gets a cycle of its own.
+  // Register the write data
+  // The buffer's error flag arrives late and gates every line register's enable, so it gets a
+  // cycle of its own.
   always @(posedge clk) begin
     wdb_data_reg <= wdb_data;
     wdb_strb_reg <= wdb_strb;
     wdb_ue_reg   <= wdb_ue;
   end
 
-  // Apply write data over the line
+  // Merge write data
   always @* begin
     for (b = 0; b < LINE_BYTES; b = b + 1) begin
       merged[b*8+:8] = wdb_strb_reg[b] ? wdb_data_reg[b*8+:8] : head_line[b*8+:8];
     end
   end
 
-  // Track the words the memory delivered uncorrectable
-  // A target that covers a bad word whole makes it good again. A target whose write data was
-  // uncorrectable is dropped, and so is one that writes part of a bad word, because those bytes
-  // are stored under an uncorrectable code.
+  // Track bad fill words
+  // A target that covers a bad word whole makes it good. One that writes part of a bad word is
+  // answered SLVERR, because its bytes are stored under an uncorrectable code.
   wire [7:0] touched;
   wire [7:0] covered;
   wire merge_apply;
@@ -250,9 +246,9 @@ module akg_data_fill #(
   // Finish once every write has merged
   assign finish = head_valid && !walking && (inflight_reg == 2'd0) && !done_reg;
 
-  // Encode the finished line and pass it to the work queue a cycle later
-  // The register keeps the encoders off the work queue's data inputs. The row lands one cycle
-  // later, and later ops to the row are still ordered behind it.
+  // Encode the finished line
+  // The register keeps the encoders off the work queue's data inputs. The row lands a cycle
+  // later, and later ops to the row stay ordered behind it.
   akg_data_row_enc u_enc_low (
       .data(head_line[255:0]),
       .row (done_code[287:0])
@@ -268,7 +264,8 @@ module akg_data_fill #(
     else done_valid_reg <= finish && head_land_sel;
   end
 
-  // Store each bad word with two data bits inverted, so every later read finds a double error
+  // Poison bad words
+  // Two data bits are inverted, so every later read finds a double error.
   reg [575:0] bad_code;
   integer k;
 
@@ -290,7 +287,7 @@ module akg_data_fill #(
   assign done_idx = done_idx_reg;
   assign done_data = done_data_reg;
 
-  // Return one target per granted cycle, starting in the finishing cycle
+  // Return one target per grant
   assign returning = done_reg || finish;
   assign ret_index = ret_ptr_reg + {{(TGT_W - 1) {1'b0}}, head_ret_skip};
   assign ret_req = returning && (ret_index < head_ntgt);
@@ -380,7 +377,7 @@ module akg_data_fill #(
     if (merge_apply) bad_reg[head_index] <= bad_merged;
   end
 
-  // Capture lines and merge write data
+  // Capture and merge lines
   // Each line is its own register, which keeps the array out of memory inference.
   genvar e;
   generate

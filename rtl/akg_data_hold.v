@@ -21,13 +21,13 @@ module akg_data_hold #(
   reg [CREDIT_W-1:0] credit_added;
   wire hold_next;
 
-  // Request a bubble for blocked work unless one is already owed
-  // Each request is a credit until a free cycle arrives. A half throttle asks for a bubble in every
-  // other cycle, which leaves the tag pipe cycles to grant the retires that drain it.
+  // Request bubbles
+  // Each request is a credit until a free cycle arrives. A half throttle asks in every other
+  // cycle, which leaves T0 cycles for the retires that drain it.
   assign hold_next = enable && (throttle || (throttle_half && !hold_reg) ||
       (blocked && (credit_reg == {CREDIT_W{1'b0}})));
 
-  // Prepare both credit values ahead of the late hold decision
+  // Precompute both credit values
   always @* begin
     credit_kept = credit_reg;
     if (free && (credit_kept != {CREDIT_W{1'b0}})) credit_kept = credit_kept - 1'b1;

@@ -41,7 +41,7 @@ module akg_data_merge #(
   reg [`AKG_LINE_BITS-1:0] merged;
   integer b;
 
-  // Apply the strobed bytes over the corrected row
+  // Apply the strobed bytes
   always @* begin
     for (b = 0; b < LINE_BYTES; b = b + 1) begin
       merged[b*8+:8] = (d2_write && wdb_strb[b]) ? wdb_data[b*8+:8] : corr_line[b*8+:8];

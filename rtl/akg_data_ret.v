@@ -47,8 +47,9 @@ module akg_data_ret (
     output wire [`AKG_LINE_BITS-1:0] dt_ret_data
 );
 
-  // Return a fill's first target at once when no write data has to be merged. This uses the
-  // return cycle that the fill's own slot leaves free, which the fill unit would reach a cycle late.
+  // Return a fill's first target early
+  // A fill with no write data returns it in the cycle its own slot leaves free, which the fill
+  // unit would reach a cycle late.
   wire [3:0] fill_tgt_valid;
   wire fill_bypass;
 
@@ -59,8 +60,9 @@ module akg_data_ret (
       (((ms_dt_fill_tgt_write & fill_tgt_valid) == 4'b0000) ||
        (ms_dt_fill_resp != `AKG_RESP_OKAY));
 
-  // Return the line or completion of the op at D2. A write completes here, before its row lands,
-  // because every later op to the row is ordered behind the pending write.
+  // Return the op at D2
+  // A write completes before its row lands, because every later op to the row is ordered behind
+  // the pending write.
   wire pipe_ret;
   reg pipe_ret_write;
   reg [3:0] pipe_ret_resp;
@@ -102,7 +104,7 @@ module akg_data_ret (
     end
   end
 
-  // Share the remaining return cycles between fills and write-through completions
+  // Share the spare return cycles
   reg  ret_turn_reg;
   wire grant_fill;
   wire grant_cmp;

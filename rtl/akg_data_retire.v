@@ -84,11 +84,12 @@ module akg_data_retire #(
     raise_clean_reg <= fail_clean && !(write_valid && (write_row == fail_row));
   end
 
-  // Drop a scrub retire for a row that a write has changed since the read or will change
-  // The next pass reads the row again.
+  // Drop stale scrub retires
+  // A write to the row after the scrub read or still queued makes the read stale. The next pass
+  // reads the row again.
   assign raise_valid = raise_reg && !(raise_any_reg && scrub_stale);
 
-  // Compare rows with the raised retire, a new write and an eviction
+  // Compare entry rows
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       row_match[i] = valid_reg[i] && (row_reg[i] == raise_row_reg);
@@ -100,15 +101,15 @@ module akg_data_retire #(
     end
   end
 
-  // Drop an eviction of a clean line that failed a read-modify-write, also while that failure
-  // is still at D3
+  // Drop evictions of clean failed lines
+  // A failure still at D3 counts too.
   assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg &&
       (raise_row_reg == evict_row) && (raise_tag_reg == evict_tag);
   assign evict_drop = (|drop_match) || raise_drop;
   assign snap_drop = (|snap_match) || (raise_reg && raise_rmw_reg && raise_clean_reg &&
       (raise_row_reg == snap_row) && (raise_tag_reg == snap_tag));
 
-  // Merge a retire into a waiting entry for the same row
+  // Merge retires by row
   // The head is left alone, because it is offered to the tag pipe or already in flight.
   assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
   assign merge_sel = row_match & ~head_sel;
@@ -140,10 +141,8 @@ module akg_data_retire #(
   end
 
   // Update entry fields
-  // A write to the row clears the clean flag. A retire raised by a read or the scrubber keeps the
-  // flag of the entry it merges into, unless it names another line. A fill replaces the failed
-  // line, so a waiting entry for its row is voided and later popped without an offer. The head
-  // is never voided, because the tag pipe may hold it.
+  // A fill replaces the failed line, so a waiting entry for its row is voided and popped without
+  // an offer. The head is never voided, because the tag pipe may hold it.
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (raise_valid && merge_sel[i]) begin
@@ -166,7 +165,7 @@ module akg_data_retire #(
     end
   end
 
-  // Offer the head until the tag pipe takes it
+  // Offer the head
   assign rt_valid = valid_reg[head_reg] && !void_reg[head_reg] && !inflight_reg;
   assign rt_row   = row_reg[head_reg];
   assign rt_tag   = tag_reg[head_reg];

@@ -25,9 +25,9 @@ module akg_data_scrub #(
   reg [GAP_W-1:0] gap_reg;
   reg written_reg;
 
-  // Read one row at a time in cycles that ops and queued writes leave free
-  // The next read waits until this one has been decided at D3, so a single row compare covers
-  // the writes that land in between.
+  // Pick idle cycles
+  // The next read waits until this one is decided at D3, so one row compare covers the writes
+  // that land in between.
   assign sel = enable && (gap_reg == {GAP_W{1'b0}}) && idle;
   assign go  = sel && !op_valid;
   assign row = row_reg;
@@ -44,7 +44,7 @@ module akg_data_scrub #(
     end
   end
 
-  // Note a write that lands on the row after the read
+  // Note writes after the read
   always @(posedge clk) begin
     if (go) begin
       read_row_reg <= row_reg;

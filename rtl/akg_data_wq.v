@@ -145,9 +145,8 @@ module akg_data_wq #(
   endfunction
 
   // Select the head entry
-  // The pointers are one-hot, so the selects are AND-OR trees with no index decode on the bank
-  // enable and write data paths. The wide data select has its own copy of the head pointer to
-  // keep its fan-out off the control fields.
+  // One-hot pointers make the selects AND-OR trees. The wide data select has its own copy of the
+  // head pointer to keep its fan-out off the control fields.
   always @* begin
     head_row_sel  = {ROW_W{1'b0}};
     head_data_sel = {576{1'b0}};
@@ -176,7 +175,8 @@ module akg_data_wq #(
   assign tail_idx = tail_index;
   assign count = count_now;
 
-  // Pop a landed, cancelled or reissued head; a reissued write stays as its own land entry
+  // Pop the head
+  // A reissued write stays as its own land entry.
   assign head_cancel = head_cancel_reg;
   assign head_convert = reissue_go && head_write_reg;
   assign pop = land_go || head_cancel || (reissue_go && !head_convert);
@@ -195,8 +195,8 @@ module akg_data_wq #(
   assign check_hit = |check_match;
 
   // Update entry state
-  // The entry pushed in the last cycle takes its state from the push registers. It sees no other
-  // change in this cycle, because its land, update, fill and reissue all come later.
+  // The entry pushed in the last cycle takes its state from the push registers and sees no other
+  // change in this cycle.
   always @* begin
     valid_next  = valid_now;
     defer_next  = defer_now;
@@ -221,10 +221,8 @@ module akg_data_wq #(
   end
 
   // Apply a push a cycle late
-  // The late push decision and the values that depend on it only load the push registers. The
-  // tail advances and the pushed entry takes its state from them in the next cycle, so the
-  // decision drives no per-entry logic. A pushed rewrite is ready at once, and any other pushed
-  // entry waits for its data.
+  // The late push decision only loads the push registers, so it drives no per-entry logic. A
+  // pushed rewrite is ready at once, and any other entry waits for its data.
   assign tail_sel = push_reg ? {tail_base_reg[DEPTH-2:0], tail_base_reg[DEPTH-1]} : tail_base_reg;
   assign tail_wrap = tail_wrap_reg ^ (push_reg && tail_base_reg[DEPTH-1]);
   assign last_sel = tail_base_reg & {DEPTH{push_reg}};
@@ -249,8 +247,8 @@ module akg_data_wq #(
   end
 
   // Advance the pointers
-  // The pointers rotate and carry a wrap bit, and the count is their difference, so neither the
-  // late push nor the pop decision passes through an adder.
+  // The count is the difference of rotating pointers with wrap bits, so neither late decision
+  // passes through an adder.
   assign head_index = sel_index(head_sel_reg);
   assign tail_index = sel_index(tail_sel);
   assign count_now  = {tail_wrap, tail_index} - {head_wrap_reg, head_index};
@@ -288,8 +286,8 @@ module akg_data_wq #(
   end
 
   // Store entry fields
-  // The op fields are written into the free tail entry before the push is decided. A rewrite
-  // entry uses only its row and halves, so op fields left by an op that was not pushed do no harm.
+  // Op fields are written into the free tail entry before the push is decided. A rewrite uses
+  // only its row and halves, so fields left by an op that was not pushed do no harm.
   assign tail_open = tail_sel & ~valid_now;
 
   always @* begin
@@ -314,11 +312,9 @@ module akg_data_wq #(
   end
 
   // Look ahead at the next head
-  // The head's flags and op fields are registered from the next state of the entry that will be
-  // the head, with both candidates prepared so that the late pop only selects. The control paths
-  // to the bank enables and the pop then start at registers. An entry pushed in this cycle is
-  // left out, so an op pushed into an empty queue is seen at the head a cycle later than it could
-  // be. The popped head needs no clear, because a pop selects the entry behind it.
+  // The head's flags and fields are registered from the next state of the entry that will be the
+  // head, so the bank enable and pop paths start at registers. An entry pushed in this cycle is
+  // left out, which costs an op pushed into an empty queue one cycle.
   assign after_sel = {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
   assign landable_next = valid_now & ~defer_next & ready_next & ~cancel_next;
   assign cancelable_next = valid_now & ~defer_next & cancel_next;
@@ -376,9 +372,8 @@ module akg_data_wq #(
 
   // Store entry data
   // Each entry is its own register, because the array is too large to be inferred as a memory
-  // outside the RAM wrappers. A rewrite candidate writes its row code into the free tail entry
-  // whether or not it is pushed, which keeps the late push decision off the data enables. An op
-  // pushed at the tail in that cycle gets its data later by a merge update or a fill.
+  // outside the RAM wrappers. A rewrite candidate writes the free tail entry whether or not it is
+  // pushed, which keeps the late push decision off the data enables.
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry

@@ -12,7 +12,7 @@ module akg_secded_dec #(
 
   localparam HAM_W = CHK_W - 1;
 
-  // Give each data bit its codeword position, skipping powers of two
+  // Map data bits to positions
   function [HAM_W*DATA_W-1:0] data_positions;
     input integer unused;
     integer i;
@@ -47,7 +47,7 @@ module akg_secded_dec #(
   assign single_error = parity_flip;
   assign double_error = !parity_flip && (syndrome != {HAM_W{1'b0}});
 
-  // Flip the data bit the syndrome names
+  // Correct the named bit
   genvar i;
   generate
     for (i = 0; i < DATA_W; i = i + 1) begin : g_correct

@@ -9,7 +9,7 @@ module akg_secded_enc #(
 
   localparam HAM_W = CHK_W - 1;
 
-  // Place data bits at codeword positions that are not powers of two
+  // Map data bits to positions
   // Bit i of the result's row j is set when data bit i feeds Hamming bit j.
   function [HAM_W*DATA_W-1:0] coverage_masks;
     input integer unused;

@@ -63,19 +63,19 @@ module akg_data_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  // Initialization
+  // Check initialization
   a_no_op_before_init :
   assert property (tp_dop_valid |-> dt_init_done);
   a_init_done_stays :
   assert property (dt_init_done |=> dt_init_done);
 
-  // Fill descriptor two cycles after the fill op
+  // Check fill descriptor timing
   a_fill_desc_timing :
   assert property (ms_dt_fill_valid == $past(tp_dop_valid && (tp_dop_kind == `AKG_DOP_FILL), 2));
   a_fill_desc_resp :
   assert property (ms_dt_fill_valid |-> ms_dt_fill_resp == $past(tp_dop_resp, 2));
 
-  // Write-through completion handshake
+  // Check the completion handshake
   a_cmp_ready_with_valid :
   assert property (dt_wb_cmp_ready |-> wb_dt_cmp_valid);
   a_cmp_held :
@@ -85,27 +85,27 @@ module akg_data_chk #(
       wb_dt_cmp_resp
   ));
 
-  // Queues never overflow
+  // Check queue overflow
   a_wq_no_overflow :
   assert property (wq_push_valid |-> wq_count < WQ_DEPTH);
   a_fill_no_overflow :
   assert property (fill_cap |-> fill_count < FILL_DEPTH);
 
-  // Bank writes only with the port enabled
+  // Check bank write enables
   a_bank_we_en :
   assert property ((bank_we & ~bank_en) == 2'b00);
 
-  // Scrub reads only in cycles that no op, reissue or pending write uses
+  // Check scrub read cycles
   a_scrub_free_cycle :
   assert property (scrub_go |-> !tp_dop_valid && !reissue && !wq_head_ready && (d0_banks == 2'b00));
   a_scrub_no_land :
   assert property (scrub_go |-> !land_go);
 
-  // One error event for every bank read that found an error, the next cycle
+  // Check one event per failed read
   a_err_per_read :
   assert property (dt_err_valid == $past((read_banks != 2'b00) && (ue_any || ce_any)));
 
-  // Retire offer held until taken; only one retire in the tag pipe at a time
+  // Check the retire handshake
   a_rt_held :
   assert property (dt_rt_valid && !tp_rt_ready |=> dt_rt_valid && $stable(
       {dt_rt_set, dt_rt_way, dt_rt_tag, dt_rt_any}
@@ -117,7 +117,7 @@ module akg_data_chk #(
   a_rt_done_in_flight :
   assert property (tp_rt_done_valid |-> rt_inflight);
 
-  // Never lose a retire to a full queue
+  // Check retire queue overflow
   a_rt_no_overflow :
   assert property (rt_push |-> (rt_count < RT_DEPTH) || rt_pop);
   a_rt_pop_nonempty :
@@ -125,13 +125,13 @@ module akg_data_chk #(
   c_rt_queue_half :
   cover property (rt_count >= RT_DEPTH / 2);
 
-  // Outputs known out of reset
+  // Check outputs known out of reset
   a_known :
   assert property (!$isunknown(
       {dt_ret_valid, dt_hold_req, dt_init_done, dt_err_valid, dt_rt_valid}
   ));
 
-  // A ready pending write lands within a bound
+  // Bound the pending write wait
   int unsigned wait_cycles;
 
   always @(posedge clk) begin
@@ -142,7 +142,7 @@ module akg_data_chk #(
   a_land_bound :
   assert property (wait_cycles < LAND_BOUND);
 
-  // Row writes land in commit order
+  // Check row write order
   longint unsigned cycle;
   longint unsigned entry_seq[WQ_DEPTH];
   longint unsigned last_land[int];

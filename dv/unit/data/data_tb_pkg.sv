@@ -109,13 +109,14 @@ package data_tb_pkg;
     int cleared_level[ROWS][8];
     longint cleared_at[ROWS][8];
 
-    // Line tags and dirty bits as the tag pipe would send them
+    // Model tags and dirty bits
     bit [TAG_W-1:0] row_tag[ROWS];
     bit [TAG_W-1:0] old_tag[ROWS];
     bit tag_history[ROWS][longint];
     bit row_dirty[ROWS];
 
-    // Retire expectations: a clean-flag drop is allowed while the failed line is unwritten
+    // Track retire expectations
+    // A clean-flag drop is allowed while the failed line is unwritten.
     bit drop_ok[ROWS];
     bit rt_auto;
     longint rt_done_due[$];
@@ -127,7 +128,7 @@ package data_tb_pkg;
     int stale_tags;
     int last_rt_row;
 
-    // Buffer read errors keyed by slot or entry
+    // Track buffer read errors
     bit [1:0] wdb_ue[SLOTS];
     bit [1:0] fwd_ue_req[longint];
 
@@ -232,7 +233,8 @@ package data_tb_pkg;
       for (int i = 0; i < 4; i++) hot_rows[i] = i;
     endfunction
 
-    // Count the failure and go on, so the summary line still comes; the top ends with $fatal
+    // Count a failure and go on
+    // The summary line still comes, and the top ends with $fatal.
     function void fail(string msg);
       failed++;
       $display("ERROR: cycle %0d: %s", cycle, msg);
@@ -363,7 +365,8 @@ package data_tb_pkg;
       vif.tp_dop_dirty = row_dirty[row];
     endfunction
 
-    // Apply one op to the model and drive it; returns 0 if a resource is busy
+    // Issue one op to the model and the unit
+    // Returns 0 if a resource is busy.
     function bit issue(spec_t s);
       int slot;
       int idx;
@@ -693,7 +696,8 @@ package data_tb_pkg;
       flips[row][word] = nbits;
     endfunction
 
-    // Take the offered retire and check that its row has held an uncorrectable word
+    // Take the offered retire
+    // Its row must have held an uncorrectable word.
     function void grant_retire();
       int row = {vif.dt_rt_set, vif.dt_rt_way};
       bit found = 0;
@@ -787,7 +791,8 @@ package data_tb_pkg;
       vif.wb_dt_cmp_slot  = cmp_slot[5:0];
       vif.wb_dt_cmp_resp  = cmp_resp;
 
-      // Tag pipe: owed bubbles first, then directed or random ops
+      // Drive the tag pipe
+      // Owed bubbles come first, then directed or random ops.
       if (bubble_due.exists(cycle)) begin
         owed += bubble_due[cycle];
         bubble_due.delete(cycle);
@@ -1000,7 +1005,8 @@ package data_tb_pkg;
       run_ops("fills with merged targets and error responses", ops);
     endtask
 
-    // Wait for a retire of the row, taking the ones ahead of it; check its clean flag
+    // Wait for a retire of the row
+    // Retires ahead of it are taken too.
     task expect_retire(string name, int row, bit clean, bit retry = 0);
       int n = 0;
       bit seen = 0;
@@ -1029,7 +1035,8 @@ package data_tb_pkg;
       $display("[%0d] %s done: %0d passed, %0d failed", cycle, name, passed, failed);
     endtask
 
-    // Retires with the scrubber held off by the testbench top
+    // Test retires
+    // The testbench top holds the scrubber off.
     task test_retire();
       spec_t ops[$];
       spec_t s;
@@ -1077,7 +1084,7 @@ package data_tb_pkg;
       rt_auto = 1;
     endtask
 
-    // Write data, forward and line buffer errors
+    // Test buffer read errors
     task test_buffer_errors();
       spec_t ops[$];
       spec_t s;

@@ -92,7 +92,7 @@ module tb_data;
 
   data_env env;
 
-  // Apply queued bit flips to the bank models
+  // Apply queued bit flips
   always @(negedge clk) begin
     int row;
     int bank;
@@ -108,12 +108,13 @@ module tb_data;
     end
   end
 
-  // Note scrub reads, so no flip is injected under a scrub rewrite
+  // Note scrub reads
+  // No flip is injected under a pending scrub rewrite.
   always @(negedge clk) begin
     if (env != null && u_dut.scrub_go) env.scrub_touch[u_dut.scrub_row] = env.cycle;
   end
 
-  // Watchdog
+  // Stop a hung run
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
     $fatal(1, "watchdog: %0d cycles", MAX_CYCLES);
@@ -123,7 +124,7 @@ module tb_data;
     return (bank == 0) ? u_dut.u_bank0.peek(row) : u_dut.u_bank1.peek(row);
   endfunction
 
-  // Compare every stored word with the model
+  // Compare the array with the model
   function automatic int check_array(string name);
     int errors = 0;
     for (int r = 0; r < ROWS; r++) begin
@@ -153,7 +154,7 @@ module tb_data;
     return errors;
   endfunction
 
-  // Count scrub rewrites dropped because the row was written
+  // Count dropped scrub rewrites
   int scrub_drops = 0;
 
   always @(posedge clk) begin
@@ -168,7 +169,7 @@ module tb_data;
     return 1;
   endfunction
 
-  // Step until the scrubber reads the row
+  // Wait for a scrub read
   task automatic wait_scrub(int row);
     int n = 0;
     do begin
@@ -211,9 +212,9 @@ module tb_data;
     env.run_ops("scrub rewrite dropped behind a queued write", ops);
     if (scrub_drops == drops_before) env.fail("scrub rewrite of row 7 not dropped");
 
-    // Land a read-modify-write on the row between the scrub read and its rewrite. The write must
-    // commit right after the scrub read of the row before, so a bubble owed to the unit can spoil
-    // an attempt. The flip goes in only then, so the scrubber cannot fix it a pass early.
+    // Land a write under a scrub read
+    // The write must commit right after the scrub read of the row before, so an owed bubble can
+    // spoil an attempt. The flip goes in only then, so the scrubber cannot fix it a pass early.
     drops_before = scrub_drops;
     for (int attempt = 1; attempt <= 8 && scrub_drops == drops_before; attempt++) begin
       wait_scrub(8);
@@ -236,7 +237,7 @@ module tb_data;
     repeat (5) @(posedge clk);
     #1 vif.rst_n = 1;
 
-    // Initialization walk
+    // Check the initialization walk
     init_cycles = 0;
     while (!vif.dt_init_done) begin
       @(posedge clk);
