@@ -187,8 +187,8 @@ leaves the queue without an offer.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
 no deferred head and no ready head, then waits three cycles, so one scrub read is decided at D3
-before the next starts. A WRITE that lands on the row in between, or a queued write to the row at
-D3, drops both the rewrite and the retire of that read.
+before the next starts. A write that lands on the row in between drops both the rewrite and the
+retire of that read, and a write to the row still queued at D3 drops the rewrite.
 
 MSHR entries
 ------------

@@ -134,6 +134,7 @@ module akg_data #(
   wire [1:0] wq_head_half;
   wire [1:0] wq_head_half_full;
   wire [WBUF_W-1:0] wq_head_wbuf;
+  wire [TAG_W-1:0] wq_head_tag;
 
   // Fill unit wires
   wire fill_wdb_req;
@@ -190,13 +191,6 @@ module akg_data #(
   assign head_banks = head_write ? head_rmw : 2'b11;
   assign reissue_banks = (wq_head_valid && wq_head_defer) ? head_banks : 2'b00;
 
-  // Keep deferred tags
-  reg [TAG_W-1:0] defer_tag_reg[0:WQ_DEPTH-1];
-
-  always @(posedge clk) begin
-    if (ext_defer) defer_tag_reg[wq_tail_idx] <= tp_dop_tag;
-  end
-
   // Decide deferred eviction drops
   // The decision is taken in the cycle the eviction would have reached D2, which keeps its commit
   // order among failed writes of the row. A reissue reaches D2 later and reads it there.
@@ -240,7 +234,7 @@ module akg_data #(
   assign iss_banks = reissue ? head_banks : ext_banks;
   assign iss_wbuf = reissue ? wq_head_wbuf : tp_dop_wbuf;
   assign iss_land_idx = reissue ? wq_head_idx : wq_tail_idx;
-  assign iss_tag = reissue ? defer_tag_reg[wq_head_idx] : tp_dop_tag;
+  assign iss_tag = reissue ? wq_head_tag : tp_dop_tag;
   assign iss_clean = !reissue && !tp_dop_dirty;
 
   // Run the patrol scrubber
@@ -622,7 +616,8 @@ module akg_data #(
   akg_data_wq #(
       .DEPTH (WQ_DEPTH),
       .ROW_W (ROW_W),
-      .WBUF_W(WBUF_W)
+      .WBUF_W(WBUF_W),
+      .TAG_W (TAG_W)
   ) u_wq (
       .clk(clk),
       .rst_n(rst_n),
@@ -637,6 +632,7 @@ module akg_data #(
       .push_half(tp_dop_half),
       .push_half_full(tp_dop_half_full),
       .push_wbuf(tp_dop_wbuf),
+      .push_tag(tp_dop_tag),
       .tail_idx(wq_tail_idx),
       .count(wq_count),
       .query_row(ext_row),
@@ -663,6 +659,7 @@ module akg_data #(
       .head_half(wq_head_half),
       .head_half_full(wq_head_half_full),
       .head_wbuf(wq_head_wbuf),
+      .head_tag(wq_head_tag),
       .land_go(land_go),
       .reissue_go(reissue)
   );
@@ -721,7 +718,7 @@ module akg_data #(
       .fail_scrub(d2_scrub_reg),
       .fail_rmw(d2_write),
       .fail_clean(d2_clean_reg),
-      .scrub_stale(wq_check_hit || scrub_written),
+      .scrub_stale(scrub_written),
       .write_valid(d0_row_write),
       .write_fill(ext_fill),
       .write_row(ext_row),

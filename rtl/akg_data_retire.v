@@ -58,7 +58,10 @@ module akg_data_retire #(
   wire raise_valid;
   wire raise_drop;
   reg inflight_reg;
-  reg [DEPTH-1:0] row_match;
+  reg [DEPTH-1:0] fail_match;
+  reg [DEPTH-1:0] match_reg;
+  wire [DEPTH-1:0] tail_sel;
+  wire same_row;
   reg [DEPTH-1:0] write_match;
   reg [DEPTH-1:0] drop_match;
   reg [DEPTH-1:0] snap_match;
@@ -85,14 +88,15 @@ module akg_data_retire #(
   end
 
   // Drop stale scrub retires
-  // A write to the row after the scrub read or still queued makes the read stale. The next pass
-  // reads the row again.
+  // A write that landed on the row after the scrub read makes it stale. A write still queued for
+  // the row is left alone, which keeps the queue's row match off this path, and the retire then
+  // acts on the line as that write leaves it.
   assign raise_valid = raise_reg && !(raise_any_reg && scrub_stale);
 
   // Compare entry rows
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      row_match[i] = valid_reg[i] && (row_reg[i] == raise_row_reg);
+      fail_match[i] = valid_reg[i] && (row_reg[i] == fail_row);
       write_match[i] = valid_reg[i] && write_valid && (row_reg[i] == write_row);
       drop_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == evict_row) &&
           (tag_reg[i] == evict_tag);
@@ -109,10 +113,20 @@ module akg_data_retire #(
   assign snap_drop = (|snap_match) || (raise_reg && raise_rmw_reg && raise_clean_reg &&
       (raise_row_reg == snap_row) && (raise_tag_reg == snap_tag));
 
+  // Match the failed row a cycle ahead
+  // The match is corrected for this cycle's push and pop, so the merge decision at D3 starts at
+  // registers.
+  assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
+  assign tail_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg;
+  assign same_row = (fail_row == raise_row_reg);
+
+  always @(posedge clk) begin
+    match_reg <= (fail_match | (tail_sel & {DEPTH{push && same_row}})) & ~(head_sel &{DEPTH{pop}});
+  end
+
   // Merge retires by row
   // The head is left alone, because it is offered to the tag pipe or already in flight.
-  assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
-  assign merge_sel = row_match & ~head_sel;
+  assign merge_sel = match_reg & ~head_sel;
   assign raise_clean_now = raise_clean_reg && !(write_valid && (write_row == raise_row_reg));
   assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
   assign pop = (done_valid && !done_retry) ||

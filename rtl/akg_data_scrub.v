@@ -24,6 +24,7 @@ module akg_data_scrub #(
   reg [ROW_W-1:0] read_row_reg;
   reg [GAP_W-1:0] gap_reg;
   reg written_reg;
+  reg advance_reg;
 
   // Pick idle cycles
   // The next read waits until this one is decided at D3, so one row compare covers the writes
@@ -32,15 +33,18 @@ module akg_data_scrub #(
   assign go  = sel && !op_valid;
   assign row = row_reg;
 
+  // Advance the row a cycle after the read
+  // The register keeps the late op valid off the row adder. The next read is three cycles away.
   always @(posedge clk) begin
     if (!rst_n) begin
       row_reg <= {ROW_W{1'b0}};
       gap_reg <= {GAP_W{1'b0}};
-    end else if (go) begin
-      row_reg <= row_reg + 1'b1;
-      gap_reg <= GAP[GAP_W-1:0];
-    end else if (gap_reg != {GAP_W{1'b0}}) begin
-      gap_reg <= gap_reg - 1'b1;
+      advance_reg <= 1'b0;
+    end else begin
+      advance_reg <= go;
+      if (advance_reg) row_reg <= row_reg + 1'b1;
+      if (go) gap_reg <= GAP[GAP_W-1:0];
+      else if (gap_reg != {GAP_W{1'b0}}) gap_reg <= gap_reg - 1'b1;
     end
   end
 
