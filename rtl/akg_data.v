@@ -191,31 +191,6 @@ module akg_data #(
   assign head_banks = head_write ? head_rmw : 2'b11;
   assign reissue_banks = (wq_head_valid && wq_head_defer) ? head_banks : 2'b00;
 
-  // Decide deferred eviction drops
-  // The decision is taken in the cycle the eviction would have reached D2, which keeps its commit
-  // order among failed writes of the row. A reissue reaches D2 later and reads it there.
-  reg [1:0] snap_valid_reg;
-  reg [WQ_W-1:0] snap_idx_reg[0:1];
-  reg [ROW_W-1:0] snap_row_reg[0:1];
-  reg [TAG_W-1:0] snap_tag_reg[0:1];
-  reg [WQ_DEPTH-1:0] defer_drop_reg;
-  wire snap_drop;
-
-  always @(posedge clk) begin
-    if (!rst_n) snap_valid_reg <= 2'b00;
-    else snap_valid_reg <= {snap_valid_reg[0], ext_defer && ext_evict};
-  end
-
-  always @(posedge clk) begin
-    snap_idx_reg[0] <= wq_tail_idx;
-    snap_row_reg[0] <= ext_row;
-    snap_tag_reg[0] <= tp_dop_tag;
-    snap_idx_reg[1] <= snap_idx_reg[0];
-    snap_row_reg[1] <= snap_row_reg[0];
-    snap_tag_reg[1] <= snap_tag_reg[0];
-    if (snap_valid_reg[1]) defer_drop_reg[snap_idx_reg[1]] <= snap_drop;
-  end
-
   // Select the issued op
   wire iss_valid;
   wire [`AKG_DOP_W-1:0] iss_kind;
@@ -522,8 +497,7 @@ module akg_data #(
       wb_data_reg <= d2_evict ? corr_line : fe_wdb_rd_data;
       wb_strb_reg <= d2_evict ? {64{1'b1}} : fe_wdb_rd_strb;
       wb_poison_reg <= d2_evict && ue_any;
-      wb_drop_reg <= d2_evict ? (d2_reissue_reg ? defer_drop_reg[d2_land_idx_reg] : evict_drop) :
-          (fe_wdb_rd_ue != 2'b00);
+      wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
     end
   end
 
@@ -707,6 +681,7 @@ module akg_data #(
   akg_data_retire #(
       .DEPTH(RT_DEPTH),
       .THROTTLE(RT_THROTTLE),
+      .WQ_DEPTH(WQ_DEPTH),
       .ROW_W(ROW_W),
       .TAG_W(TAG_W)
   ) u_retire (
@@ -725,9 +700,12 @@ module akg_data #(
       .evict_row(d2_row_reg),
       .evict_tag(d2_tag_reg),
       .evict_drop(evict_drop),
-      .snap_row(snap_row_reg[1]),
-      .snap_tag(snap_tag_reg[1]),
-      .snap_drop(snap_drop),
+      .defer_valid(ext_defer && ext_evict),
+      .defer_idx(wq_tail_idx),
+      .defer_row(ext_row),
+      .defer_tag(tp_dop_tag),
+      .reissue_valid(d2_reissue_reg),
+      .reissue_idx(d2_land_idx_reg),
       .rt_valid(dt_rt_valid),
       .rt_row(rt_row),
       .rt_tag(dt_rt_tag),

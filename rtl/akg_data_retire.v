@@ -2,9 +2,11 @@
 module akg_data_retire #(
     parameter DEPTH    = 16,
     parameter THROTTLE = 4,
+    parameter WQ_DEPTH = 16,
     parameter ROW_W    = 15,
     parameter TAG_W    = 23,
-    parameter DEPTH_W  = $clog2(DEPTH)
+    parameter DEPTH_W  = $clog2(DEPTH),
+    parameter WQ_W     = $clog2(WQ_DEPTH)
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,9 +26,12 @@ module akg_data_retire #(
     input  wire [ROW_W-1:0] evict_row,
     input  wire [TAG_W-1:0] evict_tag,
     output wire             evict_drop,
-    input  wire [ROW_W-1:0] snap_row,
-    input  wire [TAG_W-1:0] snap_tag,
-    output wire             snap_drop,
+    input  wire             defer_valid,
+    input  wire [ WQ_W-1:0] defer_idx,
+    input  wire [ROW_W-1:0] defer_row,
+    input  wire [TAG_W-1:0] defer_tag,
+    input  wire             reissue_valid,
+    input  wire [ WQ_W-1:0] reissue_idx,
 
     output wire             rt_valid,
     output wire [ROW_W-1:0] rt_row,
@@ -65,6 +70,13 @@ module akg_data_retire #(
   reg [DEPTH-1:0] write_match;
   reg [DEPTH-1:0] drop_match;
   reg [DEPTH-1:0] snap_match;
+  reg [1:0] snap_valid_reg;
+  reg [WQ_W-1:0] snap_idx_reg[0:1];
+  reg [ROW_W-1:0] snap_row_reg[0:1];
+  reg [TAG_W-1:0] snap_tag_reg[0:1];
+  reg [WQ_DEPTH-1:0] defer_drop_reg;
+  wire snap_drop;
+  wire queued_drop;
   wire [DEPTH-1:0] head_sel;
   wire [DEPTH-1:0] merge_sel;
   wire raise_clean_now;
@@ -100,8 +112,8 @@ module akg_data_retire #(
       write_match[i] = valid_reg[i] && write_valid && (row_reg[i] == write_row);
       drop_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == evict_row) &&
           (tag_reg[i] == evict_tag);
-      snap_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == snap_row) &&
-          (tag_reg[i] == snap_tag);
+      snap_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == snap_row_reg[1]) &&
+          (tag_reg[i] == snap_tag_reg[1]);
     end
   end
 
@@ -109,9 +121,28 @@ module akg_data_retire #(
   // A failure still at D3 counts too.
   assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg &&
       (raise_row_reg == evict_row) && (raise_tag_reg == evict_tag);
-  assign evict_drop = (|drop_match) || raise_drop;
+  assign queued_drop = (|drop_match) || raise_drop;
   assign snap_drop = (|snap_match) || (raise_reg && raise_rmw_reg && raise_clean_reg &&
-      (raise_row_reg == snap_row) && (raise_tag_reg == snap_tag));
+      (raise_row_reg == snap_row_reg[1]) && (raise_tag_reg == snap_tag_reg[1]));
+  assign evict_drop = reissue_valid ? defer_drop_reg[reissue_idx] : queued_drop;
+
+  // Decide deferred eviction drops
+  // The decision is taken in the cycle the eviction would have reached D2, which keeps its commit
+  // order among failed writes of the row. A reissue reaches D2 later and reads it there.
+  always @(posedge clk) begin
+    if (!rst_n) snap_valid_reg <= 2'b00;
+    else snap_valid_reg <= {snap_valid_reg[0], defer_valid};
+  end
+
+  always @(posedge clk) begin
+    snap_idx_reg[0] <= defer_idx;
+    snap_row_reg[0] <= defer_row;
+    snap_tag_reg[0] <= defer_tag;
+    snap_idx_reg[1] <= snap_idx_reg[0];
+    snap_row_reg[1] <= snap_row_reg[0];
+    snap_tag_reg[1] <= snap_tag_reg[0];
+    if (snap_valid_reg[1]) defer_drop_reg[snap_idx_reg[1]] <= snap_drop;
+  end
 
   // Match the failed row a cycle ahead
   // The match is corrected for this cycle's push and pop, so the merge decision at D3 starts at
