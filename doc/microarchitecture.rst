@@ -164,7 +164,9 @@ idle slice.
 
 The write data of a fill target is registered once before it is merged, because the WDB error
 flag arrives late and gates the enable of every line register. A fill with write targets
-therefore returns its first target one cycle later than before.
+therefore returns its first target one cycle later than before. The return port is never given
+to queued returns in a fill's own D2 cycle, even when the fill's first target does not take it,
+because that decision comes late from the fill descriptor.
 
 Retires and the scrubber
 ------------------------

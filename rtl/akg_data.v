@@ -444,6 +444,7 @@ module akg_data #(
       .d2_write(d2_write),
       .d2_fwd(d2_fwd),
       .d2_resp(d2_resp),
+      .d2_fill(d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)),
       .d2_op_write(d2_write_reg),
       .d2_resp_code(d2_resp_reg),
       .d2_slot(d2_slot_reg),

@@ -9,6 +9,7 @@ module akg_data_ret (
     input wire                      d2_write,
     input wire                      d2_fwd,
     input wire                      d2_resp,
+    input wire                      d2_fill,
     input wire                      d2_op_write,
     input wire [               1:0] d2_resp_code,
     input wire [   `AKG_SLOT_W-1:0] d2_slot,
@@ -105,12 +106,16 @@ module akg_data_ret (
   end
 
   // Share the spare return cycles
+  // A fill's own cycle is never shared, whether or not its first target takes the port, because
+  // the bypass decision comes late from the fill descriptor.
   reg  ret_turn_reg;
+  wire port_busy;
   wire grant_fill;
   wire grant_cmp;
 
-  assign grant_fill = !pipe_ret && fill_ret_req && (!wb_dt_cmp_valid || !ret_turn_reg);
-  assign grant_cmp = !pipe_ret && wb_dt_cmp_valid && !grant_fill;
+  assign port_busy = d2_read || d2_write || d2_fwd || d2_resp || d2_fill;
+  assign grant_fill = !port_busy && fill_ret_req && (!wb_dt_cmp_valid || !ret_turn_reg);
+  assign grant_cmp = !port_busy && wb_dt_cmp_valid && !grant_fill;
   assign dt_wb_cmp_ready = grant_cmp;
   assign fill_grant = grant_fill;
   assign bypass = fill_bypass;
