@@ -1,8 +1,9 @@
 // Two-port RAM wrapper, one read and one write port
 module akg_ram_1r1w #(
     parameter DEPTH  = 64,
-    parameter WIDTH  = 64,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter WIDTH    = 64,
+    parameter READ_REG = 1,
+    parameter ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
     input  wire              rd_en,
@@ -86,15 +87,25 @@ module akg_ram_1r1w #(
       reg [WIDTH-1:0] array_out;
 
       // Access array
-      // A read and a write to one row in the same cycle return the old row.
+      // A read and a write of one row in the same cycle return an unknown row, because the
+      // platform's macros do not define that case. Verilator has no X, so it gets a random row.
       always @(posedge clk) begin
         if (wr_en) mem[wr_addr] <= wr_data;
         if (rd_en) array_out <= mem[rd_addr];
+`ifndef SYNTHESIS
+        if (rd_en && wr_en && rd_addr == wr_addr) array_out <= collision_row(0);
+`endif
       end
 
       // Register read data
-      always @(posedge clk) begin
-        rd_data <= array_out;
+      if (READ_REG != 0) begin : g_read_reg
+        always @(posedge clk) begin
+          rd_data <= array_out;
+        end
+      end else begin : g_read_array
+        always @(*) begin
+          rd_data = array_out;
+        end
       end
     end
   endgenerate
@@ -204,7 +215,16 @@ module akg_ram_1r1w #(
       always @(posedge clk) begin
         read_reg <= rd_en;
         if (rd_en) read_row_reg <= tile_rd_row;
-        if (read_reg) rd_data <= tile_rd_data[read_row_reg*LINE_W+:WIDTH];
+      end
+
+      if (READ_REG != 0) begin : g_read_reg
+        always @(posedge clk) begin
+          if (read_reg) rd_data <= tile_rd_data[read_row_reg*LINE_W+:WIDTH];
+        end
+      end else begin : g_read_array
+        always @(*) begin
+          rd_data = tile_rd_data[read_row_reg*LINE_W+:WIDTH];
+        end
       end
     end
   endgenerate
@@ -213,6 +233,23 @@ module akg_ram_1r1w #(
   // The integer task arguments are wider than any row or bit index.
   /* verilator lint_off UNUSEDSIGNAL */
 `ifndef SYNTHESIS
+  // Make the row a colliding read returns
+  function [WIDTH-1:0] collision_row;
+    input integer unused;
+    integer k;
+    reg [31:0] bits;
+    begin
+      collision_row = {WIDTH{1'bx}};
+`ifdef VERILATOR
+      bits = 32'd0;
+      for (k = 0; k < WIDTH; k = k + 1) begin
+        if (k % 32 == 0) bits = $random;
+        collision_row[k] = bits[k%32];
+      end
+`endif
+    end
+  endfunction
+
   // Invert one stored bit for error injection
   task flip_bit;
     input integer row;
