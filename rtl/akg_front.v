@@ -72,9 +72,16 @@ module akg_front #(
     input wire [`AKG_SLOT_W-1:0] dt_wdb_rd_slot,
     output wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
     output wire [63:0] fe_wdb_rd_strb,
+    output wire [1:0] fe_wdb_rd_ue,
     output wire fe_err_valid,
     output wire [`AKG_ERR_W-1:0] fe_err_code,
-    output wire [`AKG_ADDR_W-1:0] fe_err_addr
+    output wire [`AKG_ADDR_W-1:0] fe_err_addr,
+    output wire fe_rdb_err_valid,
+    output wire [`AKG_ERR_W-1:0] fe_rdb_err_code,
+    output wire [`AKG_ADDR_W-1:0] fe_rdb_err_addr,
+    output wire fe_wdb_err_valid,
+    output wire [`AKG_ERR_W-1:0] fe_wdb_err_code,
+    output wire [`AKG_ADDR_W-1:0] fe_wdb_err_addr
 );
 
   localparam SID_W = `AKG_SID_W;
@@ -421,13 +428,17 @@ module akg_front #(
       .dt_wdb_rd_slot(dt_wdb_rd_slot),
       .fe_wdb_rd_data(fe_wdb_rd_data),
       .fe_wdb_rd_strb(fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(fe_wdb_rd_ue),
       .s_axi_bid(s_axi_bid),
       .s_axi_bresp(s_axi_bresp),
       .s_axi_bvalid(s_axi_bvalid),
       .s_axi_bready(s_axi_bready),
       .err_valid(wr_err_valid),
       .err_addr(wr_err_addr),
-      .err_ready(wr_err_ready)
+      .err_ready(wr_err_ready),
+      .wdb_err_valid(fe_wdb_err_valid),
+      .wdb_err_code(fe_wdb_err_code),
+      .wdb_err_addr(fe_wdb_err_addr)
   );
 
   // Share the issue queue between reads and writes
@@ -522,7 +533,10 @@ module akg_front #(
       .s_axi_rlast(s_axi_rlast),
       .s_axi_rvalid(s_axi_rvalid),
       .s_axi_rready(s_axi_rready),
-      .burst_done(rd_done)
+      .burst_done(rd_done),
+      .err_valid(fe_rdb_err_valid),
+      .err_code(fe_rdb_err_code),
+      .err_addr(fe_rdb_err_addr)
   );
 
   // Log malformed bursts

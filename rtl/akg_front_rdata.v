@@ -30,7 +30,10 @@ module akg_front_rdata (
     output wire                      s_axi_rlast,
     output wire                      s_axi_rvalid,
     input  wire                      s_axi_rready,
-    output wire                      burst_done
+    output wire                      burst_done,
+    output wire                      err_valid,
+    output wire [    `AKG_ERR_W-1:0] err_code,
+    output wire [   `AKG_ADDR_W-1:0] err_addr
 );
 
   localparam SLOTS = `AKG_SLOTS;
@@ -38,6 +41,11 @@ module akg_front_rdata (
   localparam SID_W = `AKG_SID_W;
   localparam BEAT_W = `AKG_BEAT_W;
   localparam LINE_BITS = `AKG_LINE_BITS;
+  localparam WORDS = LINE_BITS / 64;
+  localparam ROW_W = WORDS * 72;
+  localparam [3:0] RAM_ID = 4'd1;
+  localparam [`AKG_ERR_W-1:0] ERR_RDB_UE = 4'd11;
+  localparam [`AKG_ERR_W-1:0] ERR_BUF_CE = 4'd15;
   localparam LQ_DEPTH = 4;
   localparam LQ_W = 2;
   // Descriptor: id, offset, size, step mask, beats - 1, last, error, response
@@ -72,6 +80,7 @@ module akg_front_rdata (
   reg ram1_valid_reg;
   reg ram2_valid_reg;
   reg [SLOT_W-1:0] ram1_idx_reg;
+  reg [SLOT_W-1:0] ram2_idx_reg;
   reg [DESC_W-1:0] ram2_desc_reg;
   reg [LINE_BITS-1:0] lq_data_reg[0:LQ_DEPTH-1];
   reg [DESC_W-1:0] lq_desc_reg[0:LQ_DEPTH-1];
@@ -308,20 +317,46 @@ module akg_front_rdata (
     ret_resp
   };
 
+  // Encode returning lines
+  wire [ROW_W-1:0] ret_row;
+
+  akg_data_row_enc #(
+      .WORDS(WORDS)
+  ) u_enc (
+      .data(ret_data),
+      .row (ret_row)
+  );
+
   // Read the buffer
+  // The check sits in the RAM's second cycle, in place of its output register.
+  wire [ROW_W-1:0] ram_row;
   wire [LINE_BITS-1:0] ram_rd_data;
+  wire [WORDS-1:0] ram_single;
+  wire [WORDS-1:0] ram_double;
 
   akg_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(LINE_BITS)
+      .WIDTH(ROW_W),
+      .READ_REG(0)
   ) u_rdb (
       .clk(clk),
       .rd_en(ram_pick),
       .rd_addr(ram_idx),
-      .rd_data(ram_rd_data),
+      .rd_data(ram_row),
       .wr_en(ret_valid),
       .wr_addr(ret_slot),
-      .wr_data(ret_data)
+      .wr_data(ret_row)
+  );
+
+  akg_buf_dec #(
+      .WORDS(WORDS)
+  ) u_dec (
+      .clk(clk),
+      .load(ram1_valid_reg),
+      .row(ram_row),
+      .data(ram_rd_data),
+      .single_error(ram_single),
+      .double_error(ram_double)
   );
 
   always @(posedge clk) begin
@@ -336,14 +371,32 @@ module akg_front_rdata (
 
   always @(posedge clk) begin
     ram1_idx_reg  <= ram_idx;
+    ram2_idx_reg  <= ram1_idx_reg;
     ram2_desc_reg <= ram1_desc;
   end
+
+  // Answer SLVERR for a half with an uncorrectable word
+  // Only halves that hold returned data are checked, since a killed slot or an error answer
+  // leaves the row unwritten or undefined.
+  wire [1:0] ram2_checked;
+  wire [1:0] ram2_bad;
+  wire [WORDS-1:0] ram2_word_checked = {{(WORDS / 2) {ram2_checked[1]}}, {(WORDS / 2) {ram2_checked[0]}}};
+  wire [3:0] ram2_resp = ram2_desc_reg[P_RESP+:4];
+  wire [3:0] ram2_fixed_resp = {
+    ram2_bad[1] ? `AKG_RESP_SLVERR : ram2_resp[3:2], ram2_bad[0] ? `AKG_RESP_SLVERR : ram2_resp[1:0]
+  };
+  wire [DESC_W-1:0] ram2_desc = {ram2_desc_reg[DESC_W-1:P_RESP+4], ram2_fixed_resp};
+
+  assign ram2_checked[0] = !ram2_desc_reg[P_ERR] && ram2_resp[1:0] == `AKG_RESP_OKAY;
+  assign ram2_checked[1] = !ram2_desc_reg[P_ERR] && ram2_resp[3:2] == `AKG_RESP_OKAY;
+  assign ram2_bad[0] = ram2_checked[0] && (|ram_double[WORDS/2-1:0]);
+  assign ram2_bad[1] = ram2_checked[1] && (|ram_double[WORDS-1:WORDS/2]);
 
   // Select the line that supplies the next beat
   // Every candidate is stepped and sliced on its own, and the late bypass decision picks among
   // the results.
   wire in_valid = ram2_valid_reg || bypass;
-  wire [DESC_W-1:0] in_desc = bypass ? bypass_desc : ram2_desc_reg;
+  wire [DESC_W-1:0] in_desc = bypass ? bypass_desc : ram2_desc;
   wire [LINE_BITS-1:0] in_data = ram2_valid_reg ? ram_rd_data : ret_data;
 
   // Write the returning line into the free queue entry ahead of the bypass decision
@@ -354,7 +407,7 @@ module akg_front_rdata (
   wire lq_empty = (lq_count_reg == {(LQ_W + 1) {1'b0}});
   wire src_valid = !lq_empty || in_valid;
   wire src_bypass = lq_empty && bypass;
-  wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc_reg : lq_desc_reg[lq_rd_reg];
+  wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc : lq_desc_reg[lq_rd_reg];
   wire [LINE_BITS-1:0] held_data = lq_empty ? ram_rd_data : lq_data_reg[lq_rd_reg];
 
   wire [DESC_W-1:0] held_stepped = step_desc(held_desc);
@@ -428,5 +481,30 @@ module akg_front_rdata (
   assign s_axi_rlast = r_last_reg;
   assign s_axi_rvalid = r_valid_reg;
   assign burst_done = r_valid_reg && s_axi_rready && r_last_reg;
+
+  // Report buffer errors
+  // A read with an uncorrectable word reports that class only.
+  reg err_valid_reg;
+  reg [`AKG_ERR_W-1:0] err_code_reg;
+  reg [SLOT_W-1:0] err_row_reg;
+  wire ram2_ue = |ram2_bad;
+  wire ram2_ce = |(ram_single & ram2_word_checked);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= ram2_valid_reg && (ram2_ue || ram2_ce);
+    end
+  end
+
+  always @(posedge clk) begin
+    err_code_reg <= ram2_ue ? ERR_RDB_UE : ERR_BUF_CE;
+    err_row_reg  <= ram2_idx_reg;
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_code  = err_code_reg;
+  assign err_addr  = {{(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - SLOT_W) {1'b0}}, err_row_reg};
 
 endmodule

@@ -37,13 +37,17 @@ module akg_front_write #(
     input  wire [   `AKG_SLOT_W-1:0] dt_wdb_rd_slot,
     output wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
     output wire [              63:0] fe_wdb_rd_strb,
+    output wire [               1:0] fe_wdb_rd_ue,
     output wire [    `AKG_SID_W-1:0] s_axi_bid,
     output wire [               1:0] s_axi_bresp,
     output wire                      s_axi_bvalid,
     input  wire                      s_axi_bready,
     output wire                      err_valid,
     output wire [   `AKG_ADDR_W-1:0] err_addr,
-    input  wire                      err_ready
+    input  wire                      err_ready,
+    output wire                      wdb_err_valid,
+    output wire [    `AKG_ERR_W-1:0] wdb_err_code,
+    output wire [   `AKG_ADDR_W-1:0] wdb_err_addr
 );
 
   localparam TRKS = 32;
@@ -55,6 +59,11 @@ module akg_front_write #(
   localparam LINE_W = `AKG_LINE_W;
   localparam LINE_BITS = `AKG_LINE_BITS;
   localparam STRB_W = LINE_BITS / 8;
+  localparam WORDS = LINE_BITS / 64 + 1;
+  localparam ROW_W = WORDS * 72;
+  localparam [3:0] RAM_ID = 4'd2;
+  localparam [`AKG_ERR_W-1:0] ERR_WDB_UE = 4'd12;
+  localparam [`AKG_ERR_W-1:0] ERR_BUF_CE = 4'd15;
   localparam PART_W = `AKG_PART_W;
   // Staged op: tracker, slot, line, touched halves, full halves
   localparam STG_W = TRK_W + SLOT_W + LINE_W + 4;
@@ -217,7 +226,7 @@ module akg_front_write #(
   reg [LINE_BITS-1:0] merged_data;
   reg [STRB_W-1:0] merged_strb;
   always @(*) begin
-    merged_data = asm_data_reg;
+    merged_data = new_op ? {LINE_BITS{1'b0}} : asm_data_reg;
     merged_strb = new_op ? {STRB_W{1'b0}} : asm_strb_reg;
     for (i = 0; i < 32; i = i + 1) begin
       if (beat_strb[i]) begin
@@ -232,24 +241,75 @@ module akg_front_write #(
     end
   end
 
+  // Encode data words and the strobe word
+  wire [ROW_W-1:0] asm_row;
+
+  akg_data_row_enc #(
+      .WORDS(WORDS)
+  ) u_enc (
+      .data({asm_strb_reg, asm_data_reg}),
+      .row (asm_row)
+  );
+
   // Write and read the write data buffer
-  wire [LINE_BITS+STRB_W-1:0] wdb_rd_data;
+  // The check sits in the RAM's second cycle, in place of its output register.
+  wire [ROW_W-1:0] wdb_row;
+  wire [WORDS-1:0] wdb_single;
+  wire [WORDS-1:0] wdb_double;
+  reg wdb_read1_reg;
+  reg wdb_read2_reg;
+  reg [SLOT_W-1:0] wdb_slot1_reg;
+  reg [SLOT_W-1:0] wdb_slot2_reg;
 
   akg_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(LINE_BITS + STRB_W)
+      .WIDTH(ROW_W),
+      .READ_REG(0)
   ) u_wdb (
       .clk(clk),
       .rd_en(dt_wdb_rd_valid),
       .rd_addr(dt_wdb_rd_slot),
-      .rd_data(wdb_rd_data),
+      .rd_data(wdb_row),
       .wr_en(flush),
       .wr_addr(asm_slot_reg),
-      .wr_data({asm_strb_reg, asm_data_reg})
+      .wr_data(asm_row)
   );
 
-  assign fe_wdb_rd_data = wdb_rd_data[LINE_BITS-1:0];
-  assign fe_wdb_rd_strb = wdb_rd_data[LINE_BITS+STRB_W-1:LINE_BITS];
+  akg_buf_dec #(
+      .WORDS(WORDS)
+  ) u_dec (
+      .clk(clk),
+      .load(wdb_read1_reg),
+      .row(wdb_row),
+      .data({fe_wdb_rd_strb, fe_wdb_rd_data}),
+      .single_error(wdb_single),
+      .double_error(wdb_double)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdb_read1_reg <= 1'b0;
+      wdb_read2_reg <= 1'b0;
+    end else begin
+      wdb_read1_reg <= dt_wdb_rd_valid;
+      wdb_read2_reg <= wdb_read1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    wdb_slot1_reg <= dt_wdb_rd_slot;
+    wdb_slot2_reg <= wdb_slot1_reg;
+  end
+
+  // Mark halves with an uncorrectable word
+  // A bad strobe word spoils both halves.
+  wire wdb_strb_bad = wdb_double[WORDS-1];
+  wire wdb_ue = |wdb_double;
+  wire wdb_ce = |wdb_single;
+
+  assign fe_wdb_rd_ue = {
+    wdb_strb_bad || (|wdb_double[WORDS-2:(WORDS-1)/2]), wdb_strb_bad || (|wdb_double[(WORDS-1)/2-1:0])
+  };
 
   // Release staged ops
   wire order_rel_avail = (order_rel_reg != order_w_reg);
@@ -586,5 +646,28 @@ module akg_front_write #(
 
   assign err_valid = err_valid_reg;
   assign err_addr  = err_addr_reg;
+
+  // Report buffer errors
+  // A read with an uncorrectable word reports that class only.
+  reg wdb_err_valid_reg;
+  reg [`AKG_ERR_W-1:0] wdb_err_code_reg;
+  reg [SLOT_W-1:0] wdb_err_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdb_err_valid_reg <= 1'b0;
+    end else begin
+      wdb_err_valid_reg <= wdb_read2_reg && (wdb_ue || wdb_ce);
+    end
+  end
+
+  always @(posedge clk) begin
+    wdb_err_code_reg <= wdb_ue ? ERR_WDB_UE : ERR_BUF_CE;
+    wdb_err_row_reg  <= wdb_slot2_reg;
+  end
+
+  assign wdb_err_valid = wdb_err_valid_reg;
+  assign wdb_err_code  = wdb_err_code_reg;
+  assign wdb_err_addr  = {{(ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - SLOT_W) {1'b0}}, wdb_err_row_reg};
 
 endmodule

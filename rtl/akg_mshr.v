@@ -51,6 +51,7 @@ module akg_mshr #(
     output wire [4*`AKG_SLOT_W-1:0] ms_dt_fill_tgt_slot,
     output wire [1:0] ms_dt_fill_resp,
     output wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
+    output wire [7:0] ms_dt_fill_ue,
     output wire ms_fetch_valid,
     output wire [MSHR_W-1:0] ms_fetch_idx,
     output wire [`AKG_LINE_W-1:0] ms_fetch_line,
@@ -59,19 +60,28 @@ module akg_mshr #(
     input wire [MSHR_W-1:0] wb_ms_r_idx,
     input wire wb_ms_r_last,
     input wire [`AKG_BEAT_W-1:0] wb_ms_r_data,
-    input wire [1:0] wb_ms_r_resp
+    input wire [1:0] wb_ms_r_resp,
+    output wire ms_err_valid,
+    output wire [`AKG_ERR_W-1:0] ms_err_code,
+    output wire [`AKG_ADDR_W-1:0] ms_err_addr
 );
 
   localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam SLOT_W = `AKG_SLOT_W;
   localparam TGTS = 4;
   localparam NTGT_W = 3;
+  localparam HALF_WORDS = `AKG_BEAT_W / 64;
+  localparam HALF_ROW_W = HALF_WORDS * 72;
+  localparam [3:0] RAM_ID = 4'd4;
+  localparam [`AKG_ERR_W-1:0] ERR_MLB_UE = 4'd14;
+  localparam [`AKG_ERR_W-1:0] ERR_BUF_CE = 4'd15;
 
   // Entry state
   reg     [      MSHRS-1:0] valid_reg;
   reg     [      MSHRS-1:0] valid_next;
   reg     [      MSHRS-1:0] noalloc_reg;
   reg     [      MSHRS-1:0] fetch_reg;
+  reg     [      MSHRS-1:0] fetched_reg;
   reg     [      MSHRS-1:0] closed_reg;
   reg     [      MSHRS-1:0] dirty_reg;
   reg     [      MSHRS-1:0] has_read_reg;
@@ -110,11 +120,15 @@ module akg_mshr #(
   reg     [       TGTS-1:0] fill_d1_write_reg;
   reg     [TGTS*SLOT_W-1:0] fill_d1_slot_reg;
   reg     [            1:0] fill_d1_resp_reg;
+  reg     [     MSHR_W-1:0] fill_d1_idx_reg;
+  reg                       fill_d1_check_reg;
   reg                       fill_d2_valid_reg;
   reg     [     NTGT_W-1:0] fill_d2_ntgt_reg;
   reg     [       TGTS-1:0] fill_d2_write_reg;
   reg     [TGTS*SLOT_W-1:0] fill_d2_slot_reg;
   reg     [            1:0] fill_d2_resp_reg;
+  reg     [     MSHR_W-1:0] fill_d2_idx_reg;
+  reg                       fill_d2_check_reg;
 
   wire    [     MSHR_W-1:0] fetch_head_idx;
   wire                      fetch_head_valid;
@@ -172,6 +186,7 @@ module akg_mshr #(
       valid_reg    <= {MSHRS{1'b0}};
       noalloc_reg  <= {MSHRS{1'b0}};
       fetch_reg    <= {MSHRS{1'b0}};
+      fetched_reg  <= {MSHRS{1'b0}};
       closed_reg   <= {MSHRS{1'b0}};
       dirty_reg    <= {MSHRS{1'b0}};
       has_read_reg <= {MSHRS{1'b0}};
@@ -186,6 +201,7 @@ module akg_mshr #(
         if (alloc_sel[i]) begin
           noalloc_reg[i]  <= tp_ms_alloc_noalloc;
           fetch_reg[i]    <= tp_ms_alloc_fetch;
+          fetched_reg[i]  <= tp_ms_alloc_fetch;
           closed_reg[i]   <= 1'b0;
           dirty_reg[i]    <= tp_ms_alloc_write;
           has_read_reg[i] <= !tp_ms_alloc_write;
@@ -380,33 +396,99 @@ module akg_mshr #(
   assign ms_cmt_promote  = promote_reg[tp_fill_cmt_idx];
   assign ms_cmt_ntgt     = ntgt_reg[tp_fill_cmt_idx];
 
+  // Register fetched beats
+  // The beat is written one cycle late to keep the read data port off the encoder. Its fill
+  // commits at least four cycles after the last beat, so the buffer read never meets it.
+  reg beat_low_reg;
+  reg beat_high_reg;
+  reg [MSHR_W-1:0] beat_idx_reg;
+  reg [`AKG_BEAT_W-1:0] beat_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_low_reg  <= 1'b0;
+      beat_high_reg <= 1'b0;
+    end else begin
+      beat_low_reg  <= r_first;
+      beat_high_reg <= fill_push_fetched;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_ms_r_valid) begin
+      beat_idx_reg  <= wb_ms_r_idx;
+      beat_data_reg <= wb_ms_r_data;
+    end
+  end
+
+  wire [HALF_ROW_W-1:0] beat_row;
+
+  akg_data_row_enc #(
+      .WORDS(HALF_WORDS)
+  ) u_enc (
+      .data(beat_data_reg),
+      .row (beat_row)
+  );
+
   // Store fetched beats
   // The row of a committing fill is read in its commit cycle, so a later fetch into the
-  // reused entry cannot overwrite it first.
+  // reused entry cannot overwrite it first. The check sits in the RAM's second cycle, in
+  // place of its output register.
+  wire [HALF_ROW_W-1:0] row_low;
+  wire [HALF_ROW_W-1:0] row_high;
+  wire [HALF_WORDS-1:0] single_low;
+  wire [HALF_WORDS-1:0] single_high;
+  wire [HALF_WORDS-1:0] double_low;
+  wire [HALF_WORDS-1:0] double_high;
+
   akg_ram_1r1w #(
       .DEPTH(MSHRS),
-      .WIDTH(`AKG_BEAT_W)
+      .WIDTH(HALF_ROW_W),
+      .READ_REG(0)
   ) u_buffer_low (
       .clk(clk),
       .rd_en(tp_fill_cmt_valid),
       .rd_addr(tp_fill_cmt_idx),
-      .rd_data(buffer_low),
-      .wr_en(r_first),
-      .wr_addr(wb_ms_r_idx),
-      .wr_data(wb_ms_r_data)
+      .rd_data(row_low),
+      .wr_en(beat_low_reg),
+      .wr_addr(beat_idx_reg),
+      .wr_data(beat_row)
   );
 
   akg_ram_1r1w #(
       .DEPTH(MSHRS),
-      .WIDTH(`AKG_BEAT_W)
+      .WIDTH(HALF_ROW_W),
+      .READ_REG(0)
   ) u_buffer_high (
       .clk(clk),
       .rd_en(tp_fill_cmt_valid),
       .rd_addr(tp_fill_cmt_idx),
-      .rd_data(buffer_high),
-      .wr_en(fill_push_fetched),
-      .wr_addr(wb_ms_r_idx),
-      .wr_data(wb_ms_r_data)
+      .rd_data(row_high),
+      .wr_en(beat_high_reg),
+      .wr_addr(beat_idx_reg),
+      .wr_data(beat_row)
+  );
+
+  akg_buf_dec #(
+      .WORDS(HALF_WORDS)
+  ) u_dec_low (
+      .clk(clk),
+      .load(fill_d1_valid_reg),
+      .row(row_low),
+      .data(buffer_low),
+      .single_error(single_low),
+      .double_error(double_low)
+  );
+
+  akg_buf_dec #(
+      .WORDS(HALF_WORDS)
+  ) u_dec_high (
+      .clk(clk),
+      .load(fill_d1_valid_reg),
+      .row(row_high),
+      .data(buffer_high),
+      .single_error(single_high),
+      .double_error(double_high)
   );
 
   // Carry the descriptor alongside the buffer read
@@ -425,10 +507,39 @@ module akg_mshr #(
     fill_d1_write_reg <= tgt_write_reg[tp_fill_cmt_idx];
     fill_d1_slot_reg  <= tgt_slot_reg[tp_fill_cmt_idx];
     fill_d1_resp_reg  <= resp_reg[tp_fill_cmt_idx];
+    fill_d1_idx_reg   <= tp_fill_cmt_idx;
+    fill_d1_check_reg <= fetched_reg[tp_fill_cmt_idx] && resp_reg[tp_fill_cmt_idx] == `AKG_RESP_OKAY;
     fill_d2_ntgt_reg  <= fill_d1_ntgt_reg;
     fill_d2_write_reg <= fill_d1_write_reg;
     fill_d2_slot_reg  <= fill_d1_slot_reg;
     fill_d2_resp_reg  <= fill_d1_resp_reg;
+    fill_d2_idx_reg   <= fill_d1_idx_reg;
+    fill_d2_check_reg <= fill_d1_check_reg;
+  end
+
+  // Check the line of a fetched fill
+  // A line written whole by its first target was never fetched, and one answered with an
+  // error is not used, so neither is checked.
+  wire [2*HALF_WORDS-1:0] fill_ue = {double_high, double_low} & {(2 * HALF_WORDS) {fill_d2_check_reg}};
+  wire [2*HALF_WORDS-1:0] fill_ce = {single_high, single_low} & {(2 * HALF_WORDS) {fill_d2_check_reg}};
+
+  // Report line buffer errors
+  // A read with an uncorrectable word reports that class only.
+  reg err_valid_reg;
+  reg [`AKG_ERR_W-1:0] err_code_reg;
+  reg [MSHR_W-1:0] err_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= fill_d2_valid_reg && (|{fill_ue, fill_ce});
+    end
+  end
+
+  always @(posedge clk) begin
+    err_code_reg <= (|fill_ue) ? ERR_MLB_UE : ERR_BUF_CE;
+    err_row_reg  <= fill_d2_idx_reg;
   end
 
   // Drive outputs
@@ -447,5 +558,9 @@ module akg_mshr #(
   assign ms_dt_fill_tgt_slot  = fill_d2_slot_reg;
   assign ms_dt_fill_resp      = fill_d2_resp_reg;
   assign ms_dt_fill_data      = {buffer_high, buffer_low};
+  assign ms_dt_fill_ue        = fill_ue;
+  assign ms_err_valid         = err_valid_reg;
+  assign ms_err_code          = err_code_reg;
+  assign ms_err_addr          = {{(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - MSHR_W) {1'b0}}, err_row_reg};
 
 endmodule

@@ -246,9 +246,61 @@ module akg_slc #(
   wire dt_err_valid;
   wire [`AKG_ERR_W-1:0] dt_err_code;
   wire [`AKG_ADDR_W-1:0] dt_err_addr;
-  wire wb_err_valid;
-  wire [`AKG_ERR_W-1:0] wb_err_code;
-  wire [`AKG_ADDR_W-1:0] wb_err_addr;
+
+  // Buffer RAM checks and error sources
+  wire [1:0] fe_wdb_rd_ue;
+  wire fe_rdb_err_valid;
+  wire [`AKG_ERR_W-1:0] fe_rdb_err_code;
+  wire [`AKG_ADDR_W-1:0] fe_rdb_err_addr;
+  wire fe_wdb_err_valid;
+  wire [`AKG_ERR_W-1:0] fe_wdb_err_code;
+  wire [`AKG_ADDR_W-1:0] fe_wdb_err_addr;
+  wire [7:0] ms_dt_fill_ue;
+  wire ms_err_valid;
+  wire [`AKG_ERR_W-1:0] ms_err_code;
+  wire [`AKG_ADDR_W-1:0] ms_err_addr;
+  wire [1:0] wb_dt_rd_ue;
+  wire [WBUFS-1:0] wb_busy;
+  wire wb_fail_valid;
+  wire [`AKG_LINE_W-1:0] wb_fail_line;
+  wire wb_fill_err_valid;
+  wire [`AKG_ERR_W-1:0] wb_fill_err_code;
+  wire [`AKG_ADDR_W-1:0] wb_fill_err_addr;
+  wire wb_wr_err_valid;
+  wire [`AKG_ERR_W-1:0] wb_wr_err_code;
+  wire [`AKG_ADDR_W-1:0] wb_wr_err_addr;
+  wire wb_ram_err_valid;
+  wire [`AKG_ERR_W-1:0] wb_ram_err_code;
+  wire [`AKG_ADDR_W-1:0] wb_ram_err_addr;
+
+  // Sink buffer outputs whose consumers are not wired yet
+  wire unused_buffer_outputs = &{
+    1'b0,
+    fe_wdb_rd_ue,
+    fe_rdb_err_valid,
+    fe_rdb_err_code,
+    fe_rdb_err_addr,
+    fe_wdb_err_valid,
+    fe_wdb_err_code,
+    fe_wdb_err_addr,
+    ms_dt_fill_ue,
+    ms_err_valid,
+    ms_err_code,
+    ms_err_addr,
+    wb_dt_rd_ue,
+    wb_busy,
+    wb_fail_valid,
+    wb_fail_line,
+    wb_fill_err_valid,
+    wb_fill_err_code,
+    wb_fill_err_addr,
+    wb_wr_err_valid,
+    wb_wr_err_code,
+    wb_wr_err_addr,
+    wb_ram_err_valid,
+    wb_ram_err_code,
+    wb_ram_err_addr
+  };
 
   // Combine initialization status
   assign init_done = tp_init_done && dt_init_done;
@@ -324,9 +376,16 @@ module akg_slc #(
       .dt_wdb_rd_slot(dt_wdb_rd_slot),
       .fe_wdb_rd_data(fe_wdb_rd_data),
       .fe_wdb_rd_strb(fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(fe_wdb_rd_ue),
       .fe_err_valid(fe_err_valid),
       .fe_err_code(fe_err_code),
-      .fe_err_addr(fe_err_addr)
+      .fe_err_addr(fe_err_addr),
+      .fe_rdb_err_valid(fe_rdb_err_valid),
+      .fe_rdb_err_code(fe_rdb_err_code),
+      .fe_rdb_err_addr(fe_rdb_err_addr),
+      .fe_wdb_err_valid(fe_wdb_err_valid),
+      .fe_wdb_err_code(fe_wdb_err_code),
+      .fe_wdb_err_addr(fe_wdb_err_addr)
   );
 
   akg_tagpipe #(
@@ -503,6 +562,7 @@ module akg_slc #(
       .ms_dt_fill_tgt_slot(ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
       .ms_fetch_line(ms_fetch_line),
@@ -511,7 +571,10 @@ module akg_slc #(
       .wb_ms_r_idx(wb_ms_r_idx),
       .wb_ms_r_last(wb_ms_r_last),
       .wb_ms_r_data(wb_ms_r_data),
-      .wb_ms_r_resp(wb_ms_r_resp)
+      .wb_ms_r_resp(wb_ms_r_resp),
+      .ms_err_valid(ms_err_valid),
+      .ms_err_code(ms_err_code),
+      .ms_err_addr(ms_err_addr)
   );
 
   akg_wbuf #(
@@ -584,16 +647,27 @@ module akg_slc #(
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_drop(1'b0),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
-      .wb_err_valid(wb_err_valid),
-      .wb_err_code(wb_err_code),
-      .wb_err_addr(wb_err_addr)
+      .wb_busy(wb_busy),
+      .wb_fail_valid(wb_fail_valid),
+      .wb_fail_line(wb_fail_line),
+      .wb_fill_err_valid(wb_fill_err_valid),
+      .wb_fill_err_code(wb_fill_err_code),
+      .wb_fill_err_addr(wb_fill_err_addr),
+      .wb_wr_err_valid(wb_wr_err_valid),
+      .wb_wr_err_code(wb_wr_err_code),
+      .wb_wr_err_addr(wb_wr_err_addr),
+      .wb_ram_err_valid(wb_ram_err_valid),
+      .wb_ram_err_code(wb_ram_err_code),
+      .wb_ram_err_addr(wb_ram_err_addr)
   );
 
   akg_data #(
@@ -684,9 +758,9 @@ module akg_slc #(
       .dt_err_valid(dt_err_valid),
       .dt_err_code(dt_err_code),
       .dt_err_addr(dt_err_addr),
-      .wb_err_valid(wb_err_valid),
-      .wb_err_code(wb_err_code),
-      .wb_err_addr(wb_err_addr)
+      .wb_err_valid(1'b0),
+      .wb_err_code({`AKG_ERR_W{1'b0}}),
+      .wb_err_addr({`AKG_ADDR_W{1'b0}})
   );
 
 endmodule

@@ -73,23 +73,38 @@ module akg_wbuf #(
     input wire [`AKG_LINE_BITS-1:0] dt_wb_data,
     input wire [63:0] dt_wb_strb,
     input wire dt_wb_poison,
+    input wire dt_wb_drop,
     input wire dt_wb_rd_valid,
     input wire [WBUF_W-1:0] dt_wb_rd_idx,
     output wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
+    output wire [1:0] wb_dt_rd_ue,
     output wire wb_dt_cmp_valid,
     output wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     output wire [1:0] wb_dt_cmp_resp,
     input wire dt_wb_cmp_ready,
-    output wire wb_err_valid,
-    output wire [`AKG_ERR_W-1:0] wb_err_code,
-    output wire [`AKG_ADDR_W-1:0] wb_err_addr
+    output wire [WBUFS-1:0] wb_busy,
+    output wire wb_fail_valid,
+    output wire [`AKG_LINE_W-1:0] wb_fail_line,
+    output wire wb_fill_err_valid,
+    output wire [`AKG_ERR_W-1:0] wb_fill_err_code,
+    output wire [`AKG_ADDR_W-1:0] wb_fill_err_addr,
+    output wire wb_wr_err_valid,
+    output wire [`AKG_ERR_W-1:0] wb_wr_err_code,
+    output wire [`AKG_ADDR_W-1:0] wb_wr_err_addr,
+    output wire wb_ram_err_valid,
+    output wire [`AKG_ERR_W-1:0] wb_ram_err_code,
+    output wire [`AKG_ADDR_W-1:0] wb_ram_err_addr
 );
 
   localparam LINE_W = `AKG_LINE_W;
   localparam BEAT_W = `AKG_BEAT_W;
   localparam STRB_W = 64;
-  localparam ERROR_DEPTH = 4;
-  localparam ERROR_W = 2;
+  localparam WORDS = 2 * BEAT_W / 64;
+  localparam DATA_ROW_W = WORDS * 72;
+  localparam STRB_ROW_W = 72;
+  localparam [3:0] RAM_ID = 4'd3;
+  localparam [`AKG_ERR_W-1:0] ERR_WBUF_UE = 4'd13;
+  localparam [`AKG_ERR_W-1:0] ERR_BUF_CE = 4'd15;
   localparam [7:0] AXLEN_LINE = 8'd1;
   localparam [2:0] AXSIZE_BEAT = 3'd5;
   localparam [3:0] AXCACHE_MODIFIABLE = 4'b0011;
@@ -104,9 +119,11 @@ module akg_wbuf #(
   reg     [      WBUFS-1:0] send_reg;
   reg     [      WBUFS-1:0] done_reg;
   reg     [      WBUFS-1:0] cmp_reg;
-  reg     [     LINE_W-1:0] line_reg        [      0:WBUFS-1];
-  reg     [`AKG_SLOT_W-1:0] slot_reg        [      0:WBUFS-1];
-  reg     [            1:0] bresp_reg       [      0:WBUFS-1];
+  reg     [      WBUFS-1:0] sent_poison_reg;
+  reg     [      WBUFS-1:0] blank_reg;
+  reg     [     LINE_W-1:0] line_reg         [0:WBUFS-1];
+  reg     [`AKG_SLOT_W-1:0] slot_reg         [0:WBUFS-1];
+  reg     [            1:0] bresp_reg        [0:WBUFS-1];
   reg                       run_reg;
 
   // Free entry
@@ -136,20 +153,28 @@ module akg_wbuf #(
   reg     [     WBUF_W-1:0] aw_pick;
 
   // Write data order
-  reg     [     WBUF_W-1:0] order_store_reg [      0:WBUFS-1];
+  reg     [     WBUF_W-1:0] order_store_reg  [0:WBUFS-1];
   reg     [     WBUF_W-1:0] order_head_reg;
   reg     [     WBUF_W-1:0] order_tail_reg;
   reg     [       WBUF_W:0] order_count_reg;
 
-  // Write data buffer
+  // Row reads
   reg                       read1_valid_reg;
   reg                       read2_valid_reg;
+  reg     [     WBUF_W-1:0] read1_idx_reg;
+  reg     [     WBUF_W-1:0] read2_idx_reg;
+  reg                       fwd1_valid_reg;
+  reg                       fwd2_valid_reg;
+  reg     [     WBUF_W-1:0] fwd1_idx_reg;
+  reg     [     WBUF_W-1:0] fwd2_idx_reg;
+
+  // Held rows
   reg     [            1:0] hold_valid_reg;
   reg                       hold_head_reg;
   reg                       hold_tail_reg;
   reg                       hold_beat_reg;
-  reg     [   2*BEAT_W-1:0] hold_data_reg   [            0:1];
-  reg     [     STRB_W-1:0] hold_strb_reg   [            0:1];
+  reg     [   2*BEAT_W-1:0] hold_data_reg    [0:1];
+  reg     [     STRB_W-1:0] hold_strb_reg    [0:1];
 
   // Completion offer
   reg                       cmp_valid_reg;
@@ -158,15 +183,16 @@ module akg_wbuf #(
   reg     [            1:0] cmp_resp_reg;
   reg     [     WBUF_W-1:0] cmp_pick;
 
-  // Error queue
-  reg     [ `AKG_ERR_W-1:0] error_code_reg  [0:ERROR_DEPTH-1];
-  reg     [     LINE_W-1:0] error_line_reg  [0:ERROR_DEPTH-1];
-  reg     [    ERROR_W-1:0] error_head_reg;
-  reg     [    ERROR_W-1:0] error_tail_reg;
-  reg     [      ERROR_W:0] error_count_reg;
+  // Error events
   reg     [      MSHRS-1:0] beat_fail_reg;
   reg                       fail1_valid_reg;
   reg                       fail2_valid_reg;
+  reg                       wr_err_valid_reg;
+  reg     [ `AKG_ERR_W-1:0] wr_err_code_reg;
+  reg     [     LINE_W-1:0] wr_err_line_reg;
+  reg                       ram_err_valid_reg;
+  reg     [ `AKG_ERR_W-1:0] ram_err_code_reg;
+  reg     [     WBUF_W-1:0] ram_err_row_reg;
 
   wire                      fetch_hazard;
   wire                      ar_load;
@@ -181,14 +207,29 @@ module akg_wbuf #(
   wire                      w_read;
   wire                      ram_rd_en;
   wire    [     WBUF_W-1:0] ram_rd_addr;
-  wire    [   2*BEAT_W-1:0] ram_rd_data;
-  wire    [     STRB_W-1:0] strb_rd_data;
+  wire    [ DATA_ROW_W-1:0] data_row_in;
+  wire    [ STRB_ROW_W-1:0] strb_row_in;
+  wire    [ DATA_ROW_W-1:0] data_row_out;
+  wire    [ STRB_ROW_W-1:0] strb_row_out;
+  wire    [   2*BEAT_W-1:0] row_data;
+  wire    [     STRB_W-1:0] row_strb;
+  wire    [      WORDS-1:0] data_single;
+  wire    [      WORDS-1:0] data_double;
+  wire                      strb_single;
+  wire                      strb_double;
+  wire                      row_wthru;
+  wire                      row_ue;
+  wire                      row_ce;
+  wire                      row_blank;
+  wire                      ram_ue;
+  wire                      ram_ce;
   wire                      b_take;
   wire    [     WBUF_W-1:0] b_idx;
   wire                      b_error;
   wire                      b_free;
   wire                      b_retry;
   wire                      b_log;
+  wire                      b_blank;
   wire    [ `AKG_ERR_W-1:0] b_log_code;
   wire                      cmp_load;
   wire                      cmp_start;
@@ -197,16 +238,12 @@ module akg_wbuf #(
   wire    [     MSHR_W-1:0] r_idx;
   wire                      r_fail;
   wire    [     LINE_W-1:0] fail_line;
-  wire                      error_push0;
-  wire                      error_push1;
-  wire                      error_write0;
-  wire                      error_write1;
-  wire                      error_pop;
-  wire    [    ERROR_W-1:0] error_second;
   wire    [      WBUFS-1:0] alloc_sel;
   wire    [      WBUFS-1:0] data_sel;
+  wire    [      WBUFS-1:0] drop_sel;
   wire    [      WBUFS-1:0] aw_sel;
   wire    [      WBUFS-1:0] b_sel;
+  wire    [      WBUFS-1:0] blank_sel;
   wire    [      WBUFS-1:0] cmp_sel;
   wire    [      WBUFS-1:0] taken_sel;
   wire    [      WBUFS-1:0] free_sel;
@@ -246,22 +283,36 @@ module akg_wbuf #(
   end
 
   // Accept B responses
+  // The answer to a blank write is not a write-back result, so it neither retries nor logs.
   assign b_take = m_axi_bvalid && run_reg;
   assign b_idx = m_axi_bid[WBUF_W-1:0];
   assign b_error = m_axi_bresp[1];
-  assign b_retry = b_take && !wthru_reg[b_idx] && b_error && !retried_reg[b_idx];
-  assign b_free = b_take && !wthru_reg[b_idx] && !b_retry;
-  assign b_log = b_take && b_error && (wthru_reg[b_idx] || retried_reg[b_idx]);
+  assign b_blank = blank_reg[b_idx];
+  assign b_retry = b_take && !wthru_reg[b_idx] && !b_blank && b_error && !retried_reg[b_idx];
+  assign b_free = b_take && !wthru_reg[b_idx] && !b_blank && !b_retry;
+  assign b_log = b_take && !b_blank && b_error && (wthru_reg[b_idx] || retried_reg[b_idx]);
   assign b_log_code = wthru_reg[b_idx] ? `AKG_ERR_WTHRU : `AKG_ERR_WBACK;
+
+  // Check a row read for the W channel
+  // The address has gone out by now, so a row that turns out uncorrectable is sent with every
+  // strobe clear and writes nothing. An eviction is then sent again with poison, and a
+  // write-through completes with SLVERR. An eviction whose address already carried poison is
+  // sent as it is. Strobes of an eviction are all ones whatever the strobe RAM holds.
+  assign row_wthru = wthru_reg[read2_idx_reg];
+  assign row_ue = (|data_double) || (row_wthru && strb_double);
+  assign row_ce = (|data_single) || (row_wthru && strb_single);
+  assign row_blank = read2_valid_reg && row_ue && !sent_poison_reg[read2_idx_reg];
 
   // Select entries
   assign alloc_sel = {{(WBUFS - 1) {1'b0}}, tp_wb_alloc_valid} << tp_wb_alloc_idx;
   assign data_sel = {{(WBUFS - 1) {1'b0}}, dt_wb_valid} << dt_wb_idx;
+  assign drop_sel = data_sel & {WBUFS{dt_wb_drop}};
   assign aw_sel = {{(WBUFS - 1) {1'b0}}, aw_start} << aw_pick;
   assign b_sel = {{(WBUFS - 1) {1'b0}}, b_take} << b_idx;
+  assign blank_sel = {{(WBUFS - 1) {1'b0}}, row_blank} << read2_idx_reg;
   assign cmp_sel = {{(WBUFS - 1) {1'b0}}, cmp_start} << cmp_pick;
   assign taken_sel = {{(WBUFS - 1) {1'b0}}, cmp_taken} << cmp_idx_reg;
-  assign free_sel = ({WBUFS{b_free}} & b_sel) | taken_sel;
+  assign free_sel = ({WBUFS{b_free}} & b_sel) | taken_sel | (drop_sel & ~wthru_reg);
 
   // Update entry control state
   always @(*) begin
@@ -278,6 +329,7 @@ module akg_wbuf #(
       send_reg    <= {WBUFS{1'b0}};
       done_reg    <= {WBUFS{1'b0}};
       cmp_reg     <= {WBUFS{1'b0}};
+      blank_reg   <= {WBUFS{1'b0}};
     end else begin
       valid_reg <= valid_next;
       for (i = 0; i < WBUFS; i = i + 1) begin
@@ -289,14 +341,27 @@ module akg_wbuf #(
           send_reg[i]    <= 1'b0;
           done_reg[i]    <= 1'b0;
           cmp_reg[i]     <= 1'b0;
+          blank_reg[i]   <= 1'b0;
         end
-        if (data_sel[i]) begin
+        if (data_sel[i] && !dt_wb_drop) begin
           arrived_reg[i] <= 1'b1;
           poison_reg[i]  <= dt_wb_poison;
           send_reg[i]    <= 1'b1;
         end
+        if (drop_sel[i] && wthru_reg[i]) begin
+          done_reg[i] <= 1'b1;
+          cmp_reg[i]  <= 1'b1;
+        end
         if (aw_sel[i]) send_reg[i] <= 1'b0;
+        if (blank_sel[i]) begin
+          blank_reg[i] <= 1'b1;
+          if (!wthru_reg[i]) poison_reg[i] <= 1'b1;
+        end
         if (b_sel[i]) begin
+          if (b_blank && !wthru_reg[i]) begin
+            blank_reg[i] <= 1'b0;
+            send_reg[i]  <= 1'b1;
+          end
           if (b_retry) begin
             retried_reg[i] <= 1'b1;
             send_reg[i]    <= 1'b1;
@@ -312,13 +377,16 @@ module akg_wbuf #(
   end
 
   // Record line, slot and response
+  // A write-through that writes nothing completes with SLVERR.
   always @(posedge clk) begin
     for (i = 0; i < WBUFS; i = i + 1) begin
       if (alloc_sel[i]) begin
         line_reg[i] <= tp_wb_alloc_line;
         slot_reg[i] <= tp_wb_alloc_slot;
       end
-      if (b_sel[i]) bresp_reg[i] <= m_axi_bresp;
+      if (b_sel[i]) bresp_reg[i] <= b_blank ? `AKG_RESP_SLVERR : m_axi_bresp;
+      if (drop_sel[i]) bresp_reg[i] <= `AKG_RESP_SLVERR;
+      if (aw_sel[i]) sent_poison_reg[i] <= poison_reg[i];
     end
   end
 
@@ -445,46 +513,108 @@ module akg_wbuf #(
   assign ram_rd_en = dt_wb_rd_valid || w_read;
   assign ram_rd_addr = dt_wb_rd_valid ? dt_wb_rd_idx : order_head_idx;
 
+  // Encode arriving data and strobes
+  akg_data_row_enc #(
+      .WORDS(WORDS)
+  ) u_data_enc (
+      .data(dt_wb_data),
+      .row (data_row_in)
+  );
+
+  akg_data_row_enc #(
+      .WORDS(1)
+  ) u_strb_enc (
+      .data(dt_wb_strb),
+      .row (strb_row_in)
+  );
+
+  // Store entry data
+  // The check sits in each RAM's second cycle, in place of its output register. An entry's
+  // rows are written once, before it is queued or offered for forwarding, so no read meets
+  // the write of its own row.
   akg_ram_1r1w #(
       .DEPTH(WBUFS),
-      .WIDTH(2 * BEAT_W)
+      .WIDTH(DATA_ROW_W),
+      .READ_REG(0)
   ) u_data_ram (
       .clk(clk),
       .rd_en(ram_rd_en),
       .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data),
+      .rd_data(data_row_out),
       .wr_en(dt_wb_valid),
       .wr_addr(dt_wb_idx),
-      .wr_data(dt_wb_data)
+      .wr_data(data_row_in)
   );
 
   akg_ram_1r1w #(
       .DEPTH(WBUFS),
-      .WIDTH(STRB_W)
+      .WIDTH(STRB_ROW_W),
+      .READ_REG(0)
   ) u_strb_ram (
       .clk(clk),
       .rd_en(w_read),
       .rd_addr(order_head_idx),
-      .rd_data(strb_rd_data),
+      .rd_data(strb_row_out),
       .wr_en(dt_wb_valid),
       .wr_addr(dt_wb_idx),
-      .wr_data(dt_wb_strb)
+      .wr_data(strb_row_in)
   );
 
-  assign wb_dt_rd_data = ram_rd_data;
+  akg_buf_dec #(
+      .WORDS(WORDS)
+  ) u_data_dec (
+      .clk(clk),
+      .load(read1_valid_reg || fwd1_valid_reg),
+      .row(data_row_out),
+      .data(row_data),
+      .single_error(data_single),
+      .double_error(data_double)
+  );
 
-  // Capture rows and send beats
+  akg_buf_dec #(
+      .WORDS(1)
+  ) u_strb_dec (
+      .clk(clk),
+      .load(read1_valid_reg),
+      .row(strb_row_out),
+      .data(row_strb),
+      .single_error(strb_single),
+      .double_error(strb_double)
+  );
+
+  assign wb_dt_rd_data = row_data;
+  assign wb_dt_rd_ue = {|data_double[WORDS-1:WORDS/2], |data_double[WORDS/2-1:0]};
+
+  // Track row reads
   always @(posedge clk) begin
     if (!rst_n) begin
       read1_valid_reg <= 1'b0;
       read2_valid_reg <= 1'b0;
-      hold_valid_reg  <= 2'b00;
-      hold_head_reg   <= 1'b0;
-      hold_tail_reg   <= 1'b0;
-      hold_beat_reg   <= 1'b0;
+      fwd1_valid_reg  <= 1'b0;
+      fwd2_valid_reg  <= 1'b0;
     end else begin
       read1_valid_reg <= w_read;
       read2_valid_reg <= read1_valid_reg;
+      fwd1_valid_reg  <= dt_wb_rd_valid;
+      fwd2_valid_reg  <= fwd1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    read1_idx_reg <= order_head_idx;
+    read2_idx_reg <= read1_idx_reg;
+    fwd1_idx_reg  <= dt_wb_rd_idx;
+    fwd2_idx_reg  <= fwd1_idx_reg;
+  end
+
+  // Hold checked rows and send their beats
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 2'b00;
+      hold_head_reg  <= 1'b0;
+      hold_tail_reg  <= 1'b0;
+      hold_beat_reg  <= 1'b0;
+    end else begin
       if (read2_valid_reg) begin
         hold_valid_reg[hold_tail_reg] <= 1'b1;
         hold_tail_reg <= !hold_tail_reg;
@@ -499,8 +629,8 @@ module akg_wbuf #(
 
   always @(posedge clk) begin
     if (read2_valid_reg) begin
-      hold_data_reg[hold_tail_reg] <= ram_rd_data;
-      hold_strb_reg[hold_tail_reg] <= strb_rd_data;
+      hold_data_reg[hold_tail_reg] <= row_data;
+      hold_strb_reg[hold_tail_reg] <= row_blank ? {STRB_W{1'b0}} : (row_wthru ? row_strb : {STRB_W{1'b1}});
     end
   end
 
@@ -562,39 +692,32 @@ module akg_wbuf #(
       .wr_data(ar_line_reg)
   );
 
-  // Queue error events
-  // Two events can arrive in one cycle and one leaves. An event that finds the queue
-  // full is dropped.
-  assign error_push0 = fail2_valid_reg;
-  assign error_push1 = b_log;
-  assign error_pop = (error_count_reg != {(ERROR_W + 1) {1'b0}});
-  assign error_write0 = error_push0 && (error_count_reg < ERROR_DEPTH);
-  assign error_write1 = error_push1 && (error_count_reg + {{ERROR_W{1'b0}}, error_write0} < ERROR_DEPTH);
-  assign error_second = error_write0 ? error_tail_reg + 1'b1 : error_tail_reg;
-
+  // Report write response errors
   always @(posedge clk) begin
-    if (!rst_n) begin
-      error_head_reg  <= {ERROR_W{1'b0}};
-      error_tail_reg  <= {ERROR_W{1'b0}};
-      error_count_reg <= {(ERROR_W + 1) {1'b0}};
-    end else begin
-      error_head_reg <= error_pop ? error_head_reg + 1'b1 : error_head_reg;
-      error_tail_reg <= error_tail_reg + {{(ERROR_W - 1) {1'b0}}, error_write0} +
-          {{(ERROR_W - 1) {1'b0}}, error_write1};
-      error_count_reg <= error_count_reg + {{ERROR_W{1'b0}}, error_write0} +
-          {{ERROR_W{1'b0}}, error_write1} - {{ERROR_W{1'b0}}, error_pop};
-    end
+    if (!rst_n) wr_err_valid_reg <= 1'b0;
+    else wr_err_valid_reg <= b_log;
   end
 
   always @(posedge clk) begin
-    if (error_write0) begin
-      error_code_reg[error_tail_reg] <= `AKG_ERR_FILL;
-      error_line_reg[error_tail_reg] <= fail_line;
+    if (b_log) begin
+      wr_err_code_reg <= b_log_code;
+      wr_err_line_reg <= line_reg[b_idx];
     end
-    if (error_write1) begin
-      error_code_reg[error_second] <= b_log_code;
-      error_line_reg[error_second] <= line_reg[b_idx];
-    end
+  end
+
+  // Report data and strobe RAM errors
+  // A read with an uncorrectable word reports that class only.
+  assign ram_ue = fwd2_valid_reg ? (|data_double) : row_ue;
+  assign ram_ce = fwd2_valid_reg ? (|data_single) : row_ce;
+
+  always @(posedge clk) begin
+    if (!rst_n) ram_err_valid_reg <= 1'b0;
+    else ram_err_valid_reg <= (read2_valid_reg || fwd2_valid_reg) && (ram_ue || ram_ce);
+  end
+
+  always @(posedge clk) begin
+    ram_err_code_reg <= ram_ue ? ERR_WBUF_UE : ERR_BUF_CE;
+    ram_err_row_reg  <= fwd2_valid_reg ? fwd2_idx_reg : read2_idx_reg;
   end
 
   // Drive the manager port
@@ -643,8 +766,21 @@ module akg_wbuf #(
   assign wb_dt_cmp_valid = cmp_valid_reg;
   assign wb_dt_cmp_slot = cmp_slot_reg;
   assign wb_dt_cmp_resp = cmp_resp_reg;
-  assign wb_err_valid = error_pop;
-  assign wb_err_code = error_code_reg[error_head_reg];
-  assign wb_err_addr = {error_line_reg[error_head_reg], 6'b000000};
+  assign wb_busy = valid_reg;
+
+  // Report a second failed write-back as its entry frees
+  assign wb_fail_valid = b_free && b_error;
+  assign wb_fail_line = line_reg[b_idx];
+
+  // Drive the error sources
+  assign wb_fill_err_valid = fail2_valid_reg;
+  assign wb_fill_err_code = `AKG_ERR_FILL;
+  assign wb_fill_err_addr = {fail_line, 6'b000000};
+  assign wb_wr_err_valid = wr_err_valid_reg;
+  assign wb_wr_err_code = wr_err_code_reg;
+  assign wb_wr_err_addr = {wr_err_line_reg, 6'b000000};
+  assign wb_ram_err_valid = ram_err_valid_reg;
+  assign wb_ram_err_code = ram_err_code_reg;
+  assign wb_ram_err_addr = {{(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - WBUF_W) {1'b0}}, ram_err_row_reg};
 
 endmodule

@@ -44,10 +44,31 @@ module akg_front_chk (
     input logic [`AKG_SLOTS-1:0] rdb_ready,
     input logic [6:0] rdb_free_count,
     input logic [6:0] wdb_free_count,
-    input logic [2:0] lq_count
+    input logic [2:0] lq_count,
+    input logic rdb_rd_en,
+    input logic [`AKG_SLOT_W-1:0] rdb_rd_addr,
+    input logic rdb_wr_en,
+    input logic [`AKG_SLOT_W-1:0] rdb_wr_addr,
+    input logic rdb_check,
+    input logic rdb_ue,
+    input logic rdb_ce,
+    input logic fe_rdb_err_valid,
+    input logic [`AKG_ERR_W-1:0] fe_rdb_err_code,
+    input logic wdb_rd_en,
+    input logic [`AKG_SLOT_W-1:0] wdb_rd_addr,
+    input logic wdb_wr_en,
+    input logic [`AKG_SLOT_W-1:0] wdb_wr_addr,
+    input logic wdb_check,
+    input logic wdb_ue,
+    input logic wdb_ce,
+    input logic fe_wdb_err_valid,
+    input logic [`AKG_ERR_W-1:0] fe_wdb_err_code
 );
 
   localparam int QDEPTH = `AKG_QDEPTH;
+  localparam logic [`AKG_ERR_W-1:0] ERR_RDB_UE = 4'd11;
+  localparam logic [`AKG_ERR_W-1:0] ERR_WDB_UE = 4'd12;
+  localparam logic [`AKG_ERR_W-1:0] ERR_BUF_CE = 4'd15;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -152,5 +173,27 @@ module akg_front_chk (
 
   a_err_class :
   assert property (fe_err_valid |-> fe_err_code == `AKG_ERR_MALFORMED);
+
+  // Never read a buffer row in the cycle it is written
+  a_rdb_collision :
+  assert property (!(rdb_rd_en && rdb_wr_en && rdb_rd_addr == rdb_wr_addr));
+
+  a_wdb_collision :
+  assert property (!(wdb_rd_en && wdb_wr_en && wdb_rd_addr == wdb_wr_addr));
+
+  // Report every checked read with an error, uncorrectable first
+  a_rdb_event :
+  assert property (rdb_check && (rdb_ue || rdb_ce) |=> fe_rdb_err_valid &&
+      fe_rdb_err_code == ($past(rdb_ue) ? ERR_RDB_UE : ERR_BUF_CE));
+
+  a_rdb_event_source :
+  assert property (fe_rdb_err_valid |-> $past(rdb_check && (rdb_ue || rdb_ce)));
+
+  a_wdb_event :
+  assert property (wdb_check && (wdb_ue || wdb_ce) |=> fe_wdb_err_valid &&
+      fe_wdb_err_code == ($past(wdb_ue) ? ERR_WDB_UE : ERR_BUF_CE));
+
+  a_wdb_event_source :
+  assert property (fe_wdb_err_valid |-> $past(wdb_check && (wdb_ue || wdb_ce)));
 
 endmodule

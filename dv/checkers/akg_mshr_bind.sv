@@ -25,5 +25,13 @@ bind akg_mshr akg_mshr_chk #(
     .ms_fetch_idx(ms_fetch_idx),
     .wb_fetch_ready(wb_fetch_ready),
     .wb_ms_r_valid(wb_ms_r_valid),
-    .wb_ms_r_idx(wb_ms_r_idx)
+    .wb_ms_r_idx(wb_ms_r_idx),
+    .buffer_low_wr(beat_low_reg),
+    .buffer_high_wr(beat_high_reg),
+    .buffer_wr_idx(beat_idx_reg),
+    .fill_check(fill_d2_valid_reg),
+    .fill_ue(fill_ue),
+    .fill_ce(fill_ce),
+    .ms_err_valid(ms_err_valid),
+    .ms_err_code(ms_err_code)
 );

@@ -28,7 +28,15 @@ module akg_mshr_chk #(
     input wire [MSHR_W-1:0] ms_fetch_idx,
     input wire              wb_fetch_ready,
     input wire              wb_ms_r_valid,
-    input wire [MSHR_W-1:0] wb_ms_r_idx
+    input wire [MSHR_W-1:0] wb_ms_r_idx,
+    input wire              buffer_low_wr,
+    input wire              buffer_high_wr,
+    input wire [MSHR_W-1:0] buffer_wr_idx,
+    input wire              fill_check,
+    input wire [       7:0] fill_ue,
+    input wire [       7:0] fill_ce,
+    input wire              ms_err_valid,
+    input wire [       3:0] ms_err_code
 );
 
   // Allocate only the advertised free entry
@@ -114,5 +122,20 @@ module akg_mshr_chk #(
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) !ms_free_valid);
+
+  // Never read a line buffer row in the cycle it is written
+  a_buffer_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tp_fill_cmt_valid && (buffer_low_wr || buffer_high_wr) && tp_fill_cmt_idx == buffer_wr_idx));
+
+  // Report every fill read with an error, uncorrectable first
+  a_fill_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_check && (|{fill_ue, fill_ce}) |=> ms_err_valid &&
+      ms_err_code == ((|$past(fill_ue)) ? 4'd14 : 4'd15));
+
+  a_fill_event_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_err_valid |-> $past(fill_check && (|{fill_ue, fill_ce})));
 
 endmodule

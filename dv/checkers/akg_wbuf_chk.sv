@@ -12,10 +12,18 @@ module akg_wbuf_chk #(
     input wire [      WBUFS-1:0] arrived_reg,
     input wire [      WBUFS-1:0] done_reg,
     input wire [       WBUF_W:0] order_count_reg,
-    input wire                   error_push0,
-    input wire                   error_write0,
-    input wire                   error_push1,
-    input wire                   error_write1,
+    input wire                   ram_rd_en,
+    input wire [     WBUF_W-1:0] ram_rd_addr,
+    input wire                   w_read,
+    input wire [     WBUF_W-1:0] order_head_idx,
+    input wire                   b_log,
+    input wire [ `AKG_ERR_W-1:0] b_log_code,
+    input wire                   fail2_valid_reg,
+    input wire                   read2_valid_reg,
+    input wire                   fwd2_valid_reg,
+    input wire                   ram_ue,
+    input wire                   ram_ce,
+    input wire                   row_blank,
     input wire [ `AKG_MID_W-1:0] m_axi_arid,
     input wire [`AKG_ADDR_W-1:0] m_axi_araddr,
     input wire                   m_axi_arvalid,
@@ -48,7 +56,12 @@ module akg_wbuf_chk #(
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     input wire [            1:0] wb_dt_cmp_resp,
     input wire                   dt_wb_cmp_ready,
-    input wire                   wb_err_valid
+    input wire                   wb_fail_valid,
+    input wire                   wb_fill_err_valid,
+    input wire                   wb_wr_err_valid,
+    input wire [ `AKG_ERR_W-1:0] wb_wr_err_code,
+    input wire                   wb_ram_err_valid,
+    input wire [ `AKG_ERR_W-1:0] wb_ram_err_code
 );
 
   reg w_second_reg;
@@ -102,7 +115,8 @@ module akg_wbuf_chk #(
   // Keep valids and readies low through reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n ##1 1'b1 |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
-      !wb_fetch_ready && !wb_ms_r_valid && !wb_free_valid && !wb_dt_cmp_valid && !wb_err_valid);
+      !wb_fetch_ready && !wb_ms_r_valid && !wb_free_valid && !wb_dt_cmp_valid &&
+      !wb_fill_err_valid && !wb_wr_err_valid && !wb_ram_err_valid && !wb_fail_valid);
 
   // Allocate only the advertised free entry
   a_alloc_free :
@@ -156,12 +170,41 @@ module akg_wbuf_chk #(
   a_wq_bound :
   assert property (@(posedge clk) disable iff (!rst_n) order_count_reg <= WBUFS);
 
-  a_errq_room :
+  // Never read a row in the cycle it is written
+  a_data_ram_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (error_write0 == error_push0) && (error_write1 == error_push1));
+      !(ram_rd_en && dt_wb_valid && ram_rd_addr == dt_wb_idx));
 
-  c_err_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) error_push0 && error_push1);
+  a_strb_ram_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(w_read && dt_wb_valid && order_head_idx == dt_wb_idx));
+
+  // Report every error event, one cycle later
+  a_wr_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_log |=> wb_wr_err_valid && wb_wr_err_code == $past(b_log_code));
+
+  a_wr_event_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_wr_err_valid |-> $past(b_log));
+
+  a_fill_event :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_fill_err_valid == fail2_valid_reg);
+
+  a_ram_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read2_valid_reg || fwd2_valid_reg) && (ram_ue || ram_ce) |=> wb_ram_err_valid &&
+      wb_ram_err_code == ($past(ram_ue) ? 4'd13 : 4'd15));
+
+  // Keep forward and W-channel checks apart
+  a_ram_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read2_valid_reg && fwd2_valid_reg));
+
+  c_row_blank :
+  cover property (@(posedge clk) disable iff (!rst_n) row_blank);
+
+  c_event_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_fill_err_valid && wb_wr_err_valid);
 
   c_ar_held :
   cover property (@(posedge clk) disable iff (!rst_n) !wb_fetch_ready && !m_axi_arvalid && $past(

@@ -47,9 +47,16 @@ module tb_front;
   logic [5:0] dt_wdb_rd_slot;
   logic [511:0] fe_wdb_rd_data;
   logic [63:0] fe_wdb_rd_strb;
+  logic [1:0] fe_wdb_rd_ue;
   logic fe_err_valid;
   logic [3:0] fe_err_code;
   logic [39:0] fe_err_addr;
+  logic fe_rdb_err_valid;
+  logic [3:0] fe_rdb_err_code;
+  logic [39:0] fe_rdb_err_addr;
+  logic fe_wdb_err_valid;
+  logic [3:0] fe_wdb_err_code;
+  logic [39:0] fe_wdb_err_addr;
 
   akg_front #(
       .PARTS(PARTS)
@@ -122,9 +129,16 @@ module tb_front;
       .dt_wdb_rd_slot(dt_wdb_rd_slot),
       .fe_wdb_rd_data(fe_wdb_rd_data),
       .fe_wdb_rd_strb(fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(fe_wdb_rd_ue),
       .fe_err_valid(fe_err_valid),
       .fe_err_code(fe_err_code),
-      .fe_err_addr(fe_err_addr)
+      .fe_err_addr(fe_err_addr),
+      .fe_rdb_err_valid(fe_rdb_err_valid),
+      .fe_rdb_err_code(fe_rdb_err_code),
+      .fe_rdb_err_addr(fe_rdb_err_addr),
+      .fe_wdb_err_valid(fe_wdb_err_valid),
+      .fe_wdb_err_code(fe_wdb_err_code),
+      .fe_wdb_err_addr(fe_wdb_err_addr)
   );
 
   // Results

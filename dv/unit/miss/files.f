@@ -1,5 +1,10 @@
 +incdir+rtl
 rtl/akg_ram_1r1w.v
+rtl/akg_secded_enc.v
+rtl/akg_secded_dec.v
+rtl/akg_data_row_enc.v
+rtl/akg_data_row_dec.v
+rtl/akg_buf_dec.v
 rtl/akg_mshr_queue.v
 rtl/akg_mshr.v
 rtl/akg_wbuf.v

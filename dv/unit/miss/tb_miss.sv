@@ -100,9 +100,23 @@ module tb_miss;
   logic [SLOT_W-1:0] wb_dt_cmp_slot;
   logic [1:0] wb_dt_cmp_resp;
   logic dt_wb_cmp_ready;
-  logic wb_err_valid;
-  logic [`AKG_ERR_W-1:0] wb_err_code;
-  logic [`AKG_ADDR_W-1:0] wb_err_addr;
+  logic [1:0] wb_dt_rd_ue;
+  logic [WBUFS-1:0] wb_busy;
+  logic wb_fail_valid;
+  logic [`AKG_LINE_W-1:0] wb_fail_line;
+  logic wb_fill_err_valid;
+  logic [`AKG_ERR_W-1:0] wb_fill_err_code;
+  logic [`AKG_ADDR_W-1:0] wb_fill_err_addr;
+  logic wb_wr_err_valid;
+  logic [`AKG_ERR_W-1:0] wb_wr_err_code;
+  logic [`AKG_ADDR_W-1:0] wb_wr_err_addr;
+  logic wb_ram_err_valid;
+  logic [`AKG_ERR_W-1:0] wb_ram_err_code;
+  logic [`AKG_ADDR_W-1:0] wb_ram_err_addr;
+  logic [7:0] ms_dt_fill_ue;
+  logic ms_err_valid;
+  logic [`AKG_ERR_W-1:0] ms_err_code;
+  logic [`AKG_ADDR_W-1:0] ms_err_addr;
 
   // Manager port
   logic [5:0] m_axi_arid;
@@ -192,6 +206,7 @@ module tb_miss;
       .ms_dt_fill_tgt_slot(ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
       .ms_fetch_line(ms_fetch_line),
@@ -200,7 +215,10 @@ module tb_miss;
       .wb_ms_r_idx(wb_ms_r_idx),
       .wb_ms_r_last(wb_ms_r_last),
       .wb_ms_r_data(wb_ms_r_data),
-      .wb_ms_r_resp(wb_ms_r_resp)
+      .wb_ms_r_resp(wb_ms_r_resp),
+      .ms_err_valid(ms_err_valid),
+      .ms_err_code(ms_err_code),
+      .ms_err_addr(ms_err_addr)
   );
 
   akg_wbuf #(
@@ -273,16 +291,27 @@ module tb_miss;
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_drop(1'b0),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
-      .wb_err_valid(wb_err_valid),
-      .wb_err_code(wb_err_code),
-      .wb_err_addr(wb_err_addr)
+      .wb_busy(wb_busy),
+      .wb_fail_valid(wb_fail_valid),
+      .wb_fail_line(wb_fail_line),
+      .wb_fill_err_valid(wb_fill_err_valid),
+      .wb_fill_err_code(wb_fill_err_code),
+      .wb_fill_err_addr(wb_fill_err_addr),
+      .wb_wr_err_valid(wb_wr_err_valid),
+      .wb_wr_err_code(wb_wr_err_code),
+      .wb_wr_err_addr(wb_wr_err_addr),
+      .wb_ram_err_valid(wb_ram_err_valid),
+      .wb_ram_err_code(wb_ram_err_code),
+      .wb_ram_err_addr(wb_ram_err_addr)
   );
 
   // Scoreboard counters
@@ -345,6 +374,7 @@ module tb_miss;
 
   // Write-back reference entries
   bit w_valid[WBUFS];
+  logic [WBUFS-1:0] w_busy_prev = '0;
   bit [LINE_W-1:0] w_line[WBUFS];
   bit w_wthru[WBUFS];
   bit [SLOT_W-1:0] w_slot[WBUFS];
@@ -577,6 +607,7 @@ module tb_miss;
   task automatic reset_models();
     for (int i = 0; i < MSHRS; i++) m_valid[i] = 0;
     for (int i = 0; i < WBUFS; i++) w_valid[i] = 0;
+    w_busy_prev = '0;
     fetch_order.delete();
     fill_exp.delete();
     fwd_exp.delete();
@@ -660,6 +691,7 @@ module tb_miss;
               ms_dt_fill_tgt_write[t] == e.tw[t],
           $sformatf("fill target %0d", t));
       if (e.fetched) check(ms_dt_fill_data == e.data, "fill line data");
+      check(ms_dt_fill_ue == 8'h00, "fill line marked uncorrectable");
     end else begin
       check(!ms_dt_fill_valid, "ms_dt_fill_valid without a commit");
     end
@@ -668,6 +700,7 @@ module tb_miss;
     if (fwd_exp.size() > 0 && fwd_exp[0].when == cyc) begin
       fwd_exp_t e = fwd_exp.pop_front();
       check(wb_dt_rd_data == e.data, "forward read data");
+      check(wb_dt_rd_ue == 2'b00, "forward data marked uncorrectable");
     end
   endtask
 
@@ -1130,15 +1163,28 @@ module tb_miss;
       n_wthru++;
     end
 
-    // Error log
-    if (wb_err_valid) begin
-      int found = -1;
-      foreach (err_exp[k])
-      if (found < 0 && err_exp[k].code == wb_err_code && err_exp[k].addr == wb_err_addr) found = k;
-      check(found >= 0, $sformatf("unexpected error code %0d address %h", wb_err_code, wb_err_addr
-            ));
-      if (found >= 0) err_exp.delete(found);
-    end
+    // Error events
+    if (wb_fill_err_valid) match_error(wb_fill_err_code, wb_fill_err_addr);
+    if (wb_wr_err_valid) match_error(wb_wr_err_code, wb_wr_err_addr);
+    check(!wb_ram_err_valid && !ms_err_valid, "buffer RAM error without a flipped bit");
+    // The model takes an allocation or a free in the cycle it is driven, one cycle ahead of
+    // the entry's register.
+    check(wb_busy == w_busy_prev, $sformatf("occupied write-back entries %h, expected %h", wb_busy,
+          w_busy_prev));
+    w_busy_prev = w_valid_bits();
+  endtask
+
+  // Gather the model's occupied entries
+  function automatic logic [WBUFS-1:0] w_valid_bits();
+    for (int i = 0; i < WBUFS; i++) w_valid_bits[i] = w_valid[i];
+  endfunction
+
+  // Take an error event off the expected list
+  task automatic match_error(logic [`AKG_ERR_W-1:0] code, logic [`AKG_ADDR_W-1:0] addr);
+    int found = -1;
+    foreach (err_exp[k]) if (found < 0 && err_exp[k].code == code && err_exp[k].addr == addr) found = k;
+    check(found >= 0, $sformatf("unexpected error code %0d address %h", code, addr));
+    if (found >= 0) err_exp.delete(found);
   endtask
 
   function automatic line_t strb_mask(bit [63:0] strb);
@@ -1177,7 +1223,7 @@ module tb_miss;
           !ms_fill_valid && !ms_fetch_valid && !ms_dt_fill_valid && !ms_free_valid &&
             !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready &&
             !m_axi_bready && !wb_fetch_ready && !wb_free_valid && !wb_dt_cmp_valid &&
-            !wb_err_valid,
+            !wb_fill_err_valid && !wb_wr_err_valid && !wb_ram_err_valid && !ms_err_valid,
           "valid or ready output high during reset");
       check(ms_t2_rsv == '0, "reserved ways reported during reset, with no entry open");
     end
