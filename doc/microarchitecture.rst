@@ -33,7 +33,10 @@ RAMs
 Every RAM is an instance of ``akg_ram_sp`` (single port) or ``akg_ram_1r1w`` (one read and one
 write port). An address presented with its enable in cycle c gives read data in cycle c+2. A write
 in cycle c is seen by a read presented in cycle c+1. In the two-port RAM a read and a write of the
-same row in one cycle return the old row. The behavioral models provide ``flip_bit``, ``poke`` and
+same row in one cycle return an undefined row, because the platform's macros leave that case open.
+The behavioral model returns X in the simulator and a random row under Verilator, and every unit
+either avoids the case or forwards the new row. A unit can also take the array output one cycle
+after the address (``READ_REG`` 0) and put its own logic and register in the second cycle. The behavioral models provide ``flip_bit``, ``poke`` and
 ``peek`` for the testbench and are left out of synthesis, where arrays over 4,096 bits map onto
 the platform's SRAM macros.
 
@@ -43,10 +46,11 @@ RAM                            unit      type        large                  smal
 tag, one per way               tagpipe   single      2048 x 62              1024 x 64
 replacement state              repl      1R1W        2048 x 35              1024 x 18
 data bank 0 and bank 1         data      single      32768 x 288 each       8192 x 288 each
-MSHR line buffer, two halves   mshr      1R1W        32 x 256 each          16 x 256 each
-write-back data                wbuf      1R1W        16 x 512               8 x 512
-read data buffer               front     1R1W        64 x 512               64 x 512
-write data buffer              front     1R1W        64 x 576               64 x 576
+MSHR line buffer, two halves   mshr      1R1W        32 x 288 each          16 x 288 each
+write-back data                wbuf      1R1W        16 x 576               8 x 576
+write-back strobes             wbuf      1R1W        16 x 72                8 x 72
+read data buffer               front     1R1W        64 x 576               64 x 576
+write data buffer              front     1R1W        64 x 648               64 x 648
 =============================  ========  ==========  =====================  ====================
 
 The testbench reaches the behavioral models through these instance paths below ``akg_slc``:
@@ -64,8 +68,12 @@ write data buffer              ``u_front.u_write.u_wdb``
 =============================  ====================================================
 
 A data bank row is addressed as ``set * WAYS + way``. The read data buffer and the write data
-buffer are addressed by slot, and the write data buffer holds the data in bits 511:0 and the byte
-strobes above them.
+buffer are addressed by slot, the write-back RAMs by entry and the line buffer halves by MSHR.
+Every buffer row is made of 72-bit codewords coded as a data row is, word i in bits
+``[72*i +: 72]`` with its data in the low 64 bits. A write data buffer row holds the eight data
+words and then the strobe word (bits 647:576), and a write-back strobe row is one strobe word.
+Each buffer checks its words in the RAM's second cycle, in place of the RAM's output register, so
+the corrected data and the error flags arrive in the same cycle as the raw row did before.
 
 Error codes
 -----------
@@ -255,11 +263,25 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_wdb_rd_strb       | 64           | front   | data        | WDB byte strobes, two cycles after the request                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_rd_ue         | 2            | front   | data        | Per half-line, an uncorrectable WDB word (a bad strobe word marks both halves)           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_err_valid         | 1            | front   | regs        | Error event                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_err_code          | ERR_W        | front   | regs        | Error class                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_err_addr          | ADDR_W       | front   | regs        | Address of the request                                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_rdb_err_valid     | 1            | front   | regs        | RDB error event, one per buffer read                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_rdb_err_code      | ERR_W        | front   | regs        | RDB_UE or BUF_CE                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_rdb_err_addr      | ADDR_W       | front   | regs        | Slot in bits 7:0, RAM 1 in bits 11:8                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_err_valid     | 1            | front   | regs        | WDB error event, one per buffer read                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_err_code      | ERR_W        | front   | regs        | WDB_UE or BUF_CE                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_err_addr      | ADDR_W       | front   | regs        | Slot in bits 7:0, RAM 2 in bits 11:8                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rp_rd_valid       | 1            | tagpipe | repl        | An op (front, fill) enters T0 and reads the set state                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -367,6 +389,14 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_dt_fill_data      | LINE_BITS    | mshr    | data        | Line from the line buffer                                                                |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_ue        | 8            | mshr    | data        | Per 64-bit word, uncorrectable in the line buffer (fetched fills with OKAY only)         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_err_valid         | 1            | mshr    | regs        | Line buffer error event, one per fill read                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_err_code          | ERR_W        | mshr    | regs        | MLB_UE or BUF_CE                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_err_addr          | ADDR_W       | mshr    | regs        | Entry in bits 7:0, RAM 4 in bits 11:8                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_fetch_valid       | 1            | mshr    | wbuf        | Fetch request                                                                            |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_fetch_idx         | MSHR_W       | mshr    | wbuf        | Entry, used as ARID                                                                      |
@@ -443,11 +473,15 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_poison         | 1            | data    | wbuf        | Uncorrectable data, written back with AWUSER poison                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_drop           | 1            | data    | wbuf        | Write nothing: an eviction frees without AW, a write-through completes with SLVERR       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (priority over the W channel)                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_idx         | WBUF_W       | data    | wbuf        | Entry                                                                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_dt_rd_data        | LINE_BITS    | wbuf    | data        | Entry data, two cycles after the request                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_rd_ue          | 2            | wbuf    | data        | Per half-line, an uncorrectable word in the forward read, with the data                  |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_dt_cmp_valid      | 1            | wbuf    | data        | Write-through completion                                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -479,9 +513,27 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_err_addr          | ADDR_W       | data    | regs        | Set and way                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_err_valid         | 1            | wbuf    | regs        | Error event                                                                              |
+| wb_busy              | WBUFS        | wbuf    | regs        | Entry occupied                                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_err_code          | ERR_W        | wbuf    | regs        | Error class                                                                              |
+| wb_fail_valid        | 1            | wbuf    | tagpipe     | An eviction's second write-back failed, high in the cycle its entry frees                |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_err_addr          | ADDR_W       | wbuf    | regs        | Address                                                                                  |
+| wb_fail_line         | LINE_W       | wbuf    | tagpipe     | Line of that eviction                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fill_err_valid    | 1            | wbuf    | regs        | Fetch answered with an error, one event per fetch                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fill_err_code     | ERR_W        | wbuf    | regs        | FILL                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fill_err_addr     | ADDR_W       | wbuf    | regs        | Line address                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_wr_err_valid      | 1            | wbuf    | regs        | Write-back failed twice, or write-through answered with an error                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_wr_err_code       | ERR_W        | wbuf    | regs        | WBACK or WTHRU                                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_wr_err_addr       | ADDR_W       | wbuf    | regs        | Line address                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ram_err_valid     | 1            | wbuf    | regs        | Write-back data or strobe RAM error event, one per row read                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ram_err_code      | ERR_W        | wbuf    | regs        | WBUF_UE or BUF_CE                                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ram_err_addr      | ADDR_W       | wbuf    | regs        | Entry in bits 7:0, RAM 3 in bits 11:8                                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

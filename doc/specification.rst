@@ -275,6 +275,42 @@ Errors
    * - tag error in both copies of a way
      - SLVERR if the operation misses in every healthy way
      - way invalidated without a write-back; logged
+   * - single-bit error in a buffer RAM
+     - corrected data
+     - logged
+   * - uncorrectable word in the read data buffer
+     - SLVERR on each R beat whose half-line holds the word
+     - logged
+   * - uncorrectable word in the write data buffer (data or strobes)
+     - write not applied, SLVERR on B; a write merged into a fill gets SLVERR and the fill goes on
+     - nothing written to the array or to memory; logged
+   * - uncorrectable word in the write-back buffer, eviction
+     - none
+     - written back with ``m_axi_awuser[0]`` set; logged
+   * - uncorrectable word in the write-back buffer, write-through
+     - SLVERR on B
+     - nothing written to memory; logged
+   * - uncorrectable word in the write-back buffer, forward
+     - SLVERR on the beats of the affected half-line
+     - logged
+   * - uncorrectable word in the MSHR line buffer
+     - SLVERR on the affected half-line to every read target of the fill
+     - line filled, with each bad word stored as an uncorrectable codeword; logged
+
+Every buffer RAM (the read data buffer, the write data buffer, the write-back data and strobe
+RAMs and the MSHR line buffer) stores each 64-bit word with the same (72,64) code as the data
+array. The 64 strobes of a write data buffer row or a write-back strobe row form one more word,
+and a bad strobe word spoils both halves of its row. An eviction's strobes are all ones whatever
+its strobe row holds, so a strobe error on an eviction has no effect and is not logged. One read
+of a buffer row is one logged event, and a read that finds both kinds of error logs only the
+uncorrectable one.
+
+The write-back buffer sends the write address of an entry before it reads the entry's row for the
+W channel. When that read finds an uncorrectable word and the address went out without poison,
+the beats are sent with every strobe clear, so memory keeps its old copy. An eviction is then
+written again with ``m_axi_awuser[0]`` set, and a write-through completes with SLVERR whatever
+memory answers. Memory's answer to such a blank write is neither retried nor logged, and a read
+of the line waits until the entry frees, so no agent can read the line in between.
 
 Retiring lines with uncorrectable data, the failed-line table for write-backs that fail twice,
 the patrol scrubber and the error log registers are not built in this release. The Known issues
