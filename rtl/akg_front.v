@@ -93,7 +93,7 @@ module akg_front #(
   localparam PART_W = `AKG_PART_W;
   localparam RD_BURSTS = 64;
   localparam WR_BURSTS = 32;
-  // Address channels carry their burst geometry, computed before the skid registers
+  // Channel widths with burst geometry
   localparam AR_GEOM_W = 1 + 7 + 6 + 3 + 5 + 1 + 6 + 3;
   localparam AW_GEOM_W = 1 + 3 + 9;
   localparam AR_W = SID_W + ADDR_W + 8 + 2 + 2 + AR_GEOM_W;
@@ -165,7 +165,7 @@ module akg_front #(
   wire [2:0] aw_in_size;
   wire [8:0] aw_in_region_mask;
 
-  // Writes step their beats from the stored size and region only
+  // Leave out AW geometry that writes do not use
   /* verilator lint_off UNUSEDSIGNAL */
   wire [6:0] aw_in_extra_ops;
   wire [5:0] aw_in_end_off;

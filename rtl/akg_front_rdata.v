@@ -54,6 +54,8 @@ module akg_front_rdata (
   localparam P_ERR = 4;
   localparam P_LAST = 5;
   localparam P_BEATS = 6;
+  localparam P_MASK = 14;
+  localparam P_SIZE = 20;
   localparam P_OFF = 23;
   localparam P_ID = 29;
 
@@ -66,6 +68,7 @@ module akg_front_rdata (
   reg [SLOT_W-1:0] succ_reg[0:SLOTS-1];
   reg [SID_W-1:0] id_reg[0:SLOTS-1];
   reg [5:0] off_reg[0:SLOTS-1];
+  reg [5:0] next_off_reg[0:SLOTS-1];
   reg [2:0] size_reg[0:SLOTS-1];
   reg [5:0] mask_reg[0:SLOTS-1];
   reg [7:0] beats_reg[0:SLOTS-1];
@@ -97,26 +100,28 @@ module akg_front_rdata (
 
   integer i;
 
+  // Advance an offset by one beat
+  function [5:0] step_off;
+    input [5:0] off;
+    input [2:0] size;
+    input [5:0] mask;
+    reg [5:0] size_bytes;
+    reg [5:0] aligned_off;
+    begin
+      size_bytes = 6'd1 << size;
+      aligned_off = off & ~(size_bytes - 6'd1);
+      step_off = (off & ~mask) | ((aligned_off + size_bytes) & mask);
+    end
+  endfunction
+
   // Advance a descriptor by one beat
   function [DESC_W-1:0] step_desc;
     input [DESC_W-1:0] desc;
-    reg [SID_W-1:0] id;
-    reg [5:0] off;
-    reg [2:0] size;
-    reg [5:0] mask;
-    reg [7:0] beats;
-    reg last;
-    reg err;
-    reg [3:0] resp;
-    reg [5:0] size_bytes;
-    reg [5:0] aligned_off;
-    reg [5:0] next_off;
+    input [5:0] next_off;
     begin
-      {id, off, size, mask, beats, last, err, resp} = desc;
-      size_bytes = 6'd1 << size;
-      aligned_off = off & ~(size_bytes - 6'd1);
-      next_off = (off & ~mask) | ((aligned_off + size_bytes) & mask);
-      step_desc = {id, next_off, size, mask, beats - 8'd1, last, err, resp};
+      step_desc = desc;
+      step_desc[P_OFF+:6] = next_off;
+      step_desc[P_BEATS+:8] = desc[P_BEATS+:8] - 8'd1;
     end
   endfunction
 
@@ -193,7 +198,7 @@ module akg_front_rdata (
       + {{LQ_W{1'b0}}, ram2_valid_reg};
   wire credit = (in_flight < LQ_DEPTH);
 
-  // Take the lowest eligible slot above the last pick, else the lowest one
+  // Pick round robin among eligible slots
   // The round-robin result stays one-hot, so the successor lookup is a flat AND-OR.
   wire [SLOTS-1:0] upper_fill = fill_up(upper);
   wire [SLOTS-1:0] eligible_fill = fill_up(eligible);
@@ -205,15 +210,25 @@ module akg_front_rdata (
   wire [SLOTS-1:0] rr_mask_next = upper_any ? {upper_fill[SLOTS-2:0], 1'b0} :
       {eligible_fill[SLOTS-2:0], 1'b0};
 
-  // Bypass a returning line that is already at the head of its ID
-  // Only with no buffer read in flight, because those are older in R order.
-  wire bypass = ret_valid && drain_head[ret_slot] && credit && !ram1_valid_reg && !ram2_valid_reg;
-  wire ram_pick = !bypass && credit && eligible_any;
-  wire [SLOT_W-1:0] ram_idx = slot_index(ram_onehot);
-  wire pick = bypass || ram_pick;
-  wire [SLOTS-1:0] pick_onehot = bypass ? slot_onehot(ret_slot) : (ram_onehot & {SLOTS{ram_pick}});
+  // Bypass a returning head line
+  // A line already at the head of its ID skips the buffer only with no buffer read in flight,
+  // because those are older in R order. The return slot is the slowest input, so the decision
+  // is formed per slot and only the slot updates use it.
+  wire bypass_open = ret_valid && credit && !ram1_valid_reg && !ram2_valid_reg;
+  wire [SLOTS-1:0] bypass_onehot = slot_onehot(ret_slot) & drain_head & {SLOTS{bypass_open}};
+  wire bypass = |bypass_onehot;
 
-  // Link each new slot behind the youngest slot of its ID
+  // Read the picked slot
+  // The RAM reads and the round robin moves even in a bypass cycle, which keeps the bypass off
+  // both. That row is dropped and its slot waits for the next turn. An eligible slot is never
+  // being written.
+  wire ram_read = credit && eligible_any;
+  wire ram_pick = !bypass && ram_read;
+  wire [SLOT_W-1:0] ram_idx = upper_any ? slot_index(upper_first) : slot_index(eligible_first);
+  wire pick = bypass || ram_pick;
+  wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_pick}});
+
+  // Link new slots per ID
   reg [SLOTS-1:0] link_match;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -222,7 +237,7 @@ module akg_front_rdata (
   end
   wire link_any = |link_match;
 
-  // Find the next head of the picked slot's ID
+  // Advance the ID head
   // The successor is looked up from the registered pick and may drain two cycles after its
   // predecessor, which keeps the pick loop off the successor table. Every line gives up to two
   // beats, so R still runs back to back unless one ID alone is left.
@@ -252,7 +267,7 @@ module akg_front_rdata (
       head_reg <= head_reg | next_head;
       free_push_reg <= pick;
       valid_reg <= valid_reg & ~pick_onehot;
-      if (ram_pick) rr_mask_reg <= rr_mask_next;
+      if (ram_read) rr_mask_reg <= rr_mask_next;
       if (ret_valid) ready_reg[ret_slot] <= 1'b1;
       if (killed_valid) ready_reg[killed_slot] <= 1'b1;
       if (sd_wr_valid) begin
@@ -279,6 +294,7 @@ module akg_front_rdata (
       end
       id_reg[sd_wr_slot] <= sd_wr_id;
       off_reg[sd_wr_slot] <= sd_wr_off;
+      next_off_reg[sd_wr_slot] <= step_off(sd_wr_off, sd_wr_size, sd_wr_mask);
       size_reg[sd_wr_slot] <= sd_wr_size;
       mask_reg[sd_wr_slot] <= sd_wr_mask;
       beats_reg[sd_wr_slot] <= sd_wr_beats;
@@ -340,7 +356,7 @@ module akg_front_rdata (
       .READ_REG(0)
   ) u_rdb (
       .clk(clk),
-      .rd_en(ram_pick),
+      .rd_en(ram_read),
       .rd_addr(ram_idx),
       .rd_data(ram_row),
       .wr_en(ret_valid),
@@ -375,12 +391,14 @@ module akg_front_rdata (
     ram2_desc_reg <= ram1_desc;
   end
 
-  // Answer SLVERR for a half with an uncorrectable word
+  // Fail halves with bad words
   // Only halves that hold returned data are checked, since a killed slot or an error answer
   // leaves the row unwritten or undefined.
   wire [1:0] ram2_checked;
   wire [1:0] ram2_bad;
-  wire [WORDS-1:0] ram2_word_checked = {{(WORDS / 2) {ram2_checked[1]}}, {(WORDS / 2) {ram2_checked[0]}}};
+  wire [WORDS-1:0] ram2_word_checked = {
+    {(WORDS / 2) {ram2_checked[1]}}, {(WORDS / 2) {ram2_checked[0]}}
+  };
   wire [3:0] ram2_resp = ram2_desc_reg[P_RESP+:4];
   wire [3:0] ram2_fixed_resp = {
     ram2_bad[1] ? `AKG_RESP_SLVERR : ram2_resp[3:2], ram2_bad[0] ? `AKG_RESP_SLVERR : ram2_resp[1:0]
@@ -392,26 +410,32 @@ module akg_front_rdata (
   assign ram2_bad[0] = ram2_checked[0] && (|ram_double[WORDS/2-1:0]);
   assign ram2_bad[1] = ram2_checked[1] && (|ram_double[WORDS-1:WORDS/2]);
 
-  // Select the line that supplies the next beat
-  // Every candidate is stepped and sliced on its own, and the late bypass decision picks among
-  // the results.
+  // Select the beat source
+  // Every candidate is stepped and sliced on its own. The selects use registers only, because a
+  // returning line can be the beat's source only when no other line is queued or read, and
+  // without a bypass the beat is not emitted.
   wire in_valid = ram2_valid_reg || bypass;
-  wire [DESC_W-1:0] in_desc = bypass ? bypass_desc : ram2_desc;
+  wire [DESC_W-1:0] in_desc = ram2_valid_reg ? ram2_desc : bypass_desc;
   wire [LINE_BITS-1:0] in_data = ram2_valid_reg ? ram_rd_data : ret_data;
 
-  // Write the returning line into the free queue entry ahead of the bypass decision
-  // The entry at the write pointer is free whenever a line can arrive, because reads and
-  // bypasses take a credit, so a line that is not pushed leaves no trace.
+  // Write the line queue early
+  // A returning line is written ahead of the bypass decision. The entry at the write pointer is
+  // free whenever a line can arrive, because reads and bypasses take a credit, so a line that
+  // is not pushed leaves no trace.
   wire in_data_write = ram2_valid_reg || (ret_valid && credit && !ram1_valid_reg);
 
   wire lq_empty = (lq_count_reg == {(LQ_W + 1) {1'b0}});
   wire src_valid = !lq_empty || in_valid;
-  wire src_bypass = lq_empty && bypass;
+  wire src_bypass = lq_empty && !ram2_valid_reg;
   wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc : lq_desc_reg[lq_rd_reg];
   wire [LINE_BITS-1:0] held_data = lq_empty ? ram_rd_data : lq_data_reg[lq_rd_reg];
 
-  wire [DESC_W-1:0] held_stepped = step_desc(held_desc);
-  wire [DESC_W-1:0] bypass_stepped = step_desc(bypass_desc);
+  // Step a returning line from its stored second offset, which keeps the adder off the slot
+  // lookup.
+  wire [DESC_W-1:0] held_stepped = step_desc(
+      held_desc, step_off(held_desc[P_OFF+:6], held_desc[P_SIZE+:3], held_desc[P_MASK+:6])
+  );
+  wire [DESC_W-1:0] bypass_stepped = step_desc(bypass_desc, next_off_reg[ret_slot]);
   wire [DESC_W-1:0] stepped_desc = src_bypass ? bypass_stepped : held_stepped;
   wire [DESC_W-1:0] src_desc = src_bypass ? bypass_desc : held_desc;
 
@@ -436,7 +460,7 @@ module akg_front_rdata (
   wire lq_pop = emit && !lq_empty && src_done;
   wire lq_step = emit && !lq_empty && !src_done;
   wire lq_push = in_valid && (!lq_empty || !emit || !src_done);
-  wire [DESC_W-1:0] push_desc = (lq_empty && emit) ? stepped_desc : in_desc;
+  wire [DESC_W-1:0] push_desc = (lq_empty && out_load) ? stepped_desc : in_desc;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -465,7 +489,8 @@ module akg_front_rdata (
     end
   end
 
-  // Load the beat registers whenever R can move, since a cycle without a beat leaves RVALID low
+  // Load the beat registers
+  // They load whenever R can move, since a cycle without a beat leaves RVALID low.
   always @(posedge clk) begin
     if (out_load) begin
       r_id_reg   <= src_id;

@@ -308,7 +308,8 @@ module akg_front_write #(
   wire wdb_ce = |wdb_single;
 
   assign fe_wdb_rd_ue = {
-    wdb_strb_bad || (|wdb_double[WORDS-2:(WORDS-1)/2]), wdb_strb_bad || (|wdb_double[(WORDS-1)/2-1:0])
+    wdb_strb_bad || (|wdb_double[WORDS-2:(WORDS-1)/2]),
+    wdb_strb_bad || (|wdb_double[(WORDS-1)/2-1:0])
   };
 
   // Release staged ops
@@ -354,8 +355,7 @@ module akg_front_write #(
       .out_ready(grant)
   );
 
-  // Return write buffer slots
-  // Free slots one cycle after completion or drop
+  // Return slots a cycle after completion or drop
   reg slot_push_reg;
   reg [SLOT_W-1:0] slot_push_idx_reg;
 
@@ -418,7 +418,8 @@ module akg_front_write #(
   assign b_pick = b_load && (|b_eligible);
   assign b_idx  = (|b_upper) ? rr_idx : rr_wrap_idx;
 
-  // Hand the ID head to the successor one cycle after the pick
+  // Pass the ID head on
+  // The successor takes the head one cycle after the pick.
   // A tracker linked behind the picked one in the pick cycle is found here too.
   wire [TRK_W-1:0] b_succ = succ_reg[b_free_idx_reg];
   wire b_has_succ = b_free_valid_reg && has_succ_reg[b_free_idx_reg];

@@ -324,7 +324,7 @@ module akg_mshr #(
       .out_load(fetch_load)
   );
 
-  // Keep the line of the queue's output entry in a register
+  // Register the fetch line
   // The write-back buffer compares it with every write-back entry in the same
   // cycle as its ready, so a line read through the entry mux would be too
   // late. Each source of the next output is looked up ahead of the take, and
@@ -358,7 +358,7 @@ module akg_mshr #(
       .out_load(fill_load)
   );
 
-  // Keep the line and way of the fill queue's output entry in registers
+  // Register the fill line and way
   // The tag pipeline compares the fill line with four ops and encodes it for
   // the tag RAMs in its grant cycle. An entry is rewritten only when it is
   // allocated. Queued and fetched entries are in use, so only the output
@@ -508,7 +508,8 @@ module akg_mshr #(
     fill_d1_slot_reg  <= tgt_slot_reg[tp_fill_cmt_idx];
     fill_d1_resp_reg  <= resp_reg[tp_fill_cmt_idx];
     fill_d1_idx_reg   <= tp_fill_cmt_idx;
-    fill_d1_check_reg <= fetched_reg[tp_fill_cmt_idx] && resp_reg[tp_fill_cmt_idx] == `AKG_RESP_OKAY;
+    fill_d1_check_reg <= fetched_reg[tp_fill_cmt_idx] &&
+        resp_reg[tp_fill_cmt_idx] == `AKG_RESP_OKAY;
     fill_d2_ntgt_reg  <= fill_d1_ntgt_reg;
     fill_d2_write_reg <= fill_d1_write_reg;
     fill_d2_slot_reg  <= fill_d1_slot_reg;
@@ -520,8 +521,9 @@ module akg_mshr #(
   // Check the line of a fetched fill
   // A line written whole by its first target was never fetched, and one answered with an
   // error is not used, so neither is checked.
-  wire [2*HALF_WORDS-1:0] fill_ue = {double_high, double_low} & {(2 * HALF_WORDS) {fill_d2_check_reg}};
-  wire [2*HALF_WORDS-1:0] fill_ce = {single_high, single_low} & {(2 * HALF_WORDS) {fill_d2_check_reg}};
+  wire [2*HALF_WORDS-1:0] fill_checked = {(2 * HALF_WORDS) {fill_d2_check_reg}};
+  wire [2*HALF_WORDS-1:0] fill_ue = {double_high, double_low} & fill_checked;
+  wire [2*HALF_WORDS-1:0] fill_ce = {single_high, single_low} & fill_checked;
 
   // Report line buffer errors
   // A read with an uncorrectable word reports that class only.
@@ -561,6 +563,8 @@ module akg_mshr #(
   assign ms_dt_fill_ue        = fill_ue;
   assign ms_err_valid         = err_valid_reg;
   assign ms_err_code          = err_code_reg;
-  assign ms_err_addr          = {{(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - MSHR_W) {1'b0}}, err_row_reg};
+  assign ms_err_addr          = {
+    {(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - MSHR_W) {1'b0}}, err_row_reg
+  };
 
 endmodule

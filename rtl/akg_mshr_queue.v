@@ -67,7 +67,7 @@ module akg_mshr_queue #(
   assign write0       = push0_valid && !(load && !stored);
   assign first_data   = (push1_valid && !write0) ? push1_data : push0_data;
 
-  // Step the pointers and count ahead of the pushes
+  // Step pointers ahead of pushes
   assign head_plus1   = head_reg + 1'b1;
   assign tail_plus1   = tail_reg + 1'b1;
   assign tail_plus2   = tail_plus1 + 1'b1;
@@ -75,7 +75,7 @@ module akg_mshr_queue #(
   assign count_plus1  = count_reg + 1'b1;
   assign count_plus2  = count_plus1 + 1'b1;
 
-  // Form both outcomes of the output register's take
+  // Form both take outcomes
   // The take arrives late from the consumer, and a push late from memory, so
   // every sum is formed from registers and the valids only select.
   always @(*) begin
@@ -105,7 +105,7 @@ module akg_mshr_queue #(
     end
   end
 
-  // Look up the entry at the next head
+  // Look up the next head
   // The entry is kept in a register so that a user can index its own tables
   // with it in the cycle of the take. A slot written in this cycle is taken
   // from the push data.

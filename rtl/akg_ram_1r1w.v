@@ -15,7 +15,7 @@ module akg_ram_1r1w #(
 );
 
 `ifdef AKG_SRAM_MACROS
-  // Two-port register file macros that tile the array
+  // Tiling macros
   localparam MACRO_128X64 = 0;
   localparam MACRO_64X64 = 1;
   localparam MACRO_32X46 = 2;
@@ -48,7 +48,7 @@ module akg_ram_1r1w #(
     endcase
   endfunction
 
-  // Pick the macro whose tiling takes the least area
+  // Pick the smallest tiling
   function integer macro_choice;
     input integer depth;
     input integer width;
@@ -75,7 +75,8 @@ module akg_ram_1r1w #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  // Arrays over 4,096 bits become platform macros in synthesis
+  // Map large arrays to macros
+  // Arrays over 4,096 bits become platform macros in synthesis.
 `ifdef AKG_SRAM_MACROS
   localparam USE_MACROS = DEPTH * WIDTH > 4096;
 `else
@@ -131,7 +132,7 @@ module akg_ram_1r1w #(
       reg read_reg;
       reg [ROW_W-1:0] read_row_reg;
 
-      // Split the addresses into macro row and macro address
+      // Split the addresses
       if (ROWS > 1) begin : g_rows
         assign tile_rd_addr = rd_addr[TILE_ADDR_W-1:0];
         assign tile_wr_addr = wr_addr[TILE_ADDR_W-1:0];
@@ -208,7 +209,7 @@ module akg_ram_1r1w #(
         end
       end
 
-      // Register read data from the macro row that was read
+      // Register the macro row read
       // The macro gives its data one cycle after the address, and this
       // register makes the second cycle. It loads only after a read, so it
       // holds its value between reads like the behavioral model.

@@ -276,7 +276,7 @@ module akg_wbuf #(
   // Leave out unused ID bits
   assign unused_ids = &{1'b0, m_axi_rid, m_axi_bid};
 
-  // Hold the ready outputs low through reset
+  // Hold readies low in reset
   always @(posedge clk) begin
     if (!rst_n) run_reg <= 1'b0;
     else run_reg <= 1'b1;
@@ -293,7 +293,7 @@ module akg_wbuf #(
   assign b_log = b_take && !b_blank && b_error && (wthru_reg[b_idx] || retried_reg[b_idx]);
   assign b_log_code = wthru_reg[b_idx] ? `AKG_ERR_WTHRU : `AKG_ERR_WBACK;
 
-  // Check a row read for the W channel
+  // Check W-channel rows
   // The address has gone out by now, so a row that turns out uncorrectable is sent with every
   // strobe clear and writes nothing. An eviction is then sent again with poison, and a
   // write-through completes with SLVERR. An eviction whose address already carried poison is
@@ -432,7 +432,7 @@ module akg_wbuf #(
     end
   end
 
-  // Hold a fetch behind an unfinished write of its line
+  // Hold fetches behind writes
   always @(*) begin
     for (i = 0; i < WBUFS; i = i + 1) begin
       fetch_match[i] = valid_reg[i] && !done_reg[i] && (line_reg[i] == ms_fetch_line);
@@ -500,7 +500,7 @@ module akg_wbuf #(
     if (aw_start) order_store_reg[order_tail_reg] <= aw_pick;
   end
 
-  // Read a row for the W channel
+  // Read W-channel rows
   // Two rows are held, counting reads still in the RAM; a row whose last beat goes out
   // this cycle is counted free, which keeps W beats back to back.
   assign w_take = m_axi_wvalid && m_axi_wready;
@@ -630,7 +630,8 @@ module akg_wbuf #(
   always @(posedge clk) begin
     if (read2_valid_reg) begin
       hold_data_reg[hold_tail_reg] <= row_data;
-      hold_strb_reg[hold_tail_reg] <= row_blank ? {STRB_W{1'b0}} : (row_wthru ? row_strb : {STRB_W{1'b1}});
+      hold_strb_reg[hold_tail_reg] <= row_blank ? {STRB_W{1'b0}} :
+          (row_wthru ? row_strb : {STRB_W{1'b1}});
     end
   end
 
@@ -768,7 +769,7 @@ module akg_wbuf #(
   assign wb_dt_cmp_resp = cmp_resp_reg;
   assign wb_busy = valid_reg;
 
-  // Report a second failed write-back as its entry frees
+  // Report failed write-backs
   assign wb_fail_valid = b_free && b_error;
   assign wb_fail_line = line_reg[b_idx];
 
@@ -781,6 +782,8 @@ module akg_wbuf #(
   assign wb_wr_err_addr = {wr_err_line_reg, 6'b000000};
   assign wb_ram_err_valid = ram_err_valid_reg;
   assign wb_ram_err_code = ram_err_code_reg;
-  assign wb_ram_err_addr = {{(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - WBUF_W) {1'b0}}, ram_err_row_reg};
+  assign wb_ram_err_addr = {
+    {(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - WBUF_W) {1'b0}}, ram_err_row_reg
+  };
 
 endmodule

@@ -43,7 +43,7 @@ bind akg_front akg_front_chk u_chk (
     .rdb_free_count(u_rdata.u_free.count_reg),
     .wdb_free_count(u_write.u_slot_free.count_reg),
     .lq_count(u_rdata.lq_count_reg),
-    .rdb_rd_en(u_rdata.ram_pick),
+    .rdb_rd_en(u_rdata.ram_read),
     .rdb_rd_addr(u_rdata.ram_idx),
     .rdb_wr_en(u_rdata.ret_valid),
     .rdb_wr_addr(u_rdata.ret_slot),
