@@ -162,6 +162,7 @@ module tb_front;
   int p_bready = 80;
   int p_resp_err = 5;
   int p_valid_gap = 20;
+  int p_flip = 0;
 
   // Memory model
   byte ref_mem[bit [39:0]];
@@ -187,6 +188,7 @@ module tb_front;
     bit [63:0] strb;
     bit [511:0] data;
     bit [3:0] resp;
+    bit [1:0] ue;
     bit done;
   endclass
 
@@ -547,8 +549,9 @@ module tb_front;
                 ));
           check(rresp == er, $sformatf("RRESP %0d, expected %0d, ID %0d beat %0d", rresp, er, rid, k
                 ));
-          check(rdata == ed, $sformatf(
-                "RDATA of ID %0d beat %0d addr %h", rid, k, b.bad ? b.addr : b.baddr[k]));
+          if (b.bad || !b.ops[b.bop[k]].ue[b.baddr[k][5]])
+            check(rdata == ed, $sformatf(
+                  "RDATA of ID %0d beat %0d addr %h", rid, k, b.bad ? b.addr : b.baddr[k]));
           b.seen++;
           if (k == b.len) begin
             void'(r_exp[rid].pop_front());
@@ -628,11 +631,77 @@ module tb_front;
     bit [511:0] data;
     longint at;
     Op op;
+    bit [1:0] ue;
   } ret_t;
 
   ret_t ret_q[$];
   ret_t wdb_q[$];
   ret_t wdb_pipe[$];
+
+  // Buffer RAM errors: expected events as {code, address}, and the read op of each slot
+  bit [43:0] buf_err_exp[$];
+  Op rdb_op[64];
+  bit rdb_flipped[64];
+  int n_flip_rdb;
+  int n_flip_wdb;
+
+  // Flip one or two bits of one word in a write data buffer row about to be read
+  task automatic flip_wdb(input bit [5:0] slot, output bit [1:0] ue);
+    int word;
+    int bits;
+    int first;
+    ue = 2'b00;
+    if ($urandom_range(0, 99) >= p_flip) return;
+    word = $urandom_range(0, 8);
+    bits = $urandom_range(1, 2);
+    first = $urandom_range(0, 71);
+    dut.u_write.u_wdb.flip_bit(slot, 72 * word + first);
+    if (bits == 2) dut.u_write.u_wdb.flip_bit(slot, 72 * word + (first + $urandom_range(1, 71)) % 72);
+    buf_err_exp.push_back({(bits == 2) ? 4'd12 : 4'd15, 28'd0, 4'd2, 2'b00, slot});
+    n_flip_wdb++;
+    if (bits == 2) ue = (word == 8) ? 2'b11 : ((word < 4) ? 2'b01 : 2'b10);
+  endtask
+
+  // Flip bits in a read data buffer row that holds returned data and waits for its read
+  always @(negedge clk) begin
+    if (rst_n && p_flip > 0 && $urandom_range(0, 99) < p_flip) begin
+      automatic int slot = $urandom_range(0, 63);
+      automatic int word = $urandom_range(0, 7);
+      automatic int half = word / 4;
+      automatic int bits = $urandom_range(1, 2);
+      automatic int first = $urandom_range(0, 71);
+      if (dut.u_rdata.valid_reg[slot] && dut.u_rdata.ready_reg[slot] && !dut.u_rdata.err_reg[slot] &&
+          rdb_op[slot] != null && rdb_op[slot].resp[2*half+:2] == `AKG_RESP_OKAY &&
+          rdb_op[slot].ue == 2'b00 && !rdb_flipped[slot]) begin
+        dut.u_rdata.u_rdb.flip_bit(slot, 72 * word + first);
+        if (bits == 2) begin
+          dut.u_rdata.u_rdb.flip_bit(slot, 72 * word + (first + $urandom_range(1, 71)) % 72);
+          rdb_op[slot].resp[2*half+:2] = `AKG_RESP_SLVERR;
+          rdb_op[slot].ue[half] = 1'b1;
+        end
+        rdb_flipped[slot] = 1'b1;
+        buf_err_exp.push_back({(bits == 2) ? 4'd11 : 4'd15, 28'd0, 4'd1, 2'b00, 6'(slot)});
+        n_flip_rdb++;
+      end
+    end
+  end
+
+  // Match buffer error events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fe_rdb_err_valid) match_buf_err({fe_rdb_err_code, fe_rdb_err_addr});
+      if (fe_wdb_err_valid) match_buf_err({fe_wdb_err_code, fe_wdb_err_addr});
+    end
+  end
+
+  function automatic void match_buf_err(bit [43:0] event_value);
+    automatic int idx[$] = buf_err_exp.find_first_index(x) with (x == event_value);
+    if (idx.size() == 0) check(0, $sformatf("unexpected buffer error event %h", event_value));
+    else begin
+      buf_err_exp.delete(idx[0]);
+      check(1, "");
+    end
+  endfunction
 
   function automatic bit [3:0] rand_resp(bit write);
     automatic bit [3:0] r = 0;
@@ -678,6 +747,8 @@ module tb_front;
         op.resp = r.resp;
         op.done = 1;
         ret_q.push_back(r);
+        rdb_op[s.slot] = op;
+        rdb_flipped[s.slot] = 1'b0;
       end
     end else begin
       ret_t w;
@@ -783,7 +854,14 @@ module tb_front;
       while (wdb_pipe.size() > 0 && wdb_pipe[0].at == cyc) begin
         automatic ret_t w = wdb_pipe.pop_front();
         ret_t c;
+        check(fe_wdb_rd_ue == w.ue, $sformatf("WDB halves marked uncorrectable %b, expected %b",
+                                              fe_wdb_rd_ue, w.ue));
         for (int i = 0; i < 64; i++) begin
+          if (w.ue != 2'b00) begin
+            // Take the model's bytes, as the data unit would not apply this write
+            if (w.op.strb[i]) arr_mem[{w.op.line, 6'd0}+i] = w.op.data[i*8+:8];
+            continue;
+          end
           if (w.op.strb[i]) begin
             check(fe_wdb_rd_strb[i] && fe_wdb_rd_data[i*8+:8] == w.op.data[i*8+:8], $sformatf(
                   "WDB byte %0d of line %h", i, w.op.line));
@@ -804,6 +882,7 @@ module tb_front;
         dt_wdb_rd_valid <= 1;
         dt_wdb_rd_slot  <= w.slot;
         w.at = cyc + 3;
+        flip_wdb(w.slot, w.ue);
         wdb_pipe.push_back(w);
       end
 
@@ -847,6 +926,8 @@ module tb_front;
     end
     repeat (20) @(posedge clk);
     check(err_exp.size() == 0, $sformatf("%s: %0d error events missing", what, err_exp.size()));
+    check(buf_err_exp.size() == 0, $sformatf("%s: %0d buffer error events missing", what,
+                                             buf_err_exp.size()));
     check(rd_ops.size() == 0 && wr_ops.size() == 0, $sformatf("%s: line ops never issued", what));
     $display("[%0d] %s done: %0d passed, %0d failed so far", cyc, what, n_pass, n_fail);
     $display("  replays %0d, parks %0d, killed ops %0d, R stalls %0d, reads behind same ID %0d",
@@ -1121,6 +1202,12 @@ module tb_front;
     test_reset();
     $display("[%0d] bandwidth", cyc);
     test_bandwidth();
+    $display("[%0d] random traffic with buffer bit flips", cyc);
+    p_flip = 5;
+    test_random(600, 255);
+    p_flip = 0;
+    $display("  %0d read data buffer rows and %0d write data buffer rows flipped", n_flip_rdb,
+             n_flip_wdb);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail > 0) $fatal(1, "front unit test failed");
     $finish;

@@ -93,6 +93,7 @@ module tb_miss;
   logic [511:0] dt_wb_data;
   logic [63:0] dt_wb_strb;
   logic dt_wb_poison;
+  logic dt_wb_drop;
   logic dt_wb_rd_valid;
   logic [WBUF_W-1:0] dt_wb_rd_idx;
   logic [511:0] wb_dt_rd_data;
@@ -291,7 +292,7 @@ module tb_miss;
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
-      .dt_wb_drop(1'b0),
+      .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
@@ -333,6 +334,9 @@ module tb_miss;
   int n_wback_err = 0;
   int n_wthru = 0;
   int n_fwd = 0;
+  int n_drop = 0;
+  int n_flip_fill = 0;
+  int n_flip_wthru = 0;
   int n_mshr_full = 0;
   int n_merge_on_grant = 0;
 
@@ -351,6 +355,7 @@ module tb_miss;
   int k_berr;
   int k_lat_min;
   int k_lat_max;
+  int k_flip;
   bit k_quiet;
 
   // MSHR reference entries
@@ -374,6 +379,9 @@ module tb_miss;
 
   // Write-back reference entries
   bit w_valid[WBUFS];
+  longint w_arrive_cyc[WBUFS];
+  bit w_blank[WBUFS];
+  bit [7:0] m_flip_ue[MSHRS];
   logic [WBUFS-1:0] w_busy_prev = '0;
   bit [LINE_W-1:0] w_line[WBUFS];
   bit w_wthru[WBUFS];
@@ -397,6 +405,7 @@ module tb_miss;
     bit [1:0] resp;
     line_t data;
     bit fetched;
+    bit [7:0] ue;
   } fill_exp_t;
   fill_exp_t fill_exp[$];
 
@@ -595,6 +604,7 @@ module tb_miss;
     dt_wb_data = '0;
     dt_wb_strb = '0;
     dt_wb_poison = 1'b0;
+    dt_wb_drop = 1'b0;
     dt_wb_rd_valid = 1'b0;
     dt_wb_rd_idx = '0;
     dt_wb_cmp_ready = 1'b0;
@@ -690,8 +700,11 @@ module tb_miss;
           ms_dt_fill_tgt_slot[t*SLOT_W+:SLOT_W] == e.ts[t*SLOT_W+:SLOT_W] &&
               ms_dt_fill_tgt_write[t] == e.tw[t],
           $sformatf("fill target %0d", t));
-      if (e.fetched) check(ms_dt_fill_data == e.data, "fill line data");
-      check(ms_dt_fill_ue == 8'h00, "fill line marked uncorrectable");
+      for (int w = 0; w < 8; w++)
+      if (e.fetched && !e.ue[w])
+        check(ms_dt_fill_data[64*w+:64] == e.data[64*w+:64], $sformatf("fill line data word %0d", w));
+      check(ms_dt_fill_ue == e.ue, $sformatf("fill words marked uncorrectable %h, expected %h",
+                                             ms_dt_fill_ue, e.ue));
     end else begin
       check(!ms_dt_fill_valid, "ms_dt_fill_valid without a commit");
     end
@@ -757,6 +770,7 @@ module tb_miss;
       void'(cmt_at.pop_front());
       tp_fill_cmt_valid = 1'b1;
       tp_fill_cmt_idx   = cmt_idx_q.pop_front();
+      flip_line_buffer(tp_fill_cmt_idx);
       return;
     end
     if (k_quiet) return;
@@ -854,6 +868,7 @@ module tb_miss;
         dt_wb_strb   = '1;
         dt_wb_poison = chance(10);
       end
+      dt_wb_drop = chance(5);
     end
     if (chance(k_fwd)) begin
       int i = $urandom_range(0, WBUFS - 1);
@@ -905,6 +920,62 @@ module tb_miss;
   endtask
 
   // Apply this cycle's handshakes to the models
+  // Flip one or two bits of one word in the line buffer row that a commit is about to read
+  task automatic flip_line_buffer(int idx);
+    int word;
+    int bits;
+    int first;
+    m_flip_ue[idx] = 8'h00;
+    if (!chance(k_flip) || !m_fetch[idx] || m_resp[idx] != `AKG_RESP_OKAY) return;
+    word = $urandom_range(0, 7);
+    bits = chance(50) ? 2 : 1;
+    first = $urandom_range(0, 71);
+    for (int k = 0; k < bits; k++) begin
+      int index = 72 * (word % 4) + ((k == 0) ? first : (first + $urandom_range(1, 71)) % 72);
+      if (word < 4) u_mshr.u_buffer_low.flip_bit(idx, index);
+      else u_mshr.u_buffer_high.flip_bit(idx, index);
+    end
+    if (bits == 2) m_flip_ue[idx][word] = 1'b1;
+    n_flip_fill++;
+    begin
+      err_exp_t e;
+      e.code = (bits == 2) ? 4'd14 : 4'd15;
+      e.addr = {28'd0, 4'd4, 8'(idx)};
+      err_exp.push_back(e);
+    end
+  endtask
+
+  // Flip bits in a write-through row in the cycle after its data arrived, before its W read
+  task automatic flip_write_through();
+    int word;
+    int bits;
+    int first;
+    for (int i = 0; i < WBUFS; i++) begin
+      if (!(w_valid[i] && w_wthru[i] && w_arrived[i] && !w_done[i] && w_arrive_cyc[i] == cyc - 1))
+        continue;
+      if (!chance(k_flip)) continue;
+      word = $urandom_range(0, 8);
+      bits = chance(50) ? 2 : 1;
+      first = $urandom_range(0, 71);
+      for (int k = 0; k < bits; k++) begin
+        int bit_index = (k == 0) ? first : (first + $urandom_range(1, 71)) % 72;
+        if (word < 8) u_wbuf.u_data_ram.flip_bit(i, 72 * word + bit_index);
+        else u_wbuf.u_strb_ram.flip_bit(i, bit_index);
+      end
+      n_flip_wthru++;
+      begin
+        err_exp_t e;
+        e.code = (bits == 2) ? 4'd13 : 4'd15;
+        e.addr = {28'd0, 4'd3, 8'(i)};
+        err_exp.push_back(e);
+      end
+      if (bits == 2) begin
+        w_blank[i] = 1;
+        w_strb[i]  = '0;
+      end
+    end
+  endtask
+
   task automatic update_models();
     int i;
     longint line;
@@ -928,6 +999,7 @@ module tb_miss;
       e.resp = m_resp[i];
       e.data = m_data[i];
       e.fetched = m_fetch[i];
+      e.ue = m_flip_ue[i];
       fill_exp.push_back(e);
       n_fill++;
       if (m_ntgt[i] == 4) n_fill4++;
@@ -987,6 +1059,7 @@ module tb_miss;
       w_wthru[i] = tp_wb_alloc_wthru;
       w_slot[i] = tp_wb_alloc_slot;
       w_arrived[i] = 0;
+      w_blank[i] = 0;
       w_poison[i] = 0;
       w_due[i] = cyc + $urandom_range(1, 20);
       w_aws[i] = 0;
@@ -996,9 +1069,20 @@ module tb_miss;
     if (dt_wb_valid) begin
       i = dt_wb_idx;
       w_arrived[i] = 1;
+      w_arrive_cyc[i] = cyc;
       w_data[i] = dt_wb_data;
       w_strb[i] = dt_wb_strb;
       w_poison[i] = dt_wb_poison;
+      // A dropped eviction frees at once, and a dropped write-through completes with SLVERR
+      if (dt_wb_drop) begin
+        n_drop++;
+        if (w_wthru[i]) begin
+          w_done[i]  = 1;
+          w_bresp[i] = `AKG_RESP_SLVERR;
+        end else begin
+          w_valid[i] = 0;
+        end
+      end
     end
     if (dt_wb_rd_valid) begin
       fwd_exp_t e;
@@ -1122,14 +1206,17 @@ module tb_miss;
     if (m_axi_bvalid && m_axi_bready) begin
       i = b_cur.id;
       b_busy = 0;
+      // Flag the line in the cycle a second failure frees the entry
+      check(wb_fail_valid == (!w_wthru[i] && b_cur.resp[1] && w_errs[i] != 0) &&
+            (!wb_fail_valid || wb_fail_line == w_line[i]), "failed write-back flag");
       wr_open.delete(b_cur.line);
       if (!b_cur.resp[1])
         ref_mem[b_cur.line] = merge_bytes(ref_read(b_cur.line), w_data[i], w_strb[i]);
       if (w_wthru[i]) begin
         w_done[i]  = 1;
-        w_bresp[i] = b_cur.resp;
+        w_bresp[i] = w_blank[i] ? `AKG_RESP_SLVERR : b_cur.resp;
         check(w_aws[i] == 1, "write-through sent more than once");
-        if (b_cur.resp[1]) begin
+        if (b_cur.resp[1] && !w_blank[i]) begin
           err_exp_t e;
           e.code = `AKG_ERR_WTHRU;
           e.addr = {w_line[i], 6'b000000};
@@ -1166,7 +1253,8 @@ module tb_miss;
     // Error events
     if (wb_fill_err_valid) match_error(wb_fill_err_code, wb_fill_err_addr);
     if (wb_wr_err_valid) match_error(wb_wr_err_code, wb_wr_err_addr);
-    check(!wb_ram_err_valid && !ms_err_valid, "buffer RAM error without a flipped bit");
+    if (wb_ram_err_valid) match_error(wb_ram_err_code, wb_ram_err_addr);
+    if (ms_err_valid) match_error(ms_err_code, ms_err_addr);
     // The model takes an allocation or a free in the cycle it is driven, one cycle ahead of
     // the entry's register.
     check(wb_busy == w_busy_prev, $sformatf("occupied write-back entries %h, expected %h", wb_busy,
@@ -1204,6 +1292,7 @@ module tb_miss;
     drive_grant();
     drive_t4();
     drive_data();
+    flip_write_through();
     drive_memory();
     #1;
     update_models();
@@ -1265,6 +1354,7 @@ module tb_miss;
     k_berr = berr;
     k_lat_min = lat_min;
     k_lat_max = lat_max;
+    k_flip = 0;
     k_fwd = 30;
     k_cmp = 60;
     k_overlap = 0;
@@ -1308,6 +1398,10 @@ module tb_miss;
     run_phase("full_file_merges", 4000);
 
     set_knobs(70, 40, 30, 30, 60, 70, 5, 10, 0, 30);
+    k_flip = 30;
+    run_phase("buffer_errors", 4000);
+
+    set_knobs(70, 40, 30, 30, 60, 70, 5, 10, 0, 30);
     k_quiet = 0;
     repeat (700) step();
     $display("reset in mid-traffic at cycle %0d", cyc);
@@ -1324,6 +1418,9 @@ module tb_miss;
     $display("tally: %0d AW, %0d retries, %0d failed write-backs, %0d write-through completions",
              n_aw, n_retry, n_wback_err, n_wthru);
     $display("tally: %0d forward reads", n_fwd);
+    $display("tally: %0d dropped write-back data", n_drop);
+    $display("tally: %0d line buffer rows and %0d write-through rows flipped", n_flip_fill,
+             n_flip_wthru);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails > 0) $fatal(1, "tb_miss failed");
     $finish;
