@@ -396,13 +396,22 @@ module akg_mshr #(
   assign ms_cmt_promote  = promote_reg[tp_fill_cmt_idx];
   assign ms_cmt_ntgt     = ntgt_reg[tp_fill_cmt_idx];
 
-  // Register fetched beats
-  // The beat is written one cycle late to keep the read data port off the encoder. Its fill
-  // commits at least four cycles after the last beat, so the buffer read never meets it.
+  // Encode and register fetched beats
+  // The beat is written one cycle late, so the encoder sits ahead of the register and not in
+  // front of the RAM's write pins. Its fill commits at least four cycles after the last beat,
+  // so the buffer read never meets that write.
   reg beat_low_reg;
   reg beat_high_reg;
   reg [MSHR_W-1:0] beat_idx_reg;
-  reg [`AKG_BEAT_W-1:0] beat_data_reg;
+  reg [HALF_ROW_W-1:0] beat_row_reg;
+  wire [HALF_ROW_W-1:0] beat_row;
+
+  akg_data_row_enc #(
+      .WORDS(HALF_WORDS)
+  ) u_enc (
+      .data(wb_ms_r_data),
+      .row (beat_row)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -416,19 +425,10 @@ module akg_mshr #(
 
   always @(posedge clk) begin
     if (wb_ms_r_valid) begin
-      beat_idx_reg  <= wb_ms_r_idx;
-      beat_data_reg <= wb_ms_r_data;
+      beat_idx_reg <= wb_ms_r_idx;
+      beat_row_reg <= beat_row;
     end
   end
-
-  wire [HALF_ROW_W-1:0] beat_row;
-
-  akg_data_row_enc #(
-      .WORDS(HALF_WORDS)
-  ) u_enc (
-      .data(beat_data_reg),
-      .row (beat_row)
-  );
 
   // Store fetched beats
   // The row of a committing fill is read in its commit cycle, so a later fetch into the
@@ -452,7 +452,7 @@ module akg_mshr #(
       .rd_data(row_low),
       .wr_en(beat_low_reg),
       .wr_addr(beat_idx_reg),
-      .wr_data(beat_row)
+      .wr_data(beat_row_reg)
   );
 
   akg_ram_1r1w #(
@@ -466,7 +466,7 @@ module akg_mshr #(
       .rd_data(row_high),
       .wr_en(beat_high_reg),
       .wr_addr(beat_idx_reg),
-      .wr_data(beat_row)
+      .wr_data(beat_row_reg)
   );
 
   akg_buf_dec #(
