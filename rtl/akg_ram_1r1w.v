@@ -235,6 +235,10 @@ module akg_ram_1r1w #(
   /* verilator lint_off UNUSEDSIGNAL */
 `ifndef SYNTHESIS
   // Make the row a colliding read returns
+  // The random row comes from a stream of its own, so that it leaves the testbench's
+  // random sequence as it is.
+  integer collision_seed;
+
   function [WIDTH-1:0] collision_row;
     input integer unused;
     integer k;
@@ -244,7 +248,7 @@ module akg_ram_1r1w #(
 `ifdef VERILATOR
       bits = 32'd0;
       for (k = 0; k < WIDTH; k = k + 1) begin
-        if (k % 32 == 0) bits = $random;
+        if (k % 32 == 0) bits = $random(collision_seed);
         collision_row[k] = bits[k%32];
       end
 `endif

@@ -2,8 +2,6 @@ rtl/akg_secded_enc.v
 rtl/akg_secded_dec.v
 rtl/akg_ram_sp.v
 rtl/akg_ram_1r1w.v
-rtl/akg_data_row_enc.v
-rtl/akg_data_row_dec.v
 rtl/akg_buf_dec.v
 rtl/akg_front_geom.v
 rtl/akg_front_skid.v
@@ -21,6 +19,8 @@ rtl/akg_repl.v
 rtl/akg_mshr_queue.v
 rtl/akg_mshr.v
 rtl/akg_wbuf.v
+rtl/akg_data_row_enc.v
+rtl/akg_data_row_dec.v
 rtl/akg_data_wq.v
 rtl/akg_data_fill.v
 rtl/akg_data.v
