@@ -456,9 +456,12 @@ module akg_front_rdata (
 
   // Emit a beat
   wire out_load = !r_valid_reg || s_axi_rready;
+  // A queued line is the source whenever the queue holds one, so the queue's own updates look
+  // at the queue head alone and leave the return slot out.
+  wire held_done = (held_desc[P_BEATS+:8] == 8'd0);
   wire emit = out_load && src_valid;
-  wire lq_pop = emit && !lq_empty && src_done;
-  wire lq_step = emit && !lq_empty && !src_done;
+  wire lq_pop = out_load && !lq_empty && held_done;
+  wire lq_step = out_load && !lq_empty && !held_done;
   wire lq_push = in_valid && (!lq_empty || !emit || !src_done);
   wire [DESC_W-1:0] push_desc = (lq_empty && out_load) ? stepped_desc : in_desc;
 
