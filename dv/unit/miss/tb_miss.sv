@@ -93,6 +93,7 @@ module tb_miss;
   logic [511:0] dt_wb_data;
   logic [63:0] dt_wb_strb;
   logic dt_wb_poison;
+  logic dt_wb_drop;
   logic dt_wb_rd_valid;
   logic [WBUF_W-1:0] dt_wb_rd_idx;
   logic [511:0] wb_dt_rd_data;
@@ -100,9 +101,23 @@ module tb_miss;
   logic [SLOT_W-1:0] wb_dt_cmp_slot;
   logic [1:0] wb_dt_cmp_resp;
   logic dt_wb_cmp_ready;
-  logic wb_err_valid;
-  logic [`AKG_ERR_W-1:0] wb_err_code;
-  logic [`AKG_ADDR_W-1:0] wb_err_addr;
+  logic [1:0] wb_dt_rd_ue;
+  logic [WBUFS-1:0] wb_busy;
+  logic wb_fail_valid;
+  logic [`AKG_LINE_W-1:0] wb_fail_line;
+  logic wb_fill_err_valid;
+  logic [`AKG_ERR_W-1:0] wb_fill_err_code;
+  logic [`AKG_ADDR_W-1:0] wb_fill_err_addr;
+  logic wb_wr_err_valid;
+  logic [`AKG_ERR_W-1:0] wb_wr_err_code;
+  logic [`AKG_ADDR_W-1:0] wb_wr_err_addr;
+  logic wb_ram_err_valid;
+  logic [`AKG_ERR_W-1:0] wb_ram_err_code;
+  logic [`AKG_ADDR_W-1:0] wb_ram_err_addr;
+  logic [7:0] ms_dt_fill_ue;
+  logic ms_err_valid;
+  logic [`AKG_ERR_W-1:0] ms_err_code;
+  logic [`AKG_ADDR_W-1:0] ms_err_addr;
 
   // Manager port
   logic [5:0] m_axi_arid;
@@ -192,6 +207,7 @@ module tb_miss;
       .ms_dt_fill_tgt_slot(ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
       .ms_fetch_line(ms_fetch_line),
@@ -200,7 +216,10 @@ module tb_miss;
       .wb_ms_r_idx(wb_ms_r_idx),
       .wb_ms_r_last(wb_ms_r_last),
       .wb_ms_r_data(wb_ms_r_data),
-      .wb_ms_r_resp(wb_ms_r_resp)
+      .wb_ms_r_resp(wb_ms_r_resp),
+      .ms_err_valid(ms_err_valid),
+      .ms_err_code(ms_err_code),
+      .ms_err_addr(ms_err_addr)
   );
 
   akg_wbuf #(
@@ -273,16 +292,27 @@ module tb_miss;
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
-      .wb_err_valid(wb_err_valid),
-      .wb_err_code(wb_err_code),
-      .wb_err_addr(wb_err_addr)
+      .wb_busy(wb_busy),
+      .wb_fail_valid(wb_fail_valid),
+      .wb_fail_line(wb_fail_line),
+      .wb_fill_err_valid(wb_fill_err_valid),
+      .wb_fill_err_code(wb_fill_err_code),
+      .wb_fill_err_addr(wb_fill_err_addr),
+      .wb_wr_err_valid(wb_wr_err_valid),
+      .wb_wr_err_code(wb_wr_err_code),
+      .wb_wr_err_addr(wb_wr_err_addr),
+      .wb_ram_err_valid(wb_ram_err_valid),
+      .wb_ram_err_code(wb_ram_err_code),
+      .wb_ram_err_addr(wb_ram_err_addr)
   );
 
   // Scoreboard counters
@@ -304,6 +334,9 @@ module tb_miss;
   int n_wback_err = 0;
   int n_wthru = 0;
   int n_fwd = 0;
+  int n_drop = 0;
+  int n_flip_fill = 0;
+  int n_flip_wthru = 0;
   int n_mshr_full = 0;
   int n_merge_on_grant = 0;
 
@@ -322,6 +355,7 @@ module tb_miss;
   int k_berr;
   int k_lat_min;
   int k_lat_max;
+  int k_flip;
   bit k_quiet;
 
   // MSHR reference entries
@@ -345,6 +379,10 @@ module tb_miss;
 
   // Write-back reference entries
   bit w_valid[WBUFS];
+  longint w_arrive_cyc[WBUFS];
+  bit w_blank[WBUFS];
+  bit [7:0] m_flip_ue[MSHRS];
+  logic [WBUFS-1:0] w_busy_prev = '0;
   bit [LINE_W-1:0] w_line[WBUFS];
   bit w_wthru[WBUFS];
   bit [SLOT_W-1:0] w_slot[WBUFS];
@@ -367,6 +405,7 @@ module tb_miss;
     bit [1:0] resp;
     line_t data;
     bit fetched;
+    bit [7:0] ue;
   } fill_exp_t;
   fill_exp_t fill_exp[$];
 
@@ -565,6 +604,7 @@ module tb_miss;
     dt_wb_data = '0;
     dt_wb_strb = '0;
     dt_wb_poison = 1'b0;
+    dt_wb_drop = 1'b0;
     dt_wb_rd_valid = 1'b0;
     dt_wb_rd_idx = '0;
     dt_wb_cmp_ready = 1'b0;
@@ -577,6 +617,7 @@ module tb_miss;
   task automatic reset_models();
     for (int i = 0; i < MSHRS; i++) m_valid[i] = 0;
     for (int i = 0; i < WBUFS; i++) w_valid[i] = 0;
+    w_busy_prev = '0;
     fetch_order.delete();
     fill_exp.delete();
     fwd_exp.delete();
@@ -659,7 +700,11 @@ module tb_miss;
           ms_dt_fill_tgt_slot[t*SLOT_W+:SLOT_W] == e.ts[t*SLOT_W+:SLOT_W] &&
               ms_dt_fill_tgt_write[t] == e.tw[t],
           $sformatf("fill target %0d", t));
-      if (e.fetched) check(ms_dt_fill_data == e.data, "fill line data");
+      for (int w = 0; w < 8; w++)
+      if (e.fetched && !e.ue[w])
+        check(ms_dt_fill_data[64*w+:64] == e.data[64*w+:64], $sformatf("fill line data word %0d", w));
+      check(ms_dt_fill_ue == e.ue, $sformatf("fill words marked uncorrectable %h, expected %h",
+                                             ms_dt_fill_ue, e.ue));
     end else begin
       check(!ms_dt_fill_valid, "ms_dt_fill_valid without a commit");
     end
@@ -668,6 +713,7 @@ module tb_miss;
     if (fwd_exp.size() > 0 && fwd_exp[0].when == cyc) begin
       fwd_exp_t e = fwd_exp.pop_front();
       check(wb_dt_rd_data == e.data, "forward read data");
+      check(wb_dt_rd_ue == 2'b00, "forward data marked uncorrectable");
     end
   endtask
 
@@ -724,6 +770,7 @@ module tb_miss;
       void'(cmt_at.pop_front());
       tp_fill_cmt_valid = 1'b1;
       tp_fill_cmt_idx   = cmt_idx_q.pop_front();
+      flip_line_buffer(tp_fill_cmt_idx);
       return;
     end
     if (k_quiet) return;
@@ -821,6 +868,7 @@ module tb_miss;
         dt_wb_strb   = '1;
         dt_wb_poison = chance(10);
       end
+      dt_wb_drop = chance(5);
     end
     if (chance(k_fwd)) begin
       int i = $urandom_range(0, WBUFS - 1);
@@ -872,6 +920,62 @@ module tb_miss;
   endtask
 
   // Apply this cycle's handshakes to the models
+  // Flip one or two bits of one word in the line buffer row that a commit is about to read
+  task automatic flip_line_buffer(int idx);
+    int word;
+    int bits;
+    int first;
+    m_flip_ue[idx] = 8'h00;
+    if (!chance(k_flip) || !m_fetch[idx] || m_resp[idx] != `AKG_RESP_OKAY) return;
+    word = $urandom_range(0, 7);
+    bits = chance(50) ? 2 : 1;
+    first = $urandom_range(0, 71);
+    for (int k = 0; k < bits; k++) begin
+      int index = 72 * (word % 4) + ((k == 0) ? first : (first + $urandom_range(1, 71)) % 72);
+      if (word < 4) u_mshr.u_buffer_low.flip_bit(idx, index);
+      else u_mshr.u_buffer_high.flip_bit(idx, index);
+    end
+    if (bits == 2) m_flip_ue[idx][word] = 1'b1;
+    n_flip_fill++;
+    begin
+      err_exp_t e;
+      e.code = (bits == 2) ? 4'd14 : 4'd15;
+      e.addr = {28'd0, 4'd4, 8'(idx)};
+      err_exp.push_back(e);
+    end
+  endtask
+
+  // Flip bits in a write-through row in the cycle after its data arrived, before its W read
+  task automatic flip_write_through();
+    int word;
+    int bits;
+    int first;
+    for (int i = 0; i < WBUFS; i++) begin
+      if (!(w_valid[i] && w_wthru[i] && w_arrived[i] && !w_done[i] && w_arrive_cyc[i] == cyc - 1))
+        continue;
+      if (!chance(k_flip)) continue;
+      word = $urandom_range(0, 8);
+      bits = chance(50) ? 2 : 1;
+      first = $urandom_range(0, 71);
+      for (int k = 0; k < bits; k++) begin
+        int bit_index = (k == 0) ? first : (first + $urandom_range(1, 71)) % 72;
+        if (word < 8) u_wbuf.u_data_ram.flip_bit(i, 72 * word + bit_index);
+        else u_wbuf.u_strb_ram.flip_bit(i, bit_index);
+      end
+      n_flip_wthru++;
+      begin
+        err_exp_t e;
+        e.code = (bits == 2) ? 4'd13 : 4'd15;
+        e.addr = {28'd0, 4'd3, 8'(i)};
+        err_exp.push_back(e);
+      end
+      if (bits == 2) begin
+        w_blank[i] = 1;
+        w_strb[i]  = '0;
+      end
+    end
+  endtask
+
   task automatic update_models();
     int i;
     longint line;
@@ -895,6 +999,7 @@ module tb_miss;
       e.resp = m_resp[i];
       e.data = m_data[i];
       e.fetched = m_fetch[i];
+      e.ue = m_flip_ue[i];
       fill_exp.push_back(e);
       n_fill++;
       if (m_ntgt[i] == 4) n_fill4++;
@@ -954,6 +1059,7 @@ module tb_miss;
       w_wthru[i] = tp_wb_alloc_wthru;
       w_slot[i] = tp_wb_alloc_slot;
       w_arrived[i] = 0;
+      w_blank[i] = 0;
       w_poison[i] = 0;
       w_due[i] = cyc + $urandom_range(1, 20);
       w_aws[i] = 0;
@@ -963,9 +1069,20 @@ module tb_miss;
     if (dt_wb_valid) begin
       i = dt_wb_idx;
       w_arrived[i] = 1;
+      w_arrive_cyc[i] = cyc;
       w_data[i] = dt_wb_data;
       w_strb[i] = dt_wb_strb;
       w_poison[i] = dt_wb_poison;
+      // A dropped eviction frees at once, and a dropped write-through completes with SLVERR
+      if (dt_wb_drop) begin
+        n_drop++;
+        if (w_wthru[i]) begin
+          w_done[i]  = 1;
+          w_bresp[i] = `AKG_RESP_SLVERR;
+        end else begin
+          w_valid[i] = 0;
+        end
+      end
     end
     if (dt_wb_rd_valid) begin
       fwd_exp_t e;
@@ -1089,14 +1206,17 @@ module tb_miss;
     if (m_axi_bvalid && m_axi_bready) begin
       i = b_cur.id;
       b_busy = 0;
+      // Flag the line in the cycle a second failure frees the entry
+      check(wb_fail_valid == (!w_wthru[i] && b_cur.resp[1] && w_errs[i] != 0) &&
+            (!wb_fail_valid || wb_fail_line == w_line[i]), "failed write-back flag");
       wr_open.delete(b_cur.line);
       if (!b_cur.resp[1])
         ref_mem[b_cur.line] = merge_bytes(ref_read(b_cur.line), w_data[i], w_strb[i]);
       if (w_wthru[i]) begin
         w_done[i]  = 1;
-        w_bresp[i] = b_cur.resp;
+        w_bresp[i] = w_blank[i] ? `AKG_RESP_SLVERR : b_cur.resp;
         check(w_aws[i] == 1, "write-through sent more than once");
-        if (b_cur.resp[1]) begin
+        if (b_cur.resp[1] && !w_blank[i]) begin
           err_exp_t e;
           e.code = `AKG_ERR_WTHRU;
           e.addr = {w_line[i], 6'b000000};
@@ -1130,15 +1250,29 @@ module tb_miss;
       n_wthru++;
     end
 
-    // Error log
-    if (wb_err_valid) begin
-      int found = -1;
-      foreach (err_exp[k])
-      if (found < 0 && err_exp[k].code == wb_err_code && err_exp[k].addr == wb_err_addr) found = k;
-      check(found >= 0, $sformatf("unexpected error code %0d address %h", wb_err_code, wb_err_addr
-            ));
-      if (found >= 0) err_exp.delete(found);
-    end
+    // Error events
+    if (wb_fill_err_valid) match_error(wb_fill_err_code, wb_fill_err_addr);
+    if (wb_wr_err_valid) match_error(wb_wr_err_code, wb_wr_err_addr);
+    if (wb_ram_err_valid) match_error(wb_ram_err_code, wb_ram_err_addr);
+    if (ms_err_valid) match_error(ms_err_code, ms_err_addr);
+    // The model takes an allocation or a free in the cycle it is driven, one cycle ahead of
+    // the entry's register.
+    check(wb_busy == w_busy_prev, $sformatf("occupied write-back entries %h, expected %h", wb_busy,
+          w_busy_prev));
+    w_busy_prev = w_valid_bits();
+  endtask
+
+  // Gather the model's occupied entries
+  function automatic logic [WBUFS-1:0] w_valid_bits();
+    for (int i = 0; i < WBUFS; i++) w_valid_bits[i] = w_valid[i];
+  endfunction
+
+  // Take an error event off the expected list
+  task automatic match_error(logic [`AKG_ERR_W-1:0] code, logic [`AKG_ADDR_W-1:0] addr);
+    int found = -1;
+    foreach (err_exp[k]) if (found < 0 && err_exp[k].code == code && err_exp[k].addr == addr) found = k;
+    check(found >= 0, $sformatf("unexpected error code %0d address %h", code, addr));
+    if (found >= 0) err_exp.delete(found);
   endtask
 
   function automatic line_t strb_mask(bit [63:0] strb);
@@ -1158,6 +1292,7 @@ module tb_miss;
     drive_grant();
     drive_t4();
     drive_data();
+    flip_write_through();
     drive_memory();
     #1;
     update_models();
@@ -1177,7 +1312,7 @@ module tb_miss;
           !ms_fill_valid && !ms_fetch_valid && !ms_dt_fill_valid && !ms_free_valid &&
             !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready &&
             !m_axi_bready && !wb_fetch_ready && !wb_free_valid && !wb_dt_cmp_valid &&
-            !wb_err_valid,
+            !wb_fill_err_valid && !wb_wr_err_valid && !wb_ram_err_valid && !ms_err_valid,
           "valid or ready output high during reset");
       check(ms_t2_rsv == '0, "reserved ways reported during reset, with no entry open");
     end
@@ -1219,6 +1354,7 @@ module tb_miss;
     k_berr = berr;
     k_lat_min = lat_min;
     k_lat_max = lat_max;
+    k_flip = 0;
     k_fwd = 30;
     k_cmp = 60;
     k_overlap = 0;
@@ -1262,6 +1398,10 @@ module tb_miss;
     run_phase("full_file_merges", 4000);
 
     set_knobs(70, 40, 30, 30, 60, 70, 5, 10, 0, 30);
+    k_flip = 30;
+    run_phase("buffer_errors", 4000);
+
+    set_knobs(70, 40, 30, 30, 60, 70, 5, 10, 0, 30);
     k_quiet = 0;
     repeat (700) step();
     $display("reset in mid-traffic at cycle %0d", cyc);
@@ -1278,6 +1418,9 @@ module tb_miss;
     $display("tally: %0d AW, %0d retries, %0d failed write-backs, %0d write-through completions",
              n_aw, n_retry, n_wback_err, n_wthru);
     $display("tally: %0d forward reads", n_fwd);
+    $display("tally: %0d dropped write-back data", n_drop);
+    $display("tally: %0d line buffer rows and %0d write-through rows flipped", n_flip_fill,
+             n_flip_wthru);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails > 0) $fatal(1, "tb_miss failed");
     $finish;
