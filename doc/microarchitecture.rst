@@ -33,7 +33,10 @@ RAMs
 Every RAM is an instance of ``akg_ram_sp`` (single port) or ``akg_ram_1r1w`` (one read and one
 write port). An address presented with its enable in cycle c gives read data in cycle c+2. A write
 in cycle c is seen by a read presented in cycle c+1. In the two-port RAM a read and a write of the
-same row in one cycle return the old row. The behavioral models provide ``flip_bit``, ``poke`` and
+same row in one cycle return an undefined row, because the platform's macros leave that case open.
+The behavioral model returns X in the simulator and a random row under Verilator, and every unit
+either avoids the case or forwards the new row. A unit can also take the array output one cycle
+after the address (``READ_REG`` 0) and put its own logic and register in the second cycle. The behavioral models provide ``flip_bit``, ``poke`` and
 ``peek`` for the testbench and are left out of synthesis, where arrays over 4,096 bits map onto
 the platform's SRAM macros.
 
@@ -43,10 +46,11 @@ RAM                            unit      type        large                  smal
 tag, one per way               tagpipe   single      2048 x 62              1024 x 64
 replacement state              repl      1R1W        2048 x 35              1024 x 18
 data bank 0 and bank 1         data      single      32768 x 288 each       8192 x 288 each
-MSHR line buffer, two halves   mshr      1R1W        32 x 256 each          16 x 256 each
-write-back data                wbuf      1R1W        16 x 512               8 x 512
-read data buffer               front     1R1W        64 x 512               64 x 512
-write data buffer              front     1R1W        64 x 576               64 x 576
+MSHR line buffer, two halves   mshr      1R1W        32 x 288 each          16 x 288 each
+write-back data                wbuf      1R1W        16 x 576               8 x 576
+write-back strobes             wbuf      1R1W        16 x 72                8 x 72
+read data buffer               front     1R1W        64 x 576               64 x 576
+write data buffer              front     1R1W        64 x 648               64 x 648
 =============================  ========  ==========  =====================  ====================
 
 The testbench reaches the behavioral models through these instance paths below ``akg_slc``:
@@ -64,8 +68,12 @@ write data buffer              ``u_front.u_write.u_wdb``
 =============================  ====================================================
 
 A data bank row is addressed as ``set * WAYS + way``. The read data buffer and the write data
-buffer are addressed by slot, and the write data buffer holds the data in bits 511:0 and the byte
-strobes above them.
+buffer are addressed by slot, the write-back RAMs by entry and the line buffer halves by MSHR.
+Every buffer row is made of 72-bit codewords coded as a data row is, word i in bits
+``[72*i +: 72]`` with its data in the low 64 bits. A write data buffer row holds the eight data
+words and then the strobe word (bits 647:576), and a write-back strobe row is one strobe word.
+Each buffer checks its words in the RAM's second cycle, in place of the RAM's output register, so
+the corrected data and the error flags arrive in the same cycle as the raw row did before.
 
 Error codes
 -----------
@@ -135,21 +143,29 @@ The tag pipe sends at most one data op per cycle at T4, and akg_data must accept
 kind         action in akg_data
 ===========  =========================================================================================
 READ         Read both half-lines of (set, way); return the line on ``dt_ret_*`` to the RDB slot,
-             SLVERR on a half with an uncorrectable word.
+             SLVERR on a half with an uncorrectable word, and raise a retire for ``tp_dop_tag``.
 WRITE        Read the WDB slot; write its strobed bytes into the touched half-lines, by
              read-modify-write for a half that is not fully strobed; return a write completion.
-             SLVERR and no write if the read of an RMW is uncorrectable.
+             SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised with
+             the clean flag ``!tp_dop_dirty``) or if ``fe_wdb_rd_ue`` is set.
 EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with all
-             strobes set, and ``dt_wb_poison`` if a word is uncorrectable.
-WTHRU        Read the WDB slot and pass data and strobes to the write-back entry.
-FWD          Read write-back entry ``tp_dop_wbuf`` through ``dt_wb_rd_*`` and return the line.
+             strobes set, and ``dt_wb_poison`` if a word is uncorrectable. ``dt_wb_drop`` is set
+             if the line failed a read-modify-write while clean and its flag still holds.
+WTHRU        Read the WDB slot and pass data and strobes to the write-back entry, with
+             ``dt_wb_drop`` if ``fe_wdb_rd_ue`` is set.
+FWD          Read write-back entry ``tp_dop_wbuf`` through ``dt_wb_rd_*`` and return the line,
+             SLVERR on a half flagged by ``wb_dt_rd_ue``.
 FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, apply the write targets
              in order over the line, write both half-lines of (set, way) unless ``tp_dop_noalloc``,
              then return the line to every read target and a completion to every write target.
              With an error response, write nothing and return the response to every target.
+             A word flagged in ``ms_dt_fill_ue`` is stored with two data bits inverted, so it reads
+             as a double error, and a read target gets SLVERR on its half. A write target whose
+             WDB read has ``fe_wdb_rd_ue`` is not applied, and one that writes part of a flagged
+             word is answered SLVERR. A target that covers a flagged word whole makes it good.
 RESP         Return ``tp_dop_resp`` to the slot without touching the array (read or write by
              ``tp_dop_write``).
-RETIRE       Reserved. A retire that writes a line back issues EVICT.
+RETIRE       Not sent. A retire that writes its line back reaches akg_data as an EVICT.
 ===========  =========================================================================================
 
 akg_data lands writes to a row in commit order. A read of a row that has a write pending returns
@@ -158,6 +174,36 @@ free. akg_data pulses ``dt_hold_req`` whenever queued work needs a cycle that th
 flight will not leave free, so no queued item can be starved by a stream of read hits. The return port carries one item per cycle. A read hit returns in D3 unless an
 older item is still queued, so the read-hit latency of 9 cycles from the AR handshake holds on an
 idle slice.
+
+The write data of a fill target is registered once before it is merged, because the WDB error
+flag arrives late and gates the enable of every line register. A fill with write targets
+therefore returns its first target one cycle later than before. The return port is never given
+to queued returns in a fill's own D2 cycle, even when the fill's first target does not take it,
+because that decision comes late from the fill descriptor.
+
+Retires and the scrubber
+------------------------
+
+An uncorrectable READ, WRITE or scrub read raises a retire at D3. The retire queue holds 16
+entries, one per row, and a raise for a row that already waits merges into its entry (never into
+the head, which is offered or in flight). The head is offered on ``dt_rt_*`` and held until
+``tp_rt_ready``. Only one retire is in the tag pipe at a time, so ``dt_rt_clean`` always belongs
+to it, and the head leaves the queue at ``tp_rt_done_valid`` without ``tp_rt_done_retry``. With
+four entries or more, ``dt_hold_req`` is raised in every other cycle, which leaves T0 cycles for
+the tag pipe to grant the retires.
+
+The clean flag of a failed RMW starts as ``!tp_dop_dirty`` and is cleared by every WRITE or FILL
+to the row that commits from the cycle after the RMW on. A deferred RMW raises its retire with the
+flag clear. An EVICT is dropped when a queued or just-raised retire for its row and tag holds the
+flag at the EVICT's D2. An EVICT that is deferred behind a pending write takes that decision in
+the cycle it would have reached D2, and uses it when it reissues, so a younger failed RMW never
+drops an older eviction. A FILL to a row voids a waiting retire for it (not the head), which then
+leaves the queue without an offer.
+
+The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
+no deferred head and no ready head, then waits three cycles, so one scrub read is decided at D3
+before the next starts. A write that lands on the row in between drops both the rewrite and the
+retire of that read, and a write to the row still queued at D3 drops the rewrite.
 
 MSHR entries
 ------------
@@ -195,6 +241,16 @@ T3 or has committed in the last two cycles, so the front never waits for an unpa
 already passed. An MSHR accepts a merge at T4 in the same cycle as its fill grant, and the fill
 counts it.
 
+The reserved-way mask ``ms_t2_rsv`` also shows commits only up to the cycle before the op's T1,
+so it still holds the way of a fill that commits in the next three cycles. While the op is at
+T2 those fills are at T3, at T4 or one cycle past T4, and the tag pipe clears their ways from the
+mask as it registers it into T3. With the victims of the older allocations added, ``tp_rp_t3_rsv``
+then holds exactly the ways still reserved when the op commits, and the victim choice sees a
+registered mask and one OR.
+
+A write whose line matches a way while ``wb_t2_hit`` is set replays, because the line is the
+clean copy of a maintenance clean whose write-back is still in flight. A read of it hits.
+
 The failed-line table is compared with the line at T1, beside the write-back CAM, and a line
 inserted in that cycle is counted. The overflow flag is read at T3.
 
@@ -202,8 +258,9 @@ Counter events go to the requester's partition. One bundle (``tp_evt_*``) is sen
 a front op commits, with the hit, eviction and write-back flags of that op. A merge, a forward, a
 write-through and an SLVERR answer count as misses. Tag errors, state errors and failed-line
 overflows leave one cycle after T4 on three sources of their own, at most one event each per
-cycle, so none is held or dropped. Error events for tags and state carry the set in
-``err_addr[6 +: SET_W]`` and the way above it, in ``err_addr[6 + SET_W +: WAY_W]``.
+cycle, so none is held or dropped. A lookup raises one tag event at most, for the way it
+repairs. Error events for tags and state carry the set in ``err_addr[6 +: SET_W]`` and the way
+above it, in ``err_addr[6 + SET_W +: WAY_W]``.
 
 System ops
 ----------
@@ -221,8 +278,13 @@ with an EVICT data op. T0 is left empty whenever a system op is at T4, whether i
 A system op never replays. A front op at T3 replays when a system op in its set is at T4 or
 wrote a tag one or two cycles earlier, so system writes never enter the bypass of front
 lookups. A step whose set saw a fill commit while the step was in T1 to T3 reports
-``tp_mt_done_wait_wb`` and does nothing, because the filled way was reserved when the step
-looked at it.
+``tp_mt_done_wait_wb`` and does nothing, and the engine issues it again. A step that acts reports
+its way on ``tp_mt_done_way``.
+
+A retire that reports ``tp_rt_done_retry`` claims the next free write-back entry inside the tag
+pipe, as ``rg_mt_wb_claim`` does for a step, until the retire reaches T4 again. While either claim
+is up, a front op that needs an entry replays. akg_data must offer the retire again, because
+front evictions and write-throughs wait for it.
 
 The tag pipe keeps a copy of the active MSHR entries (line, reserved way, non-allocating flag)
 from its own allocations and fill commits. Every entry is compared with the held step in a
@@ -290,11 +352,25 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_wdb_rd_strb       | 64           | front   | data        | WDB byte strobes, two cycles after the request                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_rd_ue         | 2            | front   | data        | Per half-line, an uncorrectable WDB word (a bad strobe word marks both halves)           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_err_valid         | 1            | front   | regs        | Error event                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_err_code          | ERR_W        | front   | regs        | Error class                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | fe_err_addr          | ADDR_W       | front   | regs        | Address of the request                                                                   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_rdb_err_valid     | 1            | front   | regs        | RDB error event, one per buffer read                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_rdb_err_code      | ERR_W        | front   | regs        | RDB_UE or BUF_CE                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_rdb_err_addr      | ADDR_W       | front   | regs        | Slot in bits 7:0, RAM 1 in bits 11:8                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_err_valid     | 1            | front   | regs        | WDB error event, one per buffer read                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_err_code      | ERR_W        | front   | regs        | WDB_UE or BUF_CE                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| fe_wdb_err_addr      | ADDR_W       | front   | regs        | Slot in bits 7:0, RAM 2 in bits 11:8                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rp_rd_valid       | 1            | tagpipe | repl        | An op (front, fill) enters T0 and reads the set state                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -402,6 +478,14 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_dt_fill_data      | LINE_BITS    | mshr    | data        | Line from the line buffer                                                                |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_ue        | 8            | mshr    | data        | Per 64-bit word, uncorrectable in the line buffer (fetched fills with OKAY only)         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_err_valid         | 1            | mshr    | regs        | Line buffer error event, one per fill read                                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_err_code          | ERR_W        | mshr    | regs        | MLB_UE or BUF_CE                                                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_err_addr          | ADDR_W       | mshr    | regs        | Entry in bits 7:0, RAM 4 in bits 11:8                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_fetch_valid       | 1            | mshr    | wbuf        | Fetch request                                                                            |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_fetch_idx         | MSHR_W       | mshr    | wbuf        | Entry, used as ARID                                                                      |
@@ -464,9 +548,9 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_noalloc       | 1            | tagpipe | data        | Fill of a non-allocating entry                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_dop_tag           | TAG_W        | tagpipe | data        | Tag of the line a READ, WRITE or EVICT acts on                                           |
+| tp_dop_tag           | TAG_W        | tagpipe | data        | Tag of the line a READ, WRITE or EVICT hit                                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_dop_dirty         | 1            | tagpipe | data        | The line was dirty before this WRITE                                                     |
+| tp_dop_dirty         | 1            | tagpipe | data        | The line was dirty before this op (WRITE)                                                |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_hold_req          | 1            | data    | tagpipe     | Request one T0 bubble (pulse per bubble)                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -482,11 +566,15 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_poison         | 1            | data    | wbuf        | Uncorrectable data, written back with AWUSER poison                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_drop           | 1            | data    | wbuf        | Write nothing: an eviction frees without AW, a write-through completes with SLVERR       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (priority over the W channel)                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_idx         | WBUF_W       | data    | wbuf        | Entry                                                                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_dt_rd_data        | LINE_BITS    | wbuf    | data        | Entry data, two cycles after the request                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_rd_ue          | 2            | wbuf    | data        | Per half-line, an uncorrectable word in the forward read, with the data                  |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_dt_cmp_valid      | 1            | wbuf    | data        | Write-through completion                                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -534,11 +622,49 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_err_addr          | ADDR_W       | data    | regs        | Set and way                                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_err_valid         | 1            | wbuf    | regs        | Error event                                                                              |
+| dt_rt_valid          | 1            | data    | tagpipe     | Retire offered, held until tp_rt_ready                                                   |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_err_code          | ERR_W        | wbuf    | regs        | Error class                                                                              |
+| dt_rt_set            | SET_W        | data    | tagpipe     | Set                                                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_err_addr          | ADDR_W       | wbuf    | regs        | Address                                                                                  |
+| dt_rt_way            | WAY_W        | data    | tagpipe     | Way                                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_tag            | TAG_W        | data    | tagpipe     | Tag the retire was raised for (zero for the scrubber)                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_any            | 1            | data    | tagpipe     | Raised by the scrubber: act on whatever line the way holds                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_rt_clean          | 1            | data    | tagpipe     | Live clean flag of the retire in flight, sampled at its T4                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_ready          | 1            | tagpipe | data        | Retire granted at T0                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4                                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free: nothing done, offer it again                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_busy              | WBUFS        | wbuf    | regs        | Entry occupied                                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_free_pulse        | WBUFS        | wbuf    | regs        | Entry freed in this cycle                                                                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fail_valid        | 1            | wbuf    | tagpipe     | An eviction's second write-back failed, high in the cycle its entry frees                |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fail_line         | LINE_W       | wbuf    | tagpipe     | Line of that eviction                                                                    |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fill_err_valid    | 1            | wbuf    | regs        | Fetch answered with an error, one event per fetch                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fill_err_code     | ERR_W        | wbuf    | regs        | FILL                                                                                     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_fill_err_addr     | ADDR_W       | wbuf    | regs        | Line address                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_wr_err_valid      | 1            | wbuf    | regs        | Write-back failed twice, or write-through answered with an error                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_wr_err_code       | ERR_W        | wbuf    | regs        | WBACK or WTHRU                                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_wr_err_addr       | ADDR_W       | wbuf    | regs        | Line address                                                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ram_err_valid     | 1            | wbuf    | regs        | Write-back data or strobe RAM error event, one per row read                              |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ram_err_code      | ERR_W        | wbuf    | regs        | WBUF_UE or BUF_CE                                                                        |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_ram_err_addr      | ADDR_W       | wbuf    | regs        | Entry in bits 7:0, RAM 3 in bits 11:8                                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | rg_mt_valid          | 1            | regs    | tagpipe     | A maintenance step is offered, held until tp_mt_ready                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -568,7 +694,9 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_mt_done_wait_wb   | 1            | tagpipe | regs        | Nothing done; issue the step again                                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_mt_done_ms        | MSHRS        | tagpipe | regs        | Active MSHR entries the step covers, at T4                                               |
+| tp_mt_done_way       | WAY_W        | tagpipe | regs        | The way the step acted on, with tp_mt_done_acted                                         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_mt_done_ms        | MSHRS        | tagpipe | regs        | MSHR entries the step covers that are active after every older commit, at T4             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_rt_valid          | 1            | data    | tagpipe     | A retire is offered, held until tp_rt_ready                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -105,8 +105,8 @@ Every operation takes exactly one outcome at T4:
 outcome        condition                                             action
 =============  ====================================================  ==============================================
 read hit       tag match in a way that is not reserved               data read, promotion
-write hit      tag match in a way that is not reserved               data write (read-modify-write unless the half
-                                                                     is fully strobed), dirty set in the tag if the
+write hit      tag match in a way that is not reserved, and no       data write (read-modify-write unless the half
+               write-back entry holds the line                       is fully strobed), dirty set in the tag if the
                                                                      line was clean, promotion
 merge          an MSHR holds the line and takes merges               target added to the entry
 forward        read of a line held whole in the write-back buffer    data from the buffer, no allocation
@@ -142,7 +142,10 @@ fill looks up nothing. It writes the new tag, or an invalid entry after an error
 victim's old tag can never come back. The dirty bit is set when the entry holds a write target or
 when an older front write to the same line is still between T1 and T4. A line marked dirty in this
 way without a write only costs an extra write-back. The way stays reserved until the fill commits
-at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. No tag write other
+at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. From the next
+cycle on the way is free for every operation that reaches T4, even one whose MSHR lookup at T1
+still found the entry: such an operation read its tags after the fill's own tag write, so it can
+hit the new line or take the way as its victim. No tag write other
 than the fill's own touches a reserved way: an ECC repair or an invalidation aimed at it is
 dropped, and an ECC error in a reserved way fails no operation.
 
@@ -192,7 +195,10 @@ operations take effect in the order the front issued them.
    a whole line, because memory may still refuse the write. Every other operation on that line
    replays until the entry frees on its B response. No MSHR is
    allocated for such a line, so a refetch can never pass its own write-back. The manager also
-   holds back an AR whose line matches an outstanding AW.
+   holds back an AR whose line matches an outstanding AW. A line that a maintenance clean wrote
+   back stays valid and clean in its way while its write-back entry is busy. A read of it hits
+   the array (and counts as a hit), and a write replays until the entry frees, so a way never
+   holds a dirty line while a write-back entry holds the same line.
 #. akg_data executes operations in commit order and lands the writes to a row in commit order. A
    read of a row that has a write pending takes the merged data. A later write to such a row merges
    into the pending write or waits for it.
@@ -263,19 +269,67 @@ Errors
      - row rewritten; logged
    * - data double-bit error on a read
      - SLVERR on the affected beats
-     - logged
+     - line retired; logged
    * - data double-bit error on a read-modify-write
-     - write not applied, SLVERR on B
-     - logged
+     - write not applied, SLVERR on B, also for a write merged into it
+     - line retired; logged
    * - data double-bit error on an eviction
-     - written back with ``m_axi_awuser[0]`` set
+     - written back with ``m_axi_awuser[0]`` set, or nothing written back if the line failed a
+       read-modify-write while it was clean (see Retired lines)
      - logged
+   * - data single-bit error found by the scrubber
+     - none
+     - row rewritten unless an operation wrote it after the scrub read; logged
+   * - data double-bit error found by the scrubber
+     - none
+     - line retired; logged
    * - tag error in one copy
      - the good copy is used
      - both copies rewritten; logged
    * - tag error in both copies of a way
      - SLVERR if the operation misses in every healthy way
      - way invalidated without a write-back; logged
+   * - single-bit error in a buffer RAM
+     - corrected data
+     - logged
+   * - uncorrectable word in the read data buffer
+     - SLVERR on each R beat whose half-line holds the word
+     - logged
+   * - uncorrectable word in the write data buffer (data or strobes)
+     - write not applied, SLVERR on B; a write merged into a fill gets SLVERR and the fill goes on
+     - nothing written to the array or to memory; logged
+   * - uncorrectable word in the write-back buffer, eviction
+     - none
+     - written back with ``m_axi_awuser[0]`` set; logged
+   * - uncorrectable word in the write-back buffer, write-through
+     - SLVERR on B
+     - nothing written to memory; logged
+   * - uncorrectable word in the write-back buffer, forward
+     - SLVERR on the beats of the affected half-line
+     - logged
+   * - uncorrectable word in the MSHR line buffer
+     - SLVERR on the affected half-line to every read target of the fill
+     - line filled, with each bad word stored as an uncorrectable codeword; logged
+
+Every buffer RAM (the read data buffer, the write data buffer, the write-back data and strobe
+RAMs and the MSHR line buffer) stores each 64-bit word with the same (72,64) code as the data
+array. The 64 strobes of a write data buffer row or a write-back strobe row form one more word,
+and a bad strobe word spoils both halves of its row. An eviction's strobes are all ones whatever
+its strobe row holds, so a strobe error on an eviction has no effect and is not logged. One read
+of a buffer row is one logged event, and a read that finds both kinds of error logs only the
+uncorrectable one.
+
+The write-back buffer sends the write address of an entry before it reads the entry's row for the
+W channel. When that read finds an uncorrectable word and the address went out without poison,
+the beats are sent with every strobe clear, so memory keeps its old copy. An eviction is then
+written again with ``m_axi_awuser[0]`` set, and a write-through completes with SLVERR whatever
+memory answers. Memory's answer to such a blank write is neither retried nor logged, and a read
+of the line waits until the entry frees, so no agent can read the line in between.
+
+A lookup logs at most one tag error. If any way has both copies bad, the event is TAG_UE with the
+lowest such way; otherwise it is TAG_CE with the lowest way that has one bad copy. Only that way is
+rewritten, and later lookups of the set log and repair the others one at a time. A reserved way's
+errors are neither logged nor repaired.
 
 Retiring lines with uncorrectable data, the failed-line table for write-backs that fail twice,
 the patrol scrubber and the error log registers are not built in this release. The Known issues
@@ -306,15 +360,41 @@ Retired lines
 ~~~~~~~~~~~~~
 
 A line with uncorrectable data is evicted by a retire operation from akg_data through the tag
-pipe. A clean line is invalidated, and a dirty line is read again and written back, with poison
-if that read is uncorrectable. The retire operation carries the tag it was raised for and does
-nothing if the way now holds another line. A retire raised by a failed read-modify-write also
-says whether the line was clean before that write. The line is then invalidated without a
-write-back, unless another write to the line was queued behind the failed one or committed
-before the retire, because only then does the cache hold data that memory lacks. A write merged
-into the failed read-modify-write is answered SLVERR too. Until the retire commits, akg_data
-keeps the failed line and its flag, and an eviction of that line in that window writes nothing
-back.
+pipe. A read, a read-modify-write or a scrub read that finds an uncorrectable word raises one. An
+eviction that finds one does not, because the line leaves anyway. A clean line is invalidated,
+and a dirty line is read again and written back, with poison if that read is uncorrectable. The
+retire operation carries the tag it was raised for and does nothing if the way now holds another
+line. A retire raised by the scrubber acts on whatever line the way holds.
+
+A retire raised by a failed read-modify-write also says whether the line was clean before that
+write. The line is then invalidated without a write-back, unless another write to the line was
+queued behind the failed one or committed before the retire, because only then does the cache
+hold data that memory lacks. A write merged into the failed read-modify-write is answered SLVERR
+too. Until the retire commits, akg_data keeps the failed line and its flag, and an eviction of
+that line that commits while the flag holds writes nothing back. A retire that the tag pipe
+cannot carry out for want of a write-back entry is offered again.
+
+Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
+A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble
+in every other cycle until the queue drains below four.
+
+Patrol scrubber
+~~~~~~~~~~~~~~~
+
+The scrubber walks every row of the data array in the order ``set * WAYS + way``, reading both
+banks of a row together. It reads only in a cycle that no data operation, deferred operation or
+ready pending write uses, and at most one row in four cycles, so it never delays an operation.
+An idle slice therefore reads every row once in ``4 * SETS * WAYS`` cycles (131072 in the large
+build, 32768 in the small one), and traffic stretches the pass.
+
+Every scrub read that finds an error logs DATA_CE or DATA_UE with its set and way, like an
+operation's read. A row with a single-bit error is rewritten with the corrected data through the
+same queue as any other pending write. The rewrite is dropped if an operation wrote the row after
+the scrub read or has a write to it pending, so stale data never overwrites newer data, and the
+next pass finds any error that is left. A row with an uncorrectable word raises a retire for
+whatever line the way holds, unless a write landed on the row after the scrub read. Note that a bit flipped in the array may
+be corrected by the scrubber before any operation reads it, so the corrected-error event can
+precede the read.
 
 Error log
 ---------
@@ -494,7 +574,9 @@ operation goes first when no front operation waits, and also after front operati
 three arbitrations in which it waited, so it is granted at least once in every four cycles in
 which both wait. One system operation is between T1 and T3 at a time.
 
-A system operation looks its set up like a front operation and acts at T4. It never replays and
+A system operation looks its set up like a front operation and acts at T4. It uses the corrected
+copy of each tag, treats a way whose copies are both bad as invalid, and neither logs nor repairs
+tag or state errors. It never replays and
 is never cancelled by a front replay. A younger front operation in the same set replays until the
 system operation's tag write has reached the tag RAM, and one that forwards from a write-back
 entry replays if the system operation took that entry. T0 stays empty while a system operation
@@ -503,7 +585,9 @@ as an eviction and is read by an EVICT data operation.
 
 A way qualifies for a step when it is valid, not reserved, in the step's way mask, within the
 step's line range for a range step, and dirty for a clean. A step acts on the lowest qualifying
-way and reports whether another way still qualifies.
+way, reports that way, and reports whether another way still qualifies. The engine removes the
+reported way from the step's way mask before it issues the step again, so a step acts on each way
+of a set at most once.
 
 =====================================  =========================================================
 case at T4                             step action
@@ -513,15 +597,16 @@ clean                                  the line is written back and its tag is w
 invalidate                             the tag is written invalid, dirty data is discarded
 clean and invalidate                   a dirty line is written back, the tag is written invalid
 write-back needed, no entry free       nothing, the step asks to be issued again
-a fill in the set during T1 to T3      nothing, the step asks to be issued again, because the
-                                       filled way was reserved when the step looked at it
+a fill in the set during T1 to T3      nothing, the step asks to be issued again
 =====================================  =========================================================
 
 Each step also reports the MSHR entries it must wait for. For a range step these are the active
 entries whose line lies in the range and in the step's set. For a step by set they are the active
-allocating entries that have reserved a way of the set that is in the step's way mask. While
-akg_regs claims a write-back entry for a waiting step, a front operation that needs one replays,
-so the step takes the next entry that frees.
+allocating entries that have reserved a way of the set that is in the step's way mask. An entry
+whose fill committed before the step reached T4 is left out. While akg_regs claims a write-back
+entry for a waiting step, a front operation that needs one replays, so the step takes the next
+entry that frees. A retire that found no free entry makes the same claim inside the tag pipe
+until it reaches T4 again.
 
 =====================================  =========================================================
 case at T4                             retire action

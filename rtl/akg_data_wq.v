@@ -5,6 +5,7 @@ module akg_data_wq #(
     parameter DEPTH   = 16,
     parameter ROW_W   = 15,
     parameter WBUF_W  = 4,
+    parameter TAG_W   = 23,
     parameter DEPTH_W = $clog2(DEPTH)
 ) (
     input wire clk,
@@ -21,6 +22,7 @@ module akg_data_wq #(
     input wire [1:0] push_half,
     input wire [1:0] push_half_full,
     input wire [WBUF_W-1:0] push_wbuf,
+    input wire [TAG_W-1:0] push_tag,
     output wire [DEPTH_W-1:0] tail_idx,
     output wire [DEPTH_W:0] count,
 
@@ -50,6 +52,7 @@ module akg_data_wq #(
     output wire [1:0] head_half,
     output wire [1:0] head_half_full,
     output wire [WBUF_W-1:0] head_wbuf,
+    output wire [TAG_W-1:0] head_tag,
     input wire land_go,
     input wire reissue_go
 );
@@ -71,6 +74,7 @@ module akg_data_wq #(
   reg [1:0] half_reg[0:DEPTH-1];
   reg [1:0] half_full_reg[0:DEPTH-1];
   reg [WBUF_W-1:0] wbuf_reg[0:DEPTH-1];
+  reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
   wire [575:0] entry_data[0:DEPTH-1];
   reg head_wrap_reg;
   reg [DEPTH-1:0] head_sel_reg;
@@ -130,6 +134,7 @@ module akg_data_wq #(
   reg [1:0] half_full_stay;
   reg [1:0] half_full_after;
   reg [WBUF_W-1:0] head_wbuf_sel;
+  reg [TAG_W-1:0] head_tag_sel;
   integer i;
 
   // Encode a one-hot pointer
@@ -145,19 +150,20 @@ module akg_data_wq #(
   endfunction
 
   // Select the head entry
-  // The pointers are one-hot, so the selects are AND-OR trees with no index decode on the bank
-  // enable and write data paths. The wide data select has its own copy of the head pointer to
-  // keep its fan-out off the control fields.
+  // One-hot pointers make the selects AND-OR trees. The wide data select has its own copy of the
+  // head pointer to keep its fan-out off the control fields.
   always @* begin
     head_row_sel  = {ROW_W{1'b0}};
     head_data_sel = {576{1'b0}};
     head_slot_sel = {`AKG_SLOT_W{1'b0}};
     head_wbuf_sel = {WBUF_W{1'b0}};
+    head_tag_sel  = {TAG_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       head_row_sel  = head_row_sel | (row_reg[i] & {ROW_W{head_sel_reg[i]}});
       head_data_sel = head_data_sel | (entry_data[i] & {576{data_sel_reg[i]}});
       head_slot_sel = head_slot_sel | (slot_reg[i] & {`AKG_SLOT_W{head_sel_reg[i]}});
       head_wbuf_sel = head_wbuf_sel | (wbuf_reg[i] & {WBUF_W{head_sel_reg[i]}});
+      head_tag_sel  = head_tag_sel | (tag_reg[i] & {TAG_W{head_sel_reg[i]}});
     end
   end
 
@@ -173,10 +179,12 @@ module akg_data_wq #(
   assign head_half = head_half_reg;
   assign head_half_full = head_half_full_reg;
   assign head_wbuf = head_wbuf_sel;
+  assign head_tag = head_tag_sel;
   assign tail_idx = tail_index;
   assign count = count_now;
 
-  // Pop a landed, cancelled or reissued head; a reissued write stays as its own land entry
+  // Pop the head
+  // A reissued write stays as its own land entry.
   assign head_cancel = head_cancel_reg;
   assign head_convert = reissue_go && head_write_reg;
   assign pop = land_go || head_cancel || (reissue_go && !head_convert);
@@ -195,8 +203,8 @@ module akg_data_wq #(
   assign check_hit = |check_match;
 
   // Update entry state
-  // The entry pushed in the last cycle takes its state from the push registers. It sees no other
-  // change in this cycle, because its land, update, fill and reissue all come later.
+  // The entry pushed in the last cycle takes its state from the push registers and sees no other
+  // change in this cycle.
   always @* begin
     valid_next  = valid_now;
     defer_next  = defer_now;
@@ -221,10 +229,8 @@ module akg_data_wq #(
   end
 
   // Apply a push a cycle late
-  // The late push decision and the values that depend on it only load the push registers. The
-  // tail advances and the pushed entry takes its state from them in the next cycle, so the
-  // decision drives no per-entry logic. A pushed rewrite is ready at once, and any other pushed
-  // entry waits for its data.
+  // The late push decision only loads the push registers, so it drives no per-entry logic. A
+  // pushed rewrite is ready at once, and any other entry waits for its data.
   assign tail_sel = push_reg ? {tail_base_reg[DEPTH-2:0], tail_base_reg[DEPTH-1]} : tail_base_reg;
   assign tail_wrap = tail_wrap_reg ^ (push_reg && tail_base_reg[DEPTH-1]);
   assign last_sel = tail_base_reg & {DEPTH{push_reg}};
@@ -249,8 +255,8 @@ module akg_data_wq #(
   end
 
   // Advance the pointers
-  // The pointers rotate and carry a wrap bit, and the count is their difference, so neither the
-  // late push nor the pop decision passes through an adder.
+  // The count is the difference of rotating pointers with wrap bits, so neither late decision
+  // passes through an adder.
   assign head_index = sel_index(head_sel_reg);
   assign tail_index = sel_index(tail_sel);
   assign count_now  = {tail_wrap, tail_index} - {head_wrap_reg, head_index};
@@ -288,8 +294,8 @@ module akg_data_wq #(
   end
 
   // Store entry fields
-  // The op fields are written into the free tail entry before the push is decided. A rewrite
-  // entry uses only its row and halves, so op fields left by an op that was not pushed do no harm.
+  // Op fields are written into the free tail entry before the push is decided. A rewrite uses
+  // only its row and halves, so fields left by an op that was not pushed do no harm.
   assign tail_open = tail_sel & ~valid_now;
 
   always @* begin
@@ -309,16 +315,15 @@ module akg_data_wq #(
         half_reg[i] <= push_half;
         half_full_reg[i] <= push_half_full;
         wbuf_reg[i] <= push_wbuf;
+        tag_reg[i] <= push_tag;
       end
     end
   end
 
   // Look ahead at the next head
-  // The head's flags and op fields are registered from the next state of the entry that will be
-  // the head, with both candidates prepared so that the late pop only selects. The control paths
-  // to the bank enables and the pop then start at registers. An entry pushed in this cycle is
-  // left out, so an op pushed into an empty queue is seen at the head a cycle later than it could
-  // be. The popped head needs no clear, because a pop selects the entry behind it.
+  // The head's flags and fields are registered from the next state of the entry that will be the
+  // head, so the bank enable and pop paths start at registers. An entry pushed in this cycle is
+  // left out, which costs an op pushed into an empty queue one cycle.
   assign after_sel = {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
   assign landable_next = valid_now & ~defer_next & ready_next & ~cancel_next;
   assign cancelable_next = valid_now & ~defer_next & cancel_next;
@@ -376,9 +381,8 @@ module akg_data_wq #(
 
   // Store entry data
   // Each entry is its own register, because the array is too large to be inferred as a memory
-  // outside the RAM wrappers. A rewrite candidate writes its row code into the free tail entry
-  // whether or not it is pushed, which keeps the late push decision off the data enables. An op
-  // pushed at the tail in that cycle gets its data later by a merge update or a fill.
+  // outside the RAM wrappers. A rewrite candidate writes the free tail entry whether or not it is
+  // pushed, which keeps the late push decision off the data enables.
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry

@@ -1,6 +1,7 @@
 // Tag pipeline checker binding
 bind akg_tagpipe akg_tagpipe_chk #(
     .WAYS     (WAYS),
+    .WAY_W    (WAY_W),
     .MSHR_W   (MSHR_W),
     .DT_HOLD_W(DT_HOLD_W)
 ) u_chk (
@@ -40,12 +41,13 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .tp_mt_done_acted (tp_mt_done_acted),
     .tp_mt_done_wback (tp_mt_done_wback),
     .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+    .tp_mt_done_way   (tp_mt_done_way),
     .dt_rt_valid      (dt_rt_valid),
     .tp_rt_ready      (tp_rt_ready),
     .tp_rt_done_valid (tp_rt_done_valid),
     .tp_rt_done_retry (tp_rt_done_retry),
-    .sys_valid        (sys_valid),
-    .rg_mt_wb_claim   (rg_mt_wb_claim),
+    .sys_valid        (u_arb.sys_valid),
+    .wb_claim         (wb_claim),
     .t4_sys           (t4_sys),
     .t3_front         (t3_front),
     .t3_match         (t3_match),
@@ -55,5 +57,5 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .array_wr_en      (array_wr_en),
     .walk_busy        (walk_busy_reg),
     .dt_hold_req      (dt_hold_req),
-    .dt_hold_reg      (dt_hold_reg)
+    .dt_hold_reg      (u_arb.dt_hold_reg)
 );

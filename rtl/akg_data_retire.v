@@ -1,0 +1,221 @@
+// Data retire queue
+module akg_data_retire #(
+    parameter DEPTH    = 16,
+    parameter THROTTLE = 4,
+    parameter WQ_DEPTH = 16,
+    parameter ROW_W    = 15,
+    parameter TAG_W    = 23,
+    parameter DEPTH_W  = $clog2(DEPTH),
+    parameter WQ_W     = $clog2(WQ_DEPTH)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire             fail_valid,
+    input wire [ROW_W-1:0] fail_row,
+    input wire [TAG_W-1:0] fail_tag,
+    input wire             fail_scrub,
+    input wire             fail_rmw,
+    input wire             fail_clean,
+    input wire             scrub_stale,
+
+    input wire             write_valid,
+    input wire             write_fill,
+    input wire [ROW_W-1:0] write_row,
+
+    input  wire [ROW_W-1:0] evict_row,
+    input  wire [TAG_W-1:0] evict_tag,
+    output wire             evict_drop,
+    input  wire             defer_valid,
+    input  wire [ WQ_W-1:0] defer_idx,
+    input  wire [ROW_W-1:0] defer_row,
+    input  wire [TAG_W-1:0] defer_tag,
+    input  wire             reissue_valid,
+    input  wire [ WQ_W-1:0] reissue_idx,
+
+    output wire             rt_valid,
+    output wire [ROW_W-1:0] rt_row,
+    output wire [TAG_W-1:0] rt_tag,
+    output wire             rt_any,
+    output wire             rt_clean,
+    input  wire             rt_ready,
+    input  wire             done_valid,
+    input  wire             done_retry,
+
+    output wire throttle
+);
+
+  reg [DEPTH-1:0] valid_reg;
+  reg [DEPTH-1:0] any_reg;
+  reg [DEPTH-1:0] void_reg;
+  reg [DEPTH-1:0] clean_reg;
+  reg [ROW_W-1:0] row_reg[0:DEPTH-1];
+  reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
+  reg [DEPTH_W-1:0] head_reg;
+  reg [DEPTH_W-1:0] tail_reg;
+  reg [DEPTH_W:0] count_reg;
+  reg raise_reg;
+  reg [ROW_W-1:0] raise_row_reg;
+  reg [TAG_W-1:0] raise_tag_reg;
+  reg raise_any_reg;
+  reg raise_rmw_reg;
+  reg raise_clean_reg;
+  wire raise_valid;
+  wire raise_drop;
+  reg inflight_reg;
+  reg [DEPTH-1:0] fail_match;
+  reg [DEPTH-1:0] match_reg;
+  wire [DEPTH-1:0] tail_sel;
+  wire same_row;
+  reg [DEPTH-1:0] write_match;
+  reg [DEPTH-1:0] drop_match;
+  reg [DEPTH-1:0] snap_match;
+  reg [1:0] snap_valid_reg;
+  reg [WQ_W-1:0] snap_idx_reg[0:1];
+  reg [ROW_W-1:0] snap_row_reg[0:1];
+  reg [TAG_W-1:0] snap_tag_reg[0:1];
+  reg [WQ_DEPTH-1:0] defer_drop_reg;
+  wire snap_drop;
+  wire queued_drop;
+  wire [DEPTH-1:0] head_sel;
+  wire [DEPTH-1:0] merge_sel;
+  wire raise_clean_now;
+  wire push;
+  wire pop;
+  integer i;
+
+  // Register a failed read at D3
+  // The clean flag already counts the writes committed while the op was at D1 and D2.
+  always @(posedge clk) begin
+    if (!rst_n) raise_reg <= 1'b0;
+    else raise_reg <= fail_valid;
+  end
+
+  always @(posedge clk) begin
+    raise_row_reg   <= fail_row;
+    raise_tag_reg   <= fail_tag;
+    raise_any_reg   <= fail_scrub;
+    raise_rmw_reg   <= fail_rmw;
+    raise_clean_reg <= fail_clean && !(write_valid && (write_row == fail_row));
+  end
+
+  // Drop stale scrub retires
+  // A write that landed on the row after the scrub read makes it stale. A write still queued for
+  // the row is left alone, which keeps the queue's row match off this path, and the retire then
+  // acts on the line as that write leaves it.
+  assign raise_valid = raise_reg && !(raise_any_reg && scrub_stale);
+
+  // Compare entry rows
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      fail_match[i] = valid_reg[i] && (row_reg[i] == fail_row);
+      write_match[i] = valid_reg[i] && write_valid && (row_reg[i] == write_row);
+      drop_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == evict_row) &&
+          (tag_reg[i] == evict_tag);
+      snap_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == snap_row_reg[1]) &&
+          (tag_reg[i] == snap_tag_reg[1]);
+    end
+  end
+
+  // Drop evictions of clean failed lines
+  // A failure still at D3 counts too.
+  assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg &&
+      (raise_row_reg == evict_row) && (raise_tag_reg == evict_tag);
+  assign queued_drop = (|drop_match) || raise_drop;
+  assign snap_drop = (|snap_match) || (raise_reg && raise_rmw_reg && raise_clean_reg &&
+      (raise_row_reg == snap_row_reg[1]) && (raise_tag_reg == snap_tag_reg[1]));
+  assign evict_drop = reissue_valid ? defer_drop_reg[reissue_idx] : queued_drop;
+
+  // Decide deferred eviction drops
+  // The decision is taken in the cycle the eviction would have reached D2, which keeps its commit
+  // order among failed writes of the row. A reissue reaches D2 later and reads it there.
+  always @(posedge clk) begin
+    if (!rst_n) snap_valid_reg <= 2'b00;
+    else snap_valid_reg <= {snap_valid_reg[0], defer_valid};
+  end
+
+  always @(posedge clk) begin
+    snap_idx_reg[0] <= defer_idx;
+    snap_row_reg[0] <= defer_row;
+    snap_tag_reg[0] <= defer_tag;
+    snap_idx_reg[1] <= snap_idx_reg[0];
+    snap_row_reg[1] <= snap_row_reg[0];
+    snap_tag_reg[1] <= snap_tag_reg[0];
+    if (snap_valid_reg[1]) defer_drop_reg[snap_idx_reg[1]] <= snap_drop;
+  end
+
+  // Match the failed row a cycle ahead
+  // The match is corrected for this cycle's push and pop, so the merge decision at D3 starts at
+  // registers.
+  assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
+  assign tail_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg;
+  assign same_row = (fail_row == raise_row_reg);
+
+  always @(posedge clk) begin
+    match_reg <= (fail_match | (tail_sel & {DEPTH{push && same_row}})) & ~(head_sel &{DEPTH{pop}});
+  end
+
+  // Merge retires by row
+  // The head is left alone, because it is offered to the tag pipe or already in flight.
+  assign merge_sel = match_reg & ~head_sel;
+  assign raise_clean_now = raise_clean_reg && !(write_valid && (write_row == raise_row_reg));
+  assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
+  assign pop = (done_valid && !done_retry) ||
+      (valid_reg[head_reg] && void_reg[head_reg] && !inflight_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {DEPTH{1'b0}};
+      head_reg <= {DEPTH_W{1'b0}};
+      tail_reg <= {DEPTH_W{1'b0}};
+      count_reg <= {(DEPTH_W + 1) {1'b0}};
+      inflight_reg <= 1'b0;
+    end else begin
+      if (push) begin
+        valid_reg[tail_reg] <= 1'b1;
+        tail_reg <= tail_reg + 1'b1;
+      end
+      if (pop) begin
+        valid_reg[head_reg] <= 1'b0;
+        head_reg <= head_reg + 1'b1;
+      end
+      count_reg <= count_reg + {{DEPTH_W{1'b0}}, push} - {{DEPTH_W{1'b0}}, pop};
+      if (done_valid) inflight_reg <= 1'b0;
+      else if (rt_valid && rt_ready) inflight_reg <= 1'b1;
+    end
+  end
+
+  // Update entry fields
+  // A fill replaces the failed line, so a waiting entry for its row is voided and popped without
+  // an offer. The head is never voided, because the tag pipe may hold it.
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (raise_valid && merge_sel[i]) begin
+        any_reg[i]  <= any_reg[i] || raise_any_reg;
+        void_reg[i] <= 1'b0;
+        if (!raise_any_reg) tag_reg[i] <= raise_tag_reg;
+        if (raise_rmw_reg) clean_reg[i] <= raise_clean_now;
+        else if (write_match[i] || (!raise_any_reg && (tag_reg[i] != raise_tag_reg)))
+          clean_reg[i] <= 1'b0;
+      end else if (push && (tail_reg == i[DEPTH_W-1:0])) begin
+        row_reg[i]   <= raise_row_reg;
+        tag_reg[i]   <= raise_tag_reg;
+        any_reg[i]   <= raise_any_reg;
+        void_reg[i]  <= 1'b0;
+        clean_reg[i] <= raise_rmw_reg && raise_clean_now;
+      end else if (write_match[i]) begin
+        clean_reg[i] <= 1'b0;
+        if (write_fill && !head_sel[i]) void_reg[i] <= 1'b1;
+      end
+    end
+  end
+
+  // Offer the head
+  assign rt_valid = valid_reg[head_reg] && !void_reg[head_reg] && !inflight_reg;
+  assign rt_row   = row_reg[head_reg];
+  assign rt_tag   = tag_reg[head_reg];
+  assign rt_any   = any_reg[head_reg];
+  assign rt_clean = clean_reg[head_reg];
+  assign throttle = (count_reg >= THROTTLE[DEPTH_W:0]);
+
+endmodule
