@@ -488,8 +488,13 @@ module akg_data #(
   wire evict_drop;
 
   always @(posedge clk) begin
-    if (!rst_n) wb_valid_reg <= 1'b0;
-    else wb_valid_reg <= d2_evict || d2_wthru;
+    if (!rst_n) begin
+      wb_valid_reg <= 1'b0;
+      wb_drop_reg  <= 1'b0;
+    end else begin
+      wb_valid_reg <= d2_evict || d2_wthru;
+      if (d2_evict || d2_wthru) wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
+    end
   end
 
   always @(posedge clk) begin
@@ -498,7 +503,6 @@ module akg_data #(
       wb_data_reg <= d2_evict ? corr_line : fe_wdb_rd_data;
       wb_strb_reg <= d2_evict ? {64{1'b1}} : fe_wdb_rd_strb;
       wb_poison_reg <= d2_evict && ue_any;
-      wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
     end
   end
 

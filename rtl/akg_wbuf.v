@@ -304,8 +304,8 @@ module akg_wbuf #(
 
   // Select entries
   assign alloc_sel = {{(WBUFS - 1) {1'b0}}, tp_wb_alloc_valid} << tp_wb_alloc_idx;
-  assign data_sel = {{(WBUFS - 1) {1'b0}}, dt_wb_valid} << dt_wb_idx;
-  assign drop_sel = data_sel & {WBUFS{dt_wb_drop}};
+  assign data_sel = dt_wb_valid ? {{(WBUFS - 1) {1'b0}}, 1'b1} << dt_wb_idx : {WBUFS{1'b0}};
+  assign drop_sel = dt_wb_drop ? data_sel : {WBUFS{1'b0}};
   assign aw_sel = {{(WBUFS - 1) {1'b0}}, aw_start} << aw_pick;
   assign b_sel = {{(WBUFS - 1) {1'b0}}, b_take} << b_idx;
   assign blank_sel = {{(WBUFS - 1) {1'b0}}, row_blank} << read2_idx_reg;

@@ -286,6 +286,17 @@ module akg_miss_formal #(
       if (u_wbuf.valid_reg[e] && u_wbuf.line_reg[e] == evict_line) evict_held = 1'b1;
   end
 
+  // Ways still reserved by an active entry
+  reg way_held;
+
+  always @* begin
+    way_held = 1'b0;
+    for (e = 0; e < MSHRS; e = e + 1)
+      if (u_mshr.valid_reg[e] && !u_mshr.noalloc_reg[e] &&
+          u_mshr.line_reg[e][SET_W-1:0] == s4_set && u_mshr.way_reg[e] == t4_way)
+        way_held = 1'b1;
+  end
+
   // Tag pipe rules
   always @* begin
     if (rst_n) begin
@@ -294,7 +305,7 @@ module akg_miss_formal #(
       if (cmt_alloc || cmt_noalloc || cmt_wthru)
         assume (!s4_ms_hit_reg && !s4_wb_hit_reg && !victim_hazard);
       if (cmt_alloc || cmt_noalloc) assume (ms_free_valid);
-      if (cmt_alloc) assume (!s4_ms_rsv_reg[t4_way] && !way_taken);
+      if (cmt_alloc) assume (!way_held && !way_taken);
       if (cmt_noalloc) assume (!s4_write_reg);
       if (cmt_wthru) assume (s4_write_reg);
       if (cmt_merge) assume (s4_ms_hit_reg && !s4_ms_refuse_reg && !s4_wb_hit_reg);
@@ -404,6 +415,10 @@ module akg_miss_formal #(
       .ms_dt_fill_tgt_slot(),
       .ms_dt_fill_resp(),
       .ms_dt_fill_data(),
+      .ms_dt_fill_ue(),
+      .ms_err_valid(),
+      .ms_err_code(),
+      .ms_err_addr(),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
       .ms_fetch_line(ms_fetch_line),
@@ -492,9 +507,21 @@ module akg_miss_formal #(
       .wb_dt_cmp_slot(),
       .wb_dt_cmp_resp(),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
-      .wb_err_valid(),
-      .wb_err_code(),
-      .wb_err_addr()
+      .dt_wb_drop(1'b0),
+      .wb_dt_rd_ue(),
+      .wb_busy(),
+      .wb_free_pulse(),
+      .wb_fail_valid(),
+      .wb_fail_line(),
+      .wb_fill_err_valid(),
+      .wb_fill_err_code(),
+      .wb_fill_err_addr(),
+      .wb_wr_err_valid(),
+      .wb_wr_err_code(),
+      .wb_wr_err_addr(),
+      .wb_ram_err_valid(),
+      .wb_ram_err_code(),
+      .wb_ram_err_addr()
   );
 
   // One holder per line, one MSHR per reserved way

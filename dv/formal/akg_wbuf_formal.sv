@@ -121,9 +121,21 @@ module akg_wbuf_formal #(
       .wb_dt_cmp_slot(),
       .wb_dt_cmp_resp(),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
-      .wb_err_valid(),
-      .wb_err_code(),
-      .wb_err_addr()
+      .dt_wb_drop(1'b0),
+      .wb_dt_rd_ue(),
+      .wb_busy(),
+      .wb_free_pulse(),
+      .wb_fail_valid(),
+      .wb_fail_line(),
+      .wb_fill_err_valid(),
+      .wb_fill_err_code(),
+      .wb_fill_err_addr(),
+      .wb_wr_err_valid(),
+      .wb_wr_err_code(),
+      .wb_wr_err_addr(),
+      .wb_ram_err_valid(),
+      .wb_ram_err_code(),
+      .wb_ram_err_addr()
   );
 
   // Track write bursts for legal B responses
