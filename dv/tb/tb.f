@@ -20,6 +20,7 @@ dv/checkers/akg_wbuf_chk.sv
 dv/checkers/akg_inv_chk.sv
 dv/checkers/akg_inv_bind.sv
 -f dv/tb/env.f
+dv/checkers/akg_fill_window_monitor.sv
 dv/tb/akg_tb.sv
 dv/checkers/akg_commit_monitor.sv
 dv/checkers/akg_commit_monitor_bind.sv

@@ -194,9 +194,127 @@ class akg_test_park_behind_fills extends akg_model_case_test;
   endtask
 endclass
 
-// Tag repair of an older write against the fill's tag write in the same way
+// Front op or fill in the shadow of the tag pipe
+typedef struct {
+  bit valid;
+  bit fill;
+  bit cancelled;
+  bit [33:0] line;
+  int window;
+} akg_window_op;
+
+// Allocating fill into the watched set, with the ops of that set around it
+typedef struct {
+  bit [33:0] line;
+  int unsigned way;
+  longint unsigned grant_cycle;
+  longint unsigned commit_cycle;
+  bit committed;
+  int unsigned older;
+  int unsigned replayed;
+  int unsigned behind;
+  bit tracked_older;
+} akg_fill_window_rec;
+
+// Fills of one set and the ops that met them, fed by the fill window monitor. An op counts as older
+// when it was in T1 to T3 while the fill wrote its tag at T0, so it read the old entry and reaches
+// T4 after the new tag is in the RAM.
+class akg_fill_window;
+  static int unsigned sets = 0;
+  static int watched = -1;
+  static bit [33:0] tracked;
+  static akg_window_op pipe[5];
+  static akg_fill_window_rec fills[$];
+
+  static function void watch(int unsigned set_count, int unsigned set);
+    sets = set_count;
+    watched = int'(set);
+    fills.delete();
+  endfunction
+
+  static function void stop();
+    watched = -1;
+  endfunction
+
+  static function int unsigned set_of(bit [33:0] line);
+    return int'(line % sets);
+  endfunction
+
+  // Index of the last recorded fill of a line, or -1
+  static function int find(bit [33:0] line);
+    for (int i = fills.size() - 1; i >= 0; i--) if (fills[i].line == line) return i;
+    return -1;
+  endfunction
+
+  static function void observe_reset();
+    foreach (pipe[k]) pipe[k].valid = 0;
+  endfunction
+
+  static function void observe(longint unsigned cycle, bit op_enter, bit [33:0] op_line, bit cmt_valid,
+                               bit cmt_replay, bit fill_grant, bit fill_noalloc, bit [33:0] fill_line,
+                               int unsigned fill_way, bit fill_cmt);
+    akg_window_op entering;
+    akg_fill_window_rec rec;
+    if (sets == 0) return;
+
+    // Advance the shadow
+    for (int k = 4; k > 0; k--) pipe[k] = pipe[k-1];
+    entering = '{default: 0};
+    entering.window = -1;
+    if (op_enter) begin
+      entering.valid = 1;
+      entering.line = op_line;
+    end else if (fill_grant) begin
+      entering.valid = 1;
+      entering.fill = 1;
+      entering.line = fill_line;
+    end
+
+    // Open a record for an allocating fill in the watched set and mark the ops in T1 to T3
+    if (fill_grant && !fill_noalloc && watched >= 0 && set_of(fill_line) == watched) begin
+      rec = '{default: 0};
+      rec.line = fill_line;
+      rec.way = fill_way;
+      rec.grant_cycle = cycle;
+      entering.window = fills.size();
+      for (int k = 1; k < 4; k++)
+        if (pipe[k].valid && !pipe[k].fill && !pipe[k].cancelled && set_of(pipe[k].line) == watched)
+          pipe[k].window = entering.window;
+      fills.push_back(rec);
+    end
+    pipe[0] = entering;
+
+    // Resolve the op at T4
+    if (pipe[4].valid && !pipe[4].fill && !pipe[4].cancelled && cmt_valid) begin
+      if (pipe[4].window >= 0) begin
+        if (cmt_replay) fills[pipe[4].window].replayed++;
+        else begin
+          fills[pipe[4].window].older++;
+          if (pipe[4].line == tracked) fills[pipe[4].window].tracked_older = 1;
+        end
+      end
+      if (!cmt_replay && watched >= 0 && set_of(pipe[4].line) == watched)
+        foreach (fills[i]) if (fills[i].committed && cycle - fills[i].commit_cycle <= 3) fills[i].behind++;
+    end
+    if (pipe[4].valid && pipe[4].fill && fill_cmt && pipe[4].window >= 0) begin
+      fills[pipe[4].window].committed = 1;
+      fills[pipe[4].window].commit_cycle = cycle;
+    end
+
+    // Cancel every younger front op on a replay, the one entering now included
+    if (cmt_valid && cmt_replay)
+      for (int k = 0; k < 4; k++) if (pipe[k].valid && !pipe[k].fill) pipe[k].cancelled = 1;
+    pipe[4].valid = 0;
+  endfunction
+endclass
+
+// Tag repair of an older op against the fill's tag write in the same way
 class akg_test_repair_against_fill extends akg_model_case_test;
+  int unsigned rounds = 16;
+  int unsigned fetch_release = 12;
   int unsigned through_rounds = 0;
+  int unsigned window_rounds = 0;
+  int unsigned a_window_rounds = 0;
 
   function new(akg_env env);
     super.new(env);
@@ -207,15 +325,22 @@ class akg_test_repair_against_fill extends akg_model_case_test;
     akg_ram_access tags[$];
     bit [AKG_RAM_MAX_W-1:0] earlier[$];
     bit [AKG_RAM_MAX_W-1:0] original;
+    bit [AKG_RAM_MAX_W-1:0] flipped;
     bit [AKG_RAM_MAX_W-1:0] row;
-    akg_axi_burst write_b;
+    akg_axi_burst stream[$];
+    akg_axi_burst miss_b;
     akg_axi_burst write_a;
+    akg_fill_window_rec fill;
+    bit [39:0] others[$];
     bit [39:0] line_a;
     bit [39:0] line_b;
     int unsigned set;
     int unsigned entry;
     int unsigned index;
+    bit write_b;
     bit through;
+    bit reached;
+    int found;
     int way;
     entry = tag_entry_width();
     for (int unsigned w = 0; w < env.ways; w++) begin
@@ -223,10 +348,16 @@ class akg_test_repair_against_fill extends akg_model_case_test;
       if (tags[w] == null) return;
     end
 
-    // Bring A in clean and find its way
+    // Fill group 0 of a fresh set with three lines raised to the top
     set = fresh_set();
+    for (int i = 0; i < 3; i++) begin
+      others.push_back(fresh_line(set));
+      repeat (4) read_line(others[i]);
+    end
     line_a = fresh_line(set);
     line_b = fresh_line(set);
+
+    // Bring A in clean at the bottom and find its way
     foreach (tags[w]) begin
       tags[w].peek(set, row);
       earlier.push_back(row);
@@ -249,22 +380,78 @@ class akg_test_repair_against_fill extends akg_model_case_test;
     tags[way].peek(set, original);
     index = $urandom_range(1) * entry + $urandom_range(entry - 1);
     tags[way].flip_bit(set, index);
+    tags[way].peek(set, flipped);
 
-    // Write B whole, which takes A's way, and part of A right behind it
-    write_b = line_op(1, line_b, 1, 0);
+    // Miss on B, which reserves A's way, while memory holds its fetch
+    env.mem.hold_reads = 1;
+    write_b = 1'($urandom_range(1));
+    if (write_b) miss_b = make(1, line_b + 40'(4 * $urandom_range(15)), 0, 2, BURST_INCR, 2, 0);
+    else miss_b = line_op(0, line_b, 2, 0);
+    send(miss_b);
+    wait_fetch(line_b);
+    idle(10);
+
+    // Flip the bit again if B's own lookup repaired the entry before it reserved the way
+    tags[way].peek(set, row);
+    expect_true(row == flipped || row == original,
+                $sformatf("%s: way %0d of set %0d changed while B's fetch was held", name, way, set));
+    if (row == original) begin
+      akg_report::info($sformatf("%s: B's lookup rewrote way %0d as it reserved it, bit %0d flipped again", name, way,
+                                 index));
+      tags[way].flip_bit(set, index);
+      tags[way].peek(set, flipped);
+    end
+
+    // Hit the other lines, whose lookups must leave the reserved way's entry alone
+    foreach (others[i]) read_line(others[i]);
+    tags[way].peek(set, row);
+    expect_true(row == flipped,
+                $sformatf("%s: a lookup rewrote the entry of reserved way %0d of set %0d", name, way, set));
+
+    // Release the fetch amid a stream of hits to the set, and write part of A gap cycles in
+    akg_fill_window::watch(env.sets, set);
+    akg_fill_window::tracked = line_a[39:6];
+    for (int i = 0; i < 32; i++) stream.push_back(line_op(0, others[$urandom_range(2)], -1, 0));
+    foreach (stream[i]) send(stream[i]);
     write_a = make(1, line_a + 40'(4 * $urandom_range(15)), 0, 2, BURST_INCR, 1, 0);
-    send(write_b);
-    idle(gap);
-    send(write_a);
-    env.axi.wait_done(write_b, 50000);
+    for (int unsigned c = 0; c <= gap || c <= fetch_release; c++) begin
+      if (c == fetch_release) env.mem.hold_reads = 0;
+      if (c == gap) send(write_a);
+      idle(1);
+    end
+
+    // Wait for everything and check the answers
+    env.axi.wait_done(miss_b, 50000);
     env.axi.wait_done(write_a, 50000);
-    expect_true(write_b.done && write_b.bresp == RESP_OKAY,
-                $sformatf("%s: write of B %010h answered %0d", name, line_b, write_b.bresp));
+    foreach (stream[i]) env.axi.wait_done(stream[i], 50000);
+    akg_fill_window::stop();
+    if (write_b) begin
+      expect_true(miss_b.done && miss_b.bresp == RESP_OKAY,
+                  $sformatf("%s: write of B %010h answered %0d", name, line_b, miss_b.bresp));
+      note_write(miss_b);
+    end else expect_read(miss_b, expected_line(line_b), $sformatf("read of B %010h", line_b));
     expect_true(write_a.done && write_a.bresp == RESP_OKAY,
                 $sformatf("%s: write of A %010h answered %0d", name, line_a, write_a.bresp));
-    note_write(write_b);
     note_write(write_a);
+    foreach (stream[i])
+      expect_read(stream[i], expected_line(stream[i].addr), $sformatf("read of %010h in the stream", stream[i].addr));
     idle(50);
+
+    // Find B's fill and the ops that read the old entry before its tag write
+    found = akg_fill_window::find(line_b[39:6]);
+    reached = 0;
+    if (found < 0) akg_report::fail($sformatf("%s: no fill of B %010h seen in set %0d", name, line_b, set));
+    else begin
+      fill = akg_fill_window::fills[found];
+      expect_true(fill.committed && fill.way == way,
+                  $sformatf("%s: fill of B went to way %0d, A was in way %0d", name, fill.way, way));
+      reached = fill.committed && fill.way == way && fill.older != 0;
+      akg_report::info($sformatf("%s: fill of B into way %0d, %0d older ops of the set committed after its tag write%s, %0d replayed, %0d committed behind the fill",
+                                 name, fill.way, fill.older, fill.tracked_older ? " (A among them)" : "", fill.replayed,
+                                 fill.behind));
+    end
+    if (reached) window_rounds++;
+    if (reached && fill.tracked_older) a_window_rounds++;
 
     // Count the rounds in which A was written through, as in the model's trace
     through = 0;
@@ -274,23 +461,29 @@ class akg_test_repair_against_fill extends akg_model_case_test;
 
     // Expect B's tag in the way, not A's repaired tag
     tags[way].peek(set, row);
-    expect_true(row != original,
+    expect_true(row != original && row != flipped,
                 $sformatf("%s: way %0d of set %0d holds A's tag again after the fill of B (gap %0d)", name, way, set,
                           gap));
     check_line(line_b, $sformatf("%s read of B", name));
     check_line(line_a, $sformatf("%s read of A", name));
-    akg_report::info($sformatf("%s: gap %0d, way %0d of set %0d, tag bit %0d flipped, A %s", name, gap, way, set,
-                               index, through ? "written through" : "allocated"));
+    foreach (others[i]) check_line(others[i], $sformatf("%s read of %010h", name, others[i]));
+    akg_report::info($sformatf("%s: gap %0d, way %0d of set %0d, tag bit %0d flipped, B %s, A %s, window %s", name,
+                               gap, way, set, index, write_b ? "written" : "read",
+                               through ? "written through" : "allocated", reached ? "reached" : "missed"));
   endtask
 
   virtual task body();
+    watch_memory();
     set_groups(1);
-    // Sweep A one cycle at a time across the fill of B. The last round written through is the
-    // one in which A commits right after the fill's tag write.
-    for (int unsigned gap = 0; gap < 16; gap++) round(gap);
-    expect_true(through_rounds != 0 && through_rounds != 16,
-                $sformatf("%s: A written through in %0d of 16 rounds, so the sweep missed the fill", name,
-                          through_rounds));
+    for (int unsigned gap = 0; gap < rounds; gap++) round(gap);
+    akg_report::info($sformatf("%s: window reached in %0d of %0d rounds, by A in %0d, A written through in %0d",
+                               name, window_rounds, rounds, a_window_rounds, through_rounds));
+    expect_true(window_rounds != 0, $sformatf("%s: no round met the fill with an older op of its set", name));
+    expect_true(a_window_rounds != 0,
+                $sformatf("%s: the write of A never read the old entry and committed after the fill's tag write", name));
+    expect_true(through_rounds != 0 && through_rounds != rounds,
+                $sformatf("%s: A written through in %0d of %0d rounds, so the sweep missed the fill", name,
+                          through_rounds, rounds));
     set_groups(all_groups());
     akg_report::info($sformatf("%s: done", name));
   endtask
