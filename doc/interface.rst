@@ -200,9 +200,9 @@ IDs may interleave at any beat. The data of a beat whose RRESP is not OKAY is un
 
 A write completes, and its B is sent, when its data is in the cache or, for a partition that has
 no group to allocate in, when memory has answered the write-through. A write-back of an evicted
-line that memory answers with an error is sent once more; if that fails too, the line's data is
-lost and the loss is logged (the failed-line table that answers later reads of such a line with
-SLVERR is not built in this release). Exclusive access is not
+line that memory answers with an error is sent once more. If that fails too, the line's data is
+lost, the loss is logged, and the line enters the failed-line table, whose lines are answered
+SLVERR until software clears them (Registers chapter, FLT_STATUS). Exclusive access is not
 supported: AxLOCK is ignored and the answer is OKAY, never EXOKAY.
 
 Where requests meet

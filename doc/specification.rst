@@ -331,11 +331,6 @@ lowest such way; otherwise it is TAG_CE with the lowest way that has one bad cop
 rewritten, and later lookups of the set log and repair the others one at a time. A reserved way's
 errors are neither logged nor repaired.
 
-Retiring lines with uncorrectable data, the failed-line table for write-backs that fail twice,
-the patrol scrubber and the error log registers are not built in this release. The Known issues
-list in the README says so. Their rules are settled here, so that the parts built later follow
-them.
-
 Failed lines
 ~~~~~~~~~~~~
 
