@@ -15,7 +15,8 @@ typedef enum int {
   OUT_NOALLOC,
   OUT_MERGE,
   OUT_FORWARD,
-  OUT_KILLED
+  OUT_KILLED,
+  OUT_REFUSED
 } akg_outcome_e;
 
 // One cycle of the tag pipe's commit side, as the commit monitor samples it
@@ -90,6 +91,12 @@ typedef struct {
   int unsigned alloc_part;
   bit full;
 } akg_expected_op;
+
+// Line operation answered SLVERR by the failed-line table
+typedef struct {
+  bit [33:0] line;
+  bit write;
+} akg_refused_op;
 
 // Committed front operation with its outcome
 typedef struct {
@@ -166,6 +173,17 @@ class akg_repl_model;
   // Sets whose state a test corrupted, where the next op must see a state error
   bit corrupt[int unsigned];
 
+  // Failed-line table, fed from memory's answers to evictions
+  akg_mem_model mem;
+  bit flt_valid[4];
+  bit [33:0] flt_line[4];
+  bit flt_overflow = 0;
+  bit [33:0] flt_drop_line = 0;
+  int unsigned eviction_refusals[bit [33:0]];
+  int unsigned writes_seen = 0;
+  int unsigned write_errors_seen = 0;
+  akg_refused_op refused[$];
+
   // Counts
   longint unsigned commits = 0;
   longint unsigned replays = 0;
@@ -181,6 +199,9 @@ class akg_repl_model;
   longint unsigned evictions = 0;
   longint unsigned error_fills = 0;
   longint unsigned merges = 0;
+  longint unsigned failed_lines = 0;
+  longint unsigned dropped_lines = 0;
+  longint unsigned refusals = 0;
   longint unsigned cycles = 0;
 
   // Outcome log for measurements, kept only while enabled
@@ -213,6 +234,81 @@ class akg_repl_model;
     foreach (gmask[p]) gmask[p] = 4'((1 << groups) - 1);
     expected.delete();
     corrupt.delete();
+    foreach (flt_valid[i]) flt_valid[i] = 0;
+    flt_overflow = 0;
+    flt_drop_line = 0;
+    eviction_refusals.delete();
+    refused.delete();
+    if (mem != null) begin
+      writes_seen = mem.writes.size();
+      write_errors_seen = mem.write_errors.size();
+    end
+  endfunction
+
+  function int failed_entry(bit [33:0] line);
+    foreach (flt_valid[i]) if (flt_valid[i] && flt_line[i] == line) return i;
+    return -1;
+  endfunction
+
+  function bit flt_empty();
+    foreach (flt_valid[i]) if (flt_valid[i]) return 0;
+    return !flt_overflow;
+  endfunction
+
+  // Apply a write of FLT_CLEAR once it has completed
+  function void flt_clear(bit [3:0] entries, bit overflow);
+    foreach (flt_valid[i]) if (entries[i]) flt_valid[i] = 0;
+    if (overflow) begin
+      flt_overflow = 0;
+      flt_drop_line = 0;
+    end
+  endfunction
+
+  // Put a line in the lowest free entry, or drop it and keep the first line dropped
+  local function void enter_failed(bit [33:0] line);
+    foreach (flt_valid[i]) begin
+      if (!flt_valid[i]) begin
+        flt_valid[i] = 1;
+        flt_line[i] = line;
+        failed_lines++;
+        akg_report::debug($sformatf("replacement model: line %09h enters failed-line entry %0d", line, i));
+        return;
+      end
+    end
+    dropped_lines++;
+    akg_report::debug($sformatf("replacement model: line %09h dropped from the full failed-line table", line));
+    if (!flt_overflow) begin
+      flt_overflow = 1;
+      flt_drop_line = line;
+    end
+  endfunction
+
+  // Follow memory's answers in order and take an eviction's second refusal as a failed line.
+  // Memory records an answer at the clock edge after the handshake, so a line enters here a
+  // cycle after its write-back entry frees.
+  local function void follow_write_backs();
+    akg_mem_event_t event_;
+    bit refusal;
+    if (mem == null) return;
+    forever begin
+      if (write_errors_seen < mem.write_errors.size() &&
+          (writes_seen >= mem.writes.size() || mem.write_errors[write_errors_seen].cycle <= mem.writes[writes_seen].cycle)) begin
+        event_ = mem.write_errors[write_errors_seen++];
+        refusal = 1;
+      end else if (writes_seen < mem.writes.size()) begin
+        event_ = mem.writes[writes_seen++];
+        refusal = 0;
+      end else break;
+
+      // Skip write-throughs, which carry partial strobes or come from no eviction
+      if (event_.strb != '1 || !eviction_refusals.exists(event_.line)) continue;
+      if (!refusal) eviction_refusals.delete(event_.line);
+      else if (eviction_refusals[event_.line] == 0) eviction_refusals[event_.line] = 1;
+      else begin
+        eviction_refusals.delete(event_.line);
+        enter_failed(event_.line);
+      end
+    end
   endfunction
 
   function void set_mask(int unsigned part, bit [3:0] mask);
@@ -337,6 +433,8 @@ class akg_repl_model;
       else wbuf[r.m_b_id].errors++;
     end
 
+    follow_write_backs();
+
     if (r.cmt_valid) front_commit(r, pipe[4]);
     else if (r.fill_cmt) fill_commit(r, pipe[4]);
     else if (pipe[4].valid && !pipe[4].cancelled)
@@ -405,8 +503,14 @@ class akg_repl_model;
       end
     end
 
-    apply_state_error(r, op, set);
+    // Refuse an op on a failed line, and every miss while the table has overflowed
     hit_way = lookup(op.line);
+    if (failed_entry(op.line) >= 0 || (flt_overflow && hit_way < 0)) begin
+      refuse(r, op, what, failed_entry(op.line));
+      return;
+    end
+
+    apply_state_error(r, op, set);
     victim_way = victim(set, gmask[op.alloc_part], group);
     entry = mshr_of(op.line);
 
@@ -496,6 +600,7 @@ class akg_repl_model;
                             r.wb_alloc, r.dop_valid, r.dop_kind));
           if (r.wb_alloc && r.wb_alloc_idx < wbuf.size()) begin
             wbuf[r.wb_alloc_idx] = '{active: 1, line: r.wb_alloc_line, wthru: 0, errors: 0};
+            eviction_refusals[r.wb_alloc_line] = 0;
             evictions++;
           end
           s.rsv[v] = 1;
@@ -539,6 +644,18 @@ class akg_repl_model;
       end
     endcase
     if (keep_log) log.push_back('{r.cycle, op.line, op.write, outcome, hit_way >= 0 ? hit_way : victim_way});
+  endfunction
+
+  local function void refuse(akg_commit_rec r, akg_pipe_op op, string what, int entry);
+    refusals++;
+    check(r.dop_valid && r.dop_kind == AKG_DOP_RESP && r.dop_resp == RESP_SLVERR && !r.ms_alloc && !r.ms_merge &&
+          !r.wb_alloc && !(r.upd_valid && (r.upd_promote || r.upd_alloc)), r,
+          $sformatf("%s should be answered SLVERR (%s): data op %0d kind %0d resp %0d, MSHR alloc %0d merge %0d, write-back %0d, state update %0d promote %0d alloc %0d",
+                    what, entry >= 0 ? $sformatf("failed-line entry %0d", entry) : "failed-line overflow",
+                    r.dop_valid, r.dop_kind, r.dop_resp, r.ms_alloc, r.ms_merge, r.wb_alloc, r.upd_valid,
+                    r.upd_promote, r.upd_alloc));
+    refused.push_back('{op.line, op.write});
+    if (keep_log) log.push_back('{r.cycle, op.line, op.write, OUT_REFUSED, 0});
   endfunction
 
   local function void fill_commit(akg_commit_rec r, akg_pipe_op op);

@@ -1,5 +1,101 @@
 // Replacement and miss-handling tests
 
+// Scoreboard that expects SLVERR for the line ops that the failed-line table refused
+class akg_flt_scoreboard extends akg_scoreboard;
+  akg_repl_model model;
+
+  function new(akg_mem_model mem, int unsigned parts, akg_repl_model model);
+    super.new(mem, parts);
+    this.model = model;
+  endfunction
+
+  // Take the model's refusals of a burst's lines and return the lines refused
+  function void take_refusals(akg_axi_burst b, ref bit [33:0] lines[$]);
+    bit [33:0] all[$];
+    lines.delete();
+    b.lines(all);
+    foreach (all[i]) begin
+      foreach (model.refused[k]) begin
+        if (model.refused[k].line == all[i] && model.refused[k].write == b.write) begin
+          model.refused.delete(k);
+          lines.push_back(all[i]);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Mark the refused lines as SLVERR on every beat for the base checks
+  virtual function void read_done(akg_axi_burst b);
+    bit [33:0] lines[$];
+    bit [1:0] saved[bit [33:0]];
+    if (b.bad != BAD_NONE) begin
+      super.read_done(b);
+      return;
+    end
+    take_refusals(b, lines);
+    foreach (lines[i]) begin
+      if (uncorrectable.exists(lines[i])) saved[lines[i]] = uncorrectable[lines[i]];
+      uncorrectable[lines[i]] = 2'b11;
+    end
+    super.read_done(b);
+    foreach (lines[i]) begin
+      if (saved.exists(lines[i])) uncorrectable[lines[i]] = saved[lines[i]];
+      else uncorrectable.delete(lines[i]);
+    end
+  endfunction
+
+  // Check a write with a refused line here. A write refused on every line changes nothing, so
+  // it leaves the write log, and one refused in part is kept as uncertain.
+  virtual function void write_done(akg_axi_burst b);
+    bit [33:0] lines[$];
+    bit decerr;
+    if (b.bad != BAD_NONE) begin
+      super.write_done(b);
+      return;
+    end
+    take_refusals(b, lines);
+    if (lines.size() == 0) begin
+      super.write_done(b);
+      return;
+    end
+    foreach (writes_open[i]) begin
+      if (writes_open[i] == b) begin
+        writes_open.delete(i);
+        break;
+      end
+    end
+    writes_checked++;
+    b.resolved = 1;
+
+    // Allow DECERR only from memory's answer for another line of the write
+    decerr = 0;
+    foreach (b.line_list[i]) begin
+      if (b.line_list[i] inside {lines}) continue;
+      foreach (mem.fetch_errors[k])
+        if (mem.fetch_errors[k].line == b.line_list[i] && mem.fetch_errors[k].resp == RESP_DECERR &&
+            mem.fetch_errors[k].cycle >= b.addr_cycle && mem.fetch_errors[k].cycle <= b.done_cycle) decerr = 1;
+      foreach (mem.write_errors[k])
+        if (mem.write_errors[k].line == b.line_list[i] && mem.write_errors[k].resp == RESP_DECERR &&
+            mem.write_errors[k].cycle >= b.addr_cycle && mem.write_errors[k].cycle <= b.done_cycle) decerr = 1;
+    end
+    if (b.bresp == RESP_SLVERR || (decerr && b.bresp == RESP_DECERR)) akg_report::pass();
+    else
+      akg_report::fail($sformatf("BRESP %0d, expected SLVERR for %s, refused by the failed-line table on %0d of %0d lines",
+                                 b.bresp, b.describe(), lines.size(), b.line_list.size()));
+    if (lines.size() < b.line_list.size()) begin
+      b.uncertain = 1;
+      return;
+    end
+    foreach (write_log[i]) begin
+      if (write_log[i] == b) begin
+        write_log.delete(i);
+        break;
+      end
+    end
+  endfunction
+endclass
+
 class akg_repl_test extends akg_model_case_test;
   akg_repl_model model;
   bit [3:0] masks[];
@@ -7,6 +103,7 @@ class akg_repl_test extends akg_model_case_test;
   function new(akg_env env);
     super.new(env);
     model = new(env.ways, env.sets, env.mshrs, env.wbufs, env.parts);
+    model.mem = env.mem;
     masks = new[env.parts];
     foreach (masks[p]) masks[p] = 4'(all_groups());
   endfunction
@@ -123,6 +220,9 @@ class akg_repl_test extends akg_model_case_test;
     akg_report::info($sformatf("%s: %0d allocations, %0d without allocation, %0d merges, %0d dirty evictions, %0d error fills",
                                name, model.allocations, model.no_allocations, model.merges, model.evictions,
                                model.error_fills));
+    if (model.failed_lines != 0 || model.dropped_lines != 0)
+      akg_report::info($sformatf("%s: %0d failed lines, %0d dropped, %0d ops refused", name, model.failed_lines,
+                                 model.dropped_lines, model.refusals));
     if (model.late_releases != 0)
       akg_report::info($sformatf("%s: %0d misses that passed over a bottom way freed by a fill in the set one to three cycles earlier",
                                  name, model.late_releases));
@@ -136,14 +236,121 @@ endclass
 
 // Random single-outstanding traffic with every outcome predicted
 class akg_test_repl_predict extends akg_repl_test;
+  localparam bit [11:0] FLT_STATUS = 12'h0C0;
+  localparam bit [11:0] FLT_CLEAR = 12'h0C4;
+  localparam bit [11:0] FLT_DROP_LO = 12'h0C8;
+  localparam bit [11:0] FLT_DROP_HI = 12'h0CC;
+  localparam bit [11:0] FLT_LINE_LO = 12'h0D0;
+
   int unsigned requests = 1500;
   int unsigned pool_sets[$];
   int unsigned tags_per_set;
+  akg_flt_scoreboard flt_scoreboard;
+
+  // Requests the failed-line table has held something for, and the number it may hold it
+  int unsigned flt_held = 0;
+  int unsigned flt_hold = 0;
+  int unsigned flt_clears = 0;
+
+  // Pool lines whose every write memory refuses, with the requests left before the mark is lifted
+  int unsigned refusing[bit [39:0]];
 
   function new(akg_env env);
     super.new(env);
     name = "repl_predict";
+
+    // Put the refusal-aware scoreboard in place of the plain one
+    flt_scoreboard = new(env.mem, env.parts, model);
+    foreach (env.monitor.listeners[i])
+      if (env.monitor.listeners[i] == env.scoreboard) env.monitor.listeners[i] = flt_scoreboard;
+    env.scoreboard = flt_scoreboard;
   endfunction
+
+  task read_reg(bit [11:0] addr, output bit [31:0] data);
+    bit slverr;
+    env.apb.read(addr, data, slverr);
+    expect_true(!slverr, $sformatf("%s: read of %03h answered PSLVERR", name, addr));
+  endtask
+
+  // Compare FLT_STATUS, the entries and the dropped line with the model
+  task check_flt(string when);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [39:0] expected;
+    read_reg(FLT_STATUS, status);
+    expect_true(status[3:0] == {model.flt_valid[3], model.flt_valid[2], model.flt_valid[1], model.flt_valid[0]} &&
+                status[8] == model.flt_overflow && status[31:9] == 0 && status[7:4] == 0,
+                $sformatf("%s: FLT_STATUS %08h %s, the model holds valid %b%b%b%b overflow %0d", name, status, when,
+                          model.flt_valid[3], model.flt_valid[2], model.flt_valid[1], model.flt_valid[0],
+                          model.flt_overflow));
+    for (int i = 0; i < 4; i++) begin
+      read_reg(FLT_LINE_LO + 12'(8 * i), low);
+      read_reg(FLT_LINE_LO + 12'(8 * i + 4), high);
+      expected = model.flt_valid[i] ? {model.flt_line[i], 6'd0} : 40'd0;
+      expect_true({high, low} == {24'd0, expected},
+                  $sformatf("%s: FLT_LINE%0d reads %02h_%08h %s, the model holds %010h", name, i, high, low, when,
+                            expected));
+    end
+    read_reg(FLT_DROP_LO, low);
+    read_reg(FLT_DROP_HI, high);
+    expected = model.flt_overflow ? {model.flt_drop_line, 6'd0} : 40'd0;
+    expect_true({high, low} == {24'd0, expected},
+                $sformatf("%s: FLT_DROP reads %02h_%08h %s, the model holds %010h", name, high, low, when, expected));
+  endtask
+
+  // Check every failed line against memory's record of its refused write-backs
+  function void check_failed_in_memory();
+    int unsigned count;
+    for (int i = 0; i < 4; i++) begin
+      if (!model.flt_valid[i]) continue;
+      count = 0;
+      foreach (env.mem.write_errors[k]) if (env.mem.write_errors[k].line == model.flt_line[i]) count++;
+      expect_true(count >= 2, $sformatf("%s: failed line %09h has %0d refused writes at memory", name,
+                                        model.flt_line[i], count));
+    end
+  endfunction
+
+  // Make memory refuse every write of a few pool lines for a while, so that their evictions fail
+  // twice on top of the random refusals, which fill the table only now and then
+  function void mark_refusing();
+    bit [39:0] line;
+    foreach (refusing[l]) begin
+      if (model.failed_entry(l[39:6]) >= 0 || refusing[l] == 0) begin
+        env.mem.b_error_line.delete(l[39:6]);
+        refusing.delete(l);
+      end else refusing[l]--;
+    end
+    if (refusing.size() >= 3 || $urandom_range(24) != 0) return;
+    line = pool_line();
+    if (refusing.exists(line)) return;
+    refusing[line] = 60;
+    env.mem.b_error_line[line[39:6]] = RESP_SLVERR;
+  endfunction
+
+  // Clear some entries and the overflow once the table has held them for a while, so that the
+  // pool keeps allocating. The overflow refuses every miss, so it is held for fewer requests.
+  task clear_flt();
+    bit [3:0] entries;
+    bit slverr;
+    if (model.flt_empty()) begin
+      flt_held = 0;
+      return;
+    end
+    if (flt_held == 0) flt_hold = $urandom_range(40, 10);
+    flt_held++;
+    if (flt_held < (model.flt_overflow ? flt_hold / 4 : flt_hold)) return;
+    check_failed_in_memory();
+    check_flt("before the clear");
+    entries = 4'($urandom_range(15));
+    if (entries == 0 || $urandom_range(3) == 0) entries = 4'hf;
+    env.apb.write(FLT_CLEAR, {23'd0, model.flt_overflow, 4'd0, entries}, slverr);
+    expect_true(!slverr, $sformatf("%s: FLT_CLEAR write answered PSLVERR", name));
+    model.flt_clear(entries, model.flt_overflow);
+    flt_clears++;
+    check_flt($sformatf("after clearing entries %b", entries));
+    flt_held = 0;
+  endtask
 
   function bit [39:0] pool_line();
     return env.line_addr(32'h40 + $urandom_range(tags_per_set - 1), pool_sets[$urandom_range(pool_sets.size() - 1)]);
@@ -215,10 +422,18 @@ class akg_test_repl_predict extends akg_repl_test;
       b = random_request();
       if (b.write) note_write(b);
       run_alone(b);
+      clear_flt();
+      mark_refusing();
       if (n % 250 == 249) summary();
     end
+    foreach (refusing[l]) env.mem.b_error_line.delete(l[39:6]);
+    refusing.delete();
+    wait_quiet();
     expect_all_committed();
+    expect_true(model.refused.size() == 0,
+                $sformatf("%s: %0d refused ops never answered", name, model.refused.size()));
     restore_masks();
+    akg_report::info($sformatf("%s: failed-line table cleared %0d times", name, flt_clears));
     summary();
   endtask
 endclass
