@@ -247,9 +247,11 @@ class akg_test_repl_predict extends akg_repl_test;
   int unsigned tags_per_set;
   akg_flt_scoreboard flt_scoreboard;
 
-  // Requests the failed-line table has held something for, and the number it may hold it
+  // Requests the failed-line table and its overflow have been held for, and their limits
   int unsigned flt_held = 0;
   int unsigned flt_hold = 0;
+  int unsigned overflow_held = 0;
+  int unsigned overflow_hold = 0;
   int unsigned flt_clears = 0;
 
   // Pool lines whose every write memory refuses, with the requests left before the mark is lifted
@@ -321,15 +323,15 @@ class akg_test_repl_predict extends akg_repl_test;
         refusing.delete(l);
       end else refusing[l]--;
     end
-    if (refusing.size() >= 3 || $urandom_range(24) != 0) return;
+    if (refusing.size() >= 6 || $urandom_range(9) != 0) return;
     line = pool_line();
     if (refusing.exists(line)) return;
-    refusing[line] = 60;
+    refusing[line] = 200;
     env.mem.b_error_line[line[39:6]] = RESP_SLVERR;
   endfunction
 
   // Clear some entries and the overflow once the table has held them for a while, so that the
-  // pool keeps allocating. The overflow refuses every miss, so it is held for fewer requests.
+  // pool keeps allocating. The overflow refuses every miss, so it is held for a few requests only.
   task clear_flt();
     bit [3:0] entries;
     bit slverr;
@@ -337,9 +339,14 @@ class akg_test_repl_predict extends akg_repl_test;
       flt_held = 0;
       return;
     end
-    if (flt_held == 0) flt_hold = $urandom_range(40, 10);
+    if (flt_held == 0) flt_hold = $urandom_range(300, 100);
     flt_held++;
-    if (flt_held < (model.flt_overflow ? flt_hold / 4 : flt_hold)) return;
+    if (!model.flt_overflow) overflow_held = 0;
+    else begin
+      if (overflow_held == 0) overflow_hold = $urandom_range(16, 4);
+      overflow_held++;
+    end
+    if (flt_held < flt_hold && !(model.flt_overflow && overflow_held >= overflow_hold)) return;
     check_failed_in_memory();
     check_flt("before the clear");
     entries = 4'($urandom_range(15));
@@ -350,6 +357,7 @@ class akg_test_repl_predict extends akg_repl_test;
     flt_clears++;
     check_flt($sformatf("after clearing entries %b", entries));
     flt_held = 0;
+    overflow_held = 0;
   endtask
 
   function bit [39:0] pool_line();
