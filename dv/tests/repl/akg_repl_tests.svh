@@ -71,7 +71,10 @@ class akg_flt_scoreboard extends akg_scoreboard;
     // Allow DECERR only from memory's answer for another line of the write
     decerr = 0;
     foreach (b.line_list[i]) begin
-      if (b.line_list[i] inside {lines}) continue;
+      bit taken;
+      taken = 0;
+      foreach (lines[k]) if (lines[k] == b.line_list[i]) taken = 1;
+      if (taken) continue;
       foreach (mem.fetch_errors[k])
         if (mem.fetch_errors[k].line == b.line_list[i] && mem.fetch_errors[k].resp == RESP_DECERR &&
             mem.fetch_errors[k].cycle >= b.addr_cycle && mem.fetch_errors[k].cycle <= b.done_cycle) decerr = 1;
@@ -317,12 +320,18 @@ class akg_test_repl_predict extends akg_repl_test;
   // twice on top of the random refusals, which fill the table only now and then
   function void mark_refusing();
     bit [39:0] line;
-    foreach (refusing[l]) begin
-      if (model.failed_entry(l[39:6]) >= 0 || refusing[l] == 0) begin
-        env.mem.b_error_line.delete(l[39:6]);
-        refusing.delete(l);
-      end else refusing[l]--;
+    bit [39:0] marked[$];
+
+    // Lift the marks of lines that entered the table or ran out of requests
+    foreach (refusing[l]) marked.push_back(l);
+    foreach (marked[i]) begin
+      if (model.failed_entry(marked[i][39:6]) >= 0 || refusing[marked[i]] == 0) begin
+        env.mem.b_error_line.delete(marked[i][39:6]);
+        refusing.delete(marked[i]);
+      end else refusing[marked[i]]--;
     end
+
+    // Mark another line now and then
     if (refusing.size() >= 6 || $urandom_range(9) != 0) return;
     line = pool_line();
     if (refusing.exists(line)) return;
