@@ -503,10 +503,10 @@ class akg_test_write_through_error extends akg_directed_test;
     expect_true(!slverr, "write_through_error: write to ID answered PSLVERR");
     env.apb.read(12'h000, data, slverr);
     expect_true(!slverr && data == 32'h414b_4753, $sformatf("write_through_error: ID reads %08h", data));
-    env.apb.read(12'h014, data, slverr);
-    expect_true(slverr && data == 0, $sformatf("write_through_error: reserved 014 read %08h, PSLVERR %0d", data, slverr));
-    env.apb.write(12'h100, 32'h1234, slverr);
-    expect_true(slverr, "write_through_error: write to reserved 100 answered without PSLVERR");
+    env.apb.read(12'h01c, data, slverr);
+    expect_true(slverr && data == 0, $sformatf("write_through_error: unmapped 01c read %08h, PSLVERR %0d", data, slverr));
+    env.apb.write(12'h200, 32'h1234, slverr);
+    expect_true(slverr, "write_through_error: write to unmapped 200 answered without PSLVERR");
 
     // Cache lines for partition 0
     for (int i = 0; i < 32; i++) begin
