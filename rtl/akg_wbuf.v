@@ -125,6 +125,11 @@ module akg_wbuf #(
   reg     [            1:0] bresp_reg        [0:WBUFS-1];
   reg                       run_reg;
 
+  // Registered B response
+  reg                       b_valid_reg;
+  reg     [     WBUF_W-1:0] b_idx_reg;
+  reg     [            1:0] b_resp_reg;
+
   // Free entry
   reg                       free_valid_reg;
   reg     [     WBUF_W-1:0] free_idx_reg;
@@ -281,11 +286,25 @@ module akg_wbuf #(
     else run_reg <= 1'b1;
   end
 
-  // Accept B responses
+  // Register B responses
+  // Every B is taken, and the entry acts on it one cycle later so that no manager input
+  // reaches the free, the failed-line report or the entry state. The entry stays valid,
+  // and visible to the CAM, until then.
+  always @(posedge clk) begin
+    if (!rst_n) b_valid_reg <= 1'b0;
+    else b_valid_reg <= m_axi_bvalid && run_reg;
+  end
+
+  always @(posedge clk) begin
+    b_idx_reg  <= m_axi_bid[WBUF_W-1:0];
+    b_resp_reg <= m_axi_bresp;
+  end
+
+  // Decode the registered response
   // The answer to a blank write is not a write-back result, so it neither retries nor logs.
-  assign b_take = m_axi_bvalid && run_reg;
-  assign b_idx = m_axi_bid[WBUF_W-1:0];
-  assign b_error = m_axi_bresp[1];
+  assign b_take = b_valid_reg;
+  assign b_idx = b_idx_reg;
+  assign b_error = b_resp_reg[1];
   assign b_blank = blank_reg[b_idx];
   assign b_retry = b_take && !wthru_reg[b_idx] && !b_blank && b_error && !retried_reg[b_idx];
   assign b_free = b_take && !wthru_reg[b_idx] && !b_blank && !b_retry;
@@ -383,7 +402,7 @@ module akg_wbuf #(
         line_reg[i] <= tp_wb_alloc_line;
         slot_reg[i] <= tp_wb_alloc_slot;
       end
-      if (b_sel[i]) bresp_reg[i] <= b_blank ? `AKG_RESP_SLVERR : m_axi_bresp;
+      if (b_sel[i]) bresp_reg[i] <= b_blank ? `AKG_RESP_SLVERR : b_resp_reg;
       if (drop_sel[i]) bresp_reg[i] <= `AKG_RESP_SLVERR;
       if (aw_sel[i]) sent_poison_reg[i] <= poison_reg[i];
     end
