@@ -161,6 +161,7 @@ module akg_wbuf #(
   reg     [     WBUF_W-1:0] order_head_reg;
   reg     [     WBUF_W-1:0] order_tail_reg;
   reg     [       WBUF_W:0] order_count_reg;
+  reg     [       WBUF_W:0] order_count_next;
 
   // Row reads
   reg                       read1_valid_reg;
@@ -510,8 +511,15 @@ module akg_wbuf #(
     end else begin
       if (aw_start) order_tail_reg <= order_tail_reg + 1'b1;
       if (w_read) order_head_reg <= order_head_reg + 1'b1;
-      order_count_reg <= order_count_reg + {{WBUF_W{1'b0}}, aw_start} - {{WBUF_W{1'b0}}, w_read};
+      order_count_reg <= order_count_next;
     end
+  end
+
+  // Count queued writes
+  // The row read decision arrives late, so both sums are formed first and it only selects.
+  always @(*) begin
+    if (aw_start) order_count_next = w_read ? order_count_reg : order_count_reg + 1'b1;
+    else order_count_next = w_read ? order_count_reg - 1'b1 : order_count_reg;
   end
 
   always @(posedge clk) begin
