@@ -83,6 +83,7 @@ module akg_maint #(
   reg [LOW_W:0] low_sum_reg;
   reg [`AKG_LINE_W:0] high_sum_reg;
   reg [31:0] span_reg;
+  reg span_borrow_reg;
   reg [SET_W-1:0] left_reg;
   reg [SET_W-1:0] set_reg;
   reg [WAY_W-1:0] way_reg;
@@ -202,6 +203,9 @@ module akg_maint #(
       {{(HIGH_W - 1) {1'b0}}, &line_reg[LOW_W-1:0]};
 
   // Take the command, then step through its lines or sets
+  // The span is one less than the line count. Its lower half is decremented at the start and
+  // the upper half takes the borrow in the first cycle of ST_PREP, because a 32-bit borrow
+  // chain from the register file does not fit in one cycle. ST_PREP uses only the lower half.
   always @(posedge clk) begin
     if (!rst_n) begin
       op_reg <= OP_NONE;
@@ -209,6 +213,7 @@ module akg_maint #(
       part_reg <= {`AKG_PART_W{1'b0}};
       line_reg <= {`AKG_LINE_W{1'b0}};
       span_reg <= 32'd0;
+      span_borrow_reg <= 1'b0;
       left_reg <= {SET_W{1'b0}};
       line_mode_reg <= 1'b0;
       empty_reg <= 1'b1;
@@ -220,13 +225,18 @@ module akg_maint #(
       scope_reg <= start_scope;
       part_reg <= start_part;
       line_reg <= start_base;
-      span_reg <= start_lines - 1'b1;
+      span_reg[LOW_W-1:0] <= start_lines[LOW_W-1:0] - 1'b1;
+      span_reg[31:LOW_W] <= start_lines[31:LOW_W];
+      span_borrow_reg <= start_lines[LOW_W-1:0] == {LOW_W{1'b0}};
       left_reg <= start_lines[SET_W-1:0];
       line_mode_reg <= {1'b0, start_lines} < SETS_WIDE;
       empty_reg <= start_op == OP_NONE || (start_scope == SCOPE_RANGE && start_lines == 32'd0);
       set_reg <= start_scope == SCOPE_SETWAY ? start_set : {SET_W{1'b0}};
       way_reg <= start_way;
       groups_reg <= start_groups;
+    end else if (state_reg == ST_PREP && span_borrow_reg) begin
+      span_reg[31:LOW_W] <= span_reg[31:LOW_W] - 1'b1;
+      span_borrow_reg <= 1'b0;
     end else if (advance) begin
       line_reg <= range_by_line ? {line_high_next, line_low_next} : line_reg;
       left_reg <= left_reg - 1'b1;
