@@ -467,8 +467,11 @@ module akg_wbuf #(
     else if (ar_load) ar_valid_reg <= ar_take && ms_fetch_valid;
   end
 
+  // Load the address whenever the register is free
+  // A fetch held by a write leaves ARVALID low, so its copy is never used, and the hazard
+  // drives only the valid and the ready.
   always @(posedge clk) begin
-    if (ar_take && ms_fetch_valid) begin
+    if (ar_load) begin
       ar_id_reg   <= ms_fetch_idx;
       ar_line_reg <= ms_fetch_line;
     end
