@@ -133,7 +133,12 @@ module akg_mshr #(
   wire                      fetch_load;
   wire    [`AKG_LINE_W-1:0] fetch_load_line;
   wire    [`AKG_LINE_W-1:0] fetch_hold_line;
-  reg     [`AKG_LINE_W-1:0] fetch_line_reg;
+  wire    [`AKG_LINE_W-1:0] fetch_idle_line;
+  wire    [`AKG_LINE_W-1:0] fetch_line;
+  reg     [`AKG_LINE_W-1:0] fetch_taken_line_reg;
+  reg     [`AKG_LINE_W-1:0] fetch_kept_line_reg;
+  reg                       fetch_taken_reg;
+  wire                      unused_load;
   wire    [     MSHR_W-1:0] fill_head_idx;
   wire                      fill_head_valid;
   wire                      fill_load;
@@ -324,18 +329,30 @@ module akg_mshr #(
 
   // Register the fetch line
   // The write-back buffer compares it with every write-back entry in the same
-  // cycle as its ready, so a line read through the entry mux would be too
-  // late. Each source of the next output is looked up ahead of the take, and
-  // the take itself selects last.
+  // cycle as its ready, so the ready arrives too late to select a whole line.
+  // The line after a take and the line without one are both registered, and
+  // the registered ready picks between them. Without a take the output
+  // reloads only when it is empty, which is known early.
   assign fetch_load_line = fetch_head_valid ? line_reg[fetch_head_idx] :
       (fetch_push ? tp_ms_alloc_line : fetch_hold_line);
-  assign fetch_hold_line = alloc_sel[ms_fetch_idx] ? tp_ms_alloc_line : fetch_line_reg;
+  assign fetch_hold_line = alloc_sel[ms_fetch_idx] ? tp_ms_alloc_line : fetch_line;
+  assign fetch_idle_line = ms_fetch_valid ? fetch_hold_line : fetch_load_line;
 
   always @(posedge clk) begin
-    fetch_line_reg <= fetch_load ? fetch_load_line : fetch_hold_line;
+    if (!rst_n) fetch_taken_reg <= 1'b0;
+    else fetch_taken_reg <= wb_fetch_ready;
   end
 
-  assign ms_fetch_line = fetch_line_reg;
+  always @(posedge clk) begin
+    fetch_taken_line_reg <= fetch_load_line;
+    fetch_kept_line_reg  <= fetch_idle_line;
+  end
+
+  assign fetch_line = fetch_taken_reg ? fetch_taken_line_reg : fetch_kept_line_reg;
+  assign ms_fetch_line = fetch_line;
+
+  // Leave out the queue's load, which the line registers replace
+  assign unused_load = &{1'b0, fetch_load};
 
   // Queue complete entries for their fill
   akg_mshr_queue #(
