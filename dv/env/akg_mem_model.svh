@@ -9,6 +9,7 @@ class akg_mem_op;
   bit poison;
   int unsigned beats;
   int unsigned count;
+  longint unsigned next_beat;
   longint unsigned start_cycle;
   longint unsigned due;
 endclass
@@ -37,6 +38,9 @@ class akg_mem_model;
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct = 100;
   int unsigned r_gap_pct = 0;
+
+  // Idle cycles between the beats of one read, to keep a fetch half done
+  int unsigned r_beat_gap = 0;
   int unsigned b_gap_pct = 0;
   bit interleave = 0;
 
@@ -300,6 +304,7 @@ class akg_mem_model;
       if (r_current.count == 0 && r_current.resp != RESP_OKAY)
         fetch_errors.push_back('{r_current.line, now, r_current.resp, '1, '0});
       r_current.count++;
+      r_current.next_beat = now + r_beat_gap + 1;
       r_valid = 0;
       if (r_current.count == r_current.beats) begin
         remove(read_queue, r_current);
@@ -325,6 +330,10 @@ class akg_mem_model;
         return;
       end
       r_current = next;
+    end
+    if (r_current.count != 0 && now + 1 < r_current.next_beat) begin
+      vif.mem_cb.rvalid <= 0;
+      return;
     end
     vif.mem_cb.rid <= r_current.id;
     vif.mem_cb.rdata <= r_current.count < 2 ? r_current.data[r_current.count*256+:256] : '0;

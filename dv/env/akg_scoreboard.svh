@@ -33,6 +33,18 @@ class akg_scoreboard extends akg_axi_listener;
   // Half-lines holding uncorrectable data, one bit per half, set by the error tests
   bit [1:0] uncorrectable[bit [33:0]];
 
+  // Half-lines whose beats may be SLVERR without a fetch error, by line
+  bit [1:0] may_fail[bit [33:0]];
+
+  // Reads with half-lines that must be answered SLVERR, and writes that must be refused and never
+  // take effect, each registered by an error test before the burst is sent
+  bit [1:0] failing_halves[string];
+  akg_axi_burst refused_writes[$];
+
+  // Accept SLVERR on any read beat or write, for error storms
+  bit any_read_error = 0;
+  bit any_write_error = 0;
+
   // Lines whose last write-back memory refused once, so a second refusal loses the data
   bit evict_refused[bit [33:0]];
   int unsigned reads_checked = 0;
@@ -43,6 +55,26 @@ class akg_scoreboard extends akg_axi_listener;
   function new(akg_mem_model mem, int unsigned parts);
     this.mem = mem;
     this.parts = parts;
+  endfunction
+
+  // Expect SLVERR on every beat of the read that falls in the given half-lines of a line
+  function void expect_read_error(akg_axi_burst b, bit [33:0] line, bit [1:0] halves);
+    failing_halves[$sformatf("%0d:%09h", b.serial, line)] = halves;
+  endfunction
+
+  function void expect_write_refused(akg_axi_burst b);
+    refused_writes.push_back(b);
+  endfunction
+
+  function bit refused(akg_axi_burst b);
+    foreach (refused_writes[i]) if (refused_writes[i] == b) return 1;
+    return 0;
+  endfunction
+
+  local function bit [1:0] failing(akg_axi_burst b, bit [33:0] line);
+    string key;
+    key = $sformatf("%0d:%09h", b.serial, line);
+    return failing_halves.exists(key) ? failing_halves[key] : 2'b00;
   endfunction
 
   function int unsigned outstanding();
@@ -121,6 +153,15 @@ class akg_scoreboard extends akg_axi_listener;
       return;
     end
 
+    // A write whose buffered data was uncorrectable is refused and changes nothing
+    if (refused(b)) begin
+      b.applied = 0;
+      if (b.bresp == RESP_SLVERR) akg_report::pass();
+      else akg_report::fail($sformatf("BRESP %0d, expected SLVERR for %s with uncorrectable buffered data", b.bresp,
+                                      b.describe()));
+      return;
+    end
+
     // Take the highest code among the lines, and offer every code a line of unknown code may add
     known = RESP_OKAY;
     others = 4'b0001;
@@ -132,6 +173,7 @@ class akg_scoreboard extends akg_axi_listener;
     for (int c = 0; c < 4; c++) if (others[c]) allowed[c > known ? c : known] = 1;
     if (b.bresp != RESP_OKAY) b.uncertain = 1;
     else b.applied = 1;
+    if (any_write_error) allowed[RESP_SLVERR] = 1;
     if (allowed[b.bresp]) begin
       akg_report::pass();
       return;
@@ -467,18 +509,27 @@ class akg_scoreboard extends akg_axi_listener;
     bit match;
     int unsigned first_bad;
     int unsigned matched;
+    bit [1:0] must_fail;
 
     // Check responses, since a beat with an error carries undefined data. A beat of an
     // uncorrectable half-line must be SLVERR.
     for (int unsigned i = first; i <= last; i++) begin
       a = r.beat_addr(i);
-      if (i < r.uncorrectable.size() && r.uncorrectable[i]) begin
+      must_fail = failing(r, line);
+      if (must_fail[a[5]]) begin
+        if (r.rresp[i] == RESP_SLVERR) akg_report::pass();
+        else
+          akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected SLVERR for uncorrectable buffered data, %s",
+                                     r.rresp[i], i, a, r.describe()));
+      end else if (i < r.uncorrectable.size() && r.uncorrectable[i]) begin
         if (r.rresp[i] == RESP_SLVERR) akg_report::pass();
         else
           akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected SLVERR for uncorrectable data, %s",
                                      r.rresp[i], i, a, r.describe()));
       end else if (r.rresp[i] == RESP_OKAY) beats.push_back(i);
       else if (fetch_error(line, r.addr_cycle, r.beat_cycle[i], r.rresp[i])) akg_report::pass();
+      else if (r.rresp[i] == RESP_SLVERR && (any_read_error || (may_fail.exists(line) && may_fail[line][a[5]])))
+        akg_report::pass();
       else akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected OKAY for %s", r.rresp[i], i, a,
                                       r.describe()));
     end
@@ -488,7 +539,7 @@ class akg_scoreboard extends akg_axi_listener;
     foreach (write_log[j]) begin
       w = write_log[j];
       if (w.addr_cycle > r.done_cycle) break;
-      if (w.bad != BAD_NONE || !touches(w, line)) continue;
+      if (w.bad != BAD_NONE || refused(w) || !touches(w, line)) continue;
       if (w.resolved && w.done_cycle < r.addr_cycle && w.applied && !w.uncertain) definite.push_back(w);
       else optional.push_back(w);
     end
@@ -576,7 +627,7 @@ class akg_scoreboard extends akg_axi_listener;
       w = write_log[0];
       if (!w.resolved || w.done_cycle >= oldest) break;
       void'(write_log.pop_front());
-      if (w.bad != BAD_NONE) continue;
+      if (w.bad != BAD_NONE || refused(w)) continue;
       partners = folded;
       foreach (w.line_list[i]) begin
         base_images(w.line_list[i], images);

@@ -1,6 +1,6 @@
 // Error injection tests
 
-localparam int AKG_RAM_MAX_W = 576;
+localparam int AKG_RAM_MAX_W = 648;
 
 // Handle on one behavioral RAM model. The probe bound into the model serves every access from its
 // own process, because class code in a bound module cannot tell the instances of one module apart
@@ -190,42 +190,78 @@ class akg_error_test extends akg_directed_test;
       foreach (bits[i]) model.flip_bit(set * env.ways + way, bits[i]);
   endtask
 
-  // Find the row and bit offset at which a RAM holds a half-line, or give row -1
-  task find_half_line(akg_ram_access model, bit [255:0] value, output int found, output int unsigned offset);
-    bit [AKG_RAM_MAX_W-1:0] row;
-    found = -1;
-    offset = 0;
+  // Split a line or a half-line into its 64-bit words, word 0 first
+  function void line_words(bit [511:0] line, ref bit [63:0] words[$]);
+    words.delete();
+    for (int i = 0; i < 8; i++) words.push_back(line[64*i+:64]);
+  endfunction
+
+  function void half_words(bit [255:0] half, ref bit [63:0] words[$]);
+    words.delete();
+    for (int i = 0; i < 4; i++) words.push_back(half[64*i+:64]);
+  endfunction
+
+  // Find the row of a buffer RAM whose data words from the given word on match, or give -1
+  task search_row(string below_slice, bit [63:0] words[$], int unsigned first, output int row);
+    akg_ram_access model;
+    bit [AKG_RAM_MAX_W-1:0] value;
+    bit match;
+    row = -1;
+    model = ram(below_slice);
+    if (model == null) return;
+    if (72 * (first + words.size()) > model.width) return;
     for (int unsigned r = 0; r < model.depth; r++) begin
-      model.peek(r, row);
-      for (int unsigned o = 0; o + 256 <= model.width && o < 512; o += 256) begin
-        if (row[o+:256] == value) begin
-          found = int'(r);
-          offset = o;
-          return;
-        end
+      model.peek(r, value);
+      match = 1;
+      foreach (words[i]) if (value[72*(first+i)+:64] != words[i]) match = 0;
+      if (match) begin
+        row = int'(r);
+        return;
       end
     end
   endtask
 
-  // Flip one bit of a half-line where a buffer RAM holds it
-  task flip_in_buffer(string below_slice, bit [255:0] value, int unsigned index, string what);
+  task find_row(string below_slice, bit [63:0] words[$], int unsigned first, output int row);
+    search_row(below_slice, words, first, row);
+    if (row < 0) akg_report::fail($sformatf("%s: data not found in %s (words %0d to %0d of a row, 72 bits each)", name,
+                                            below_slice, first, first + words.size() - 1));
+  endtask
+
+  // Check that a strobe word holds the expected strobes
+  task check_strobe_word(string below_slice, int row, int unsigned word, bit [63:0] strobes);
     akg_ram_access model;
-    int row;
-    int again;
-    int unsigned offset;
+    bit [AKG_RAM_MAX_W-1:0] value;
     model = ram(below_slice);
-    if (model == null) return;
-    find_half_line(model, value, row, offset);
-    if (row < 0) begin
-      akg_report::fail($sformatf("%s: %s data not found in %s", name, what, below_slice));
-      return;
+    if (model == null || row < 0) return;
+    model.peek(row, value);
+    expect_true(value[72*word+:64] == strobes, $sformatf("%s: %s row %0d holds strobes %016h, expected %016h", name,
+                                                          below_slice, row, value[72*word+:64], strobes));
+  endtask
+
+  // Flip one bit, or two bits of the same word, and check through peek that only they changed
+  task flip_word(string below_slice, int row, int unsigned word, int unsigned count, string what);
+    akg_ram_access model;
+    bit [AKG_RAM_MAX_W-1:0] old_row;
+    bit [AKG_RAM_MAX_W-1:0] new_row;
+    bit [AKG_RAM_MAX_W-1:0] expected;
+    int unsigned bits[$];
+    int unsigned bit_index;
+    model = ram(below_slice);
+    if (model == null || row < 0) return;
+    while (bits.size() < count) begin
+      bit_index = 72 * word + $urandom_range(71);
+      if (!(bit_index inside {bits})) bits.push_back(bit_index);
     end
-    model.flip_bit(row, offset + index);
-    find_half_line(model, value, again, offset);
-    if (again == row)
-      akg_report::fail($sformatf("%s: flip in %s row %0d had no effect", name, below_slice, row));
-    akg_report::info($sformatf("%s: %s, bit %0d of row %0d flipped in %s", name, what, offset + index, row,
-                               below_slice));
+    model.peek(row, old_row);
+    expected = old_row;
+    foreach (bits[i]) begin
+      model.flip_bit(row, bits[i]);
+      expected[bits[i]] = !expected[bits[i]];
+    end
+    model.peek(row, new_row);
+    expect_true(new_row == expected, $sformatf("%s: flip of bits %p in %s row %0d did not take", name, bits, below_slice,
+                                             row));
+    akg_report::info($sformatf("%s: %s, bits %p of row %0d flipped in %s", name, what, bits, row, below_slice));
   endtask
 endclass
 
@@ -459,7 +495,7 @@ class akg_test_flip_tag_one_copy extends akg_error_test;
   endtask
 endclass
 
-// One flipped bit in each of the four RAMs that hold data without check bits
+// Single and double bit errors in each of the four buffer RAMs
 class akg_test_flip_buffers extends akg_error_test;
   function new(akg_env env);
     super.new(env);
@@ -468,12 +504,14 @@ class akg_test_flip_buffers extends akg_error_test;
 
   // Hold RREADY low while sixteen read hits of one ID wait in the read data buffer. Only the
   // last one is flipped, because the oldest few can already sit in registers of the return path.
-  task read_buffer(int unsigned half);
+  task read_buffer(int unsigned half, int unsigned count);
     akg_axi_burst reads[$];
     bit [39:0] lines[$];
+    bit [63:0] words[$];
     bit [511:0] line;
     bit [7:0] id;
     int unsigned waited;
+    int row;
     id = 8'($urandom);
     for (int i = 0; i < 16; i++) begin
       lines.push_back(fresh_line(fresh_set()));
@@ -483,6 +521,7 @@ class akg_test_flip_buffers extends akg_error_test;
     env.axi.rready_pct = 0;
     foreach (lines[i]) begin
       reads.push_back(line_op(0, lines[i], id, 0));
+      if (count == 2 && i == 15) env.scoreboard.expect_read_error(reads[i], lines[i][39:6], 2'b01 << half);
       send(reads[i]);
     end
     waited = 0;
@@ -492,27 +531,51 @@ class akg_test_flip_buffers extends akg_error_test;
     end
     if (env.s_vif.rvalid !== 1'b1) akg_report::fail($sformatf("%s: no R beat while RREADY was low", name));
     idle(40);
+
+    // Flip bits of one word of the chosen half in the last read's slot
     line = expected_line(lines[$]);
-    flip_in_buffer("u_front.u_rdata.u_rdb", line[256*half+:256], $urandom_range(255),
-                   $sformatf("half %0d of read %010h", half, lines[$]));
+    line_words(line, words);
+    find_row("u_front.u_rdata.u_rdb", words, 0, row);
+    flip_word("u_front.u_rdata.u_rdb", row, 4 * half + $urandom_range(3), count,
+              $sformatf("half %0d of read %010h", half, lines[$]));
     env.axi.rready_pct = 100;
+
+    // Expect corrected data, or SLVERR on the half with the bad word only
     foreach (reads[i]) begin
       env.axi.wait_done(reads[i], 50000);
-      expect_true(reads[i].done && {reads[i].rdata[1], reads[i].rdata[0]} == expected_line(lines[i]),
-                  $sformatf("%s: read of %010h returned data changed in the read data buffer", name, lines[i]));
+      if (!reads[i].done) begin
+        akg_report::fail($sformatf("%s: read of %010h never completed", name, lines[i]));
+        continue;
+      end
+      for (int h = 0; h < 2; h++) begin
+        line = expected_line(lines[i]);
+        if (count == 2 && i == 15 && h == half)
+          expect_true(reads[i].rresp[h] == RESP_SLVERR,
+                      $sformatf("%s: beat %0d of read %010h answered %0d, expected SLVERR", name, h, lines[i],
+                                reads[i].rresp[h]));
+        else
+          expect_true(reads[i].rresp[h] == RESP_OKAY && reads[i].rdata[h] == line[256*h+:256],
+                      $sformatf("%s: beat %0d of read %010h answered %0d with data changed in the read data buffer",
+                                name, h, lines[i], reads[i].rresp[h]));
+      end
     end
   endtask
 
-  // Keep a partial write miss waiting for its fetch, with its data in the write data buffer
-  task write_buffer();
+  // Keep a partial write miss waiting for its fetch, with its data in the write data buffer. A
+  // double-bit error drops the write target, and the fill still brings memory's line in.
+  task write_buffer(int unsigned count);
     akg_axi_burst b;
     bit [39:0] addr;
+    bit [63:0] words[$];
     int unsigned fetches;
     int unsigned waited;
+    int unsigned word;
+    int row;
     addr = fresh_line(fresh_set());
     env.mem.fixed_latency = 400;
     b = line_op(1, addr, -1, 0);
     b.wstrb[0][0] = 0;
+    if (count == 2) env.scoreboard.expect_write_refused(b);
     fetches = env.mem.fetches.size();
     send(b);
     waited = 0;
@@ -522,132 +585,320 @@ class akg_test_flip_buffers extends akg_error_test;
     end
     if (env.mem.fetches.size() == fetches) akg_report::fail($sformatf("%s: partial write miss sent no fetch", name));
     idle(10);
-    flip_in_buffer("u_front.u_write.u_wdb", b.wdata[1], $urandom_range(255),
-                   $sformatf("upper half of write %010h", addr));
+
+    // Find the row by its fully strobed upper half, then flip a data word or the strobe word
+    half_words(b.wdata[1], words);
+    find_row("u_front.u_write.u_wdb", words, 4, row);
+    check_strobe_word("u_front.u_write.u_wdb", row, 8, {b.wstrb[1], b.wstrb[0]});
+    word = $urandom_range(8);
+    flip_word("u_front.u_write.u_wdb", row, word, count,
+              $sformatf("%s of write miss %010h", word == 8 ? "strobes" : "data", addr));
     env.axi.wait_done(b, 50000);
-    note_write(b);
     env.mem.fixed_latency = 0;
-    check_line(addr, $sformatf("%s write data buffer", name));
+    if (count == 1) begin
+      note_write(b);
+      expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: write miss %010h answered %0d", name, addr, b.bresp));
+    end else
+      expect_true(b.done && b.bresp == RESP_SLVERR,
+                  $sformatf("%s: write miss %010h answered %0d, expected SLVERR", name, addr, b.bresp));
+    check_line(addr, $sformatf("%s write data buffer, fill target", name));
   endtask
 
-  // Hold AWREADY and WREADY low while two evictions wait in the write-back buffer. The later
-  // one is flipped, because the older one's first beat may already sit in the W registers.
-  task write_back_buffer();
-    akg_ram_access buffer;
-    bit [39:0] victims[$];
-    int unsigned sets[$];
-    int unsigned half;
-    int unsigned reads;
-    int unsigned offset;
-    bit [511:0] evicted;
-    bit [511:0] line;
+  // Keep a partial write-through replaying behind another write-through of its line, whose B
+  // memory holds back, and flip its row in the write data buffer meanwhile
+  task write_buffer_through(int unsigned count);
+    akg_axi_burst first;
+    akg_axi_burst second;
+    bit [39:0] addr;
+    bit [63:0] words[$];
+    bit slverr;
+    int unsigned writes;
+    int unsigned waited;
     int row;
-    int found;
-    buffer = ram("u_wbuf.u_data_ram");
-    if (buffer == null) return;
+    addr = fresh_line(fresh_set());
+    env.apb.write(AKG_SLC_GMASK_OFFSET(0), 0, slverr);
+    env.mem.hold_writes = 1;
+    first = line_op(1, addr, -1, 0);
+    first.wstrb[1] = 0;
+    writes = env.mem.writes_done;
+    send(first);
+    note_write(first);
+    idle(60);
+    second = line_op(1, addr, -1, 0);
+    second.wstrb[0] = 0;
+    second.wstrb[1][31] = 0;
+    if (count == 2) env.scoreboard.expect_write_refused(second);
+    send(second);
+    idle(60);
+    half_words(second.wdata[1], words);
+    void'(words.pop_back());
+    find_row("u_front.u_write.u_wdb", words, 4, row);
+    flip_word("u_front.u_write.u_wdb", row, 4 + $urandom_range(2), count,
+              $sformatf("data of write-through %010h", addr));
+    env.mem.hold_writes = 0;
+    env.axi.wait_done(first, 50000);
+    env.axi.wait_done(second, 50000);
+    expect_true(first.done && first.bresp == RESP_OKAY,
+                $sformatf("%s: first write-through of %010h answered %0d", name, addr, first.bresp));
+    if (count == 1) begin
+      note_write(second);
+      expect_true(second.done && second.bresp == RESP_OKAY,
+                  $sformatf("%s: second write-through of %010h answered %0d", name, addr, second.bresp));
+    end else
+      expect_true(second.done && second.bresp == RESP_SLVERR,
+                  $sformatf("%s: second write-through of %010h answered %0d, expected SLVERR", name, addr,
+                            second.bresp));
+    waited = 0;
+    while (env.mem.writes_done < writes + count && waited < 2000) begin
+      idle(1);
+      waited++;
+    end
+    idle(20);
+    expect_true(env.mem.writes_done == writes + (count == 1 ? 2 : 1),
+                $sformatf("%s: memory took %0d writes of %010h, expected %0d", name, env.mem.writes_done - writes,
+                          addr, count == 1 ? 2 : 1));
+    expect_true(env.mem.peek(addr[39:6]) == expected_line(addr),
+                $sformatf("%s: memory holds the wrong data for write-through %010h", name, addr));
+    env.apb.write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4), slverr);
+  endtask
+
+  // Evict two dirty lines while memory refuses AW and W. The later one is flipped, because the
+  // older one's first beat may already sit in the W registers.
+  task hold_two_evictions(ref bit [39:0] victims[$], output int row);
+    bit [63:0] words[$];
+    int unsigned sets[$];
+    int unsigned reads;
+    victims.delete();
     for (int i = 0; i < 2; i++) begin
       sets.push_back(fresh_set());
       victims.push_back(fresh_line(sets[i]));
       write_line(victims[i]);
     end
     idle(200);
-    half = $urandom_range(1);
-    line = expected_line(victims[1]);
-
-    // Refuse W as well, since memory could otherwise take the beats ahead of AW
     env.mem.aw_ready_pct = 0;
     env.mem.w_ready_pct = 0;
     foreach (victims[i]) begin
-      evicted = expected_line(victims[i]);
+      line_words(expected_line(victims[i]), words);
       reads = 0;
-      find_half_line(buffer, evicted[256*half+:256], row, offset);
+      search_row("u_wbuf.u_data_ram", words, 0, row);
       while (row < 0 && reads < 4 * env.ways) begin
         read_line(fresh_line(sets[i]));
         idle(20);
         reads++;
-        find_half_line(buffer, evicted[256*half+:256], row, offset);
+        search_row("u_wbuf.u_data_ram", words, 0, row);
       end
     end
     idle(30);
-    flip_in_buffer("u_wbuf.u_data_ram", line[256*half+:256], $urandom_range(255),
-                   $sformatf("half %0d of the second victim %010h", half, victims[1]));
+    line_words(expected_line(victims[1]), words);
+    find_row("u_wbuf.u_data_ram", words, 0, row);
+  endtask
+
+  function void release_memory();
     env.mem.aw_ready_pct = 100;
     env.mem.w_ready_pct = 100;
+  endfunction
+
+  // Flip the data of a held eviction, forward it to a read, then let it go to memory
+  task write_back_data(int unsigned count);
+    akg_axi_burst b;
+    bit [39:0] victims[$];
+    bit [511:0] line;
+    int unsigned half;
+    int row;
+    int found;
+    hold_two_evictions(victims, row);
+    half = $urandom_range(1);
+    flip_word("u_wbuf.u_data_ram", row, 4 * half + $urandom_range(3), count,
+              $sformatf("half %0d of the second victim %010h", half, victims[1]));
+
+    // A read of the victim is forwarded from the held entry
+    b = line_op(0, victims[1], -1, 0);
+    if (count == 2) env.scoreboard.expect_read_error(b, victims[1][39:6], 2'b01 << half);
+    run_one(b);
+    line = expected_line(victims[1]);
+    for (int h = 0; h < 2; h++) begin
+      if (count == 2 && h == half)
+        expect_true(b.done && b.rresp[h] == RESP_SLVERR,
+                    $sformatf("%s: forwarded beat %0d of %010h answered %0d, expected SLVERR", name, h, victims[1],
+                              b.done ? b.rresp[h] : 2'bxx));
+      else
+        expect_true(b.done && b.rresp[h] == RESP_OKAY && b.rdata[h] == line[256*h+:256],
+                    $sformatf("%s: forwarded beat %0d of %010h is wrong", name, h, victims[1]));
+    end
+    release_memory();
+
+    // Expect clean write-backs, except a poisoned one for the uncorrectable victim
+    foreach (victims[i]) begin
+      wait_write_back(victims[i], found);
+      if (found < 0) begin
+        akg_report::fail($sformatf("%s: line %010h was never written back", name, victims[i]));
+        continue;
+      end
+      if (count == 2 && i == 1) begin
+        expect_true(env.mem.poison.exists(victims[i][39:6]) && env.mem.poison[victims[i][39:6]],
+                    $sformatf("%s: write-back of %010h had m_axi_awuser[0] low", name, victims[i]));
+        b = line_op(0, victims[i], -1, 0);
+        run_one(b);
+        expect_true(b.done && b.rresp[0] == RESP_SLVERR && b.rresp[1] == RESP_SLVERR,
+                    $sformatf("%s: read of poisoned line %010h answered %p", name, victims[i], b.rresp));
+      end else begin
+        expect_true(env.mem.writes[found].data == expected_line(victims[i]) && !env.mem.poison[victims[i][39:6]],
+                    $sformatf("%s: write-back of %010h carried data changed in the write-back buffer", name,
+                              victims[i]));
+        check_line(victims[i], $sformatf("%s write-back data", name));
+      end
+    end
+  endtask
+
+  // Strobe errors of an eviction are ignored, since an eviction writes the whole line
+  task write_back_strobes(int unsigned count);
+    bit [39:0] victims[$];
+    int row;
+    int found;
+    hold_two_evictions(victims, row);
+    if (row < 0) return;
+    check_strobe_word("u_wbuf.u_strb_ram", row, 0, '1);
+    flip_word("u_wbuf.u_strb_ram", row, 0, count, $sformatf("strobes of the second victim %010h", victims[1]));
+    release_memory();
     foreach (victims[i]) begin
       wait_write_back(victims[i], found);
       if (found < 0) akg_report::fail($sformatf("%s: line %010h was never written back", name, victims[i]));
       else
-        expect_true(env.mem.writes[found].data == expected_line(victims[i]),
-                    $sformatf("%s: write-back of %010h carried data changed in the write-back buffer", name,
-                              victims[i]));
-      check_line(victims[i], $sformatf("%s write-back buffer", name));
+        expect_true(env.mem.writes[found].data == expected_line(victims[i]) && env.mem.writes[found].strb == '1 &&
+                    !env.mem.poison[victims[i][39:6]],
+                    $sformatf("%s: write-back of %010h changed by a strobe error", name, victims[i]));
+      check_line(victims[i], $sformatf("%s write-back strobes", name));
     end
   endtask
 
-  // Find the first beat of a fetch in the line buffer and flip a bit of it before the fill
-  task line_buffer();
-    akg_ram_access halves[2];
+  // A full-line write-through waits for AW in the write-back buffer. An uncorrectable word in its
+  // data or strobes keeps it from memory and answers SLVERR.
+  task write_back_through(int unsigned count);
+    akg_axi_burst b;
+    bit [39:0] addr;
+    bit [511:0] old_line;
+    bit [63:0] words[$];
+    bit slverr;
+    bit strobes;
+    int unsigned writes;
+    int unsigned waited;
+    int row;
+    addr = fresh_line(fresh_set());
+    old_line = env.mem.peek(addr[39:6]);
+    env.apb.write(AKG_SLC_GMASK_OFFSET(0), 0, slverr);
+    env.mem.aw_ready_pct = 0;
+    env.mem.w_ready_pct = 0;
+    b = line_op(1, addr, -1, 0);
+    if (count == 2) env.scoreboard.expect_write_refused(b);
+    writes = env.mem.writes_done;
+    send(b);
+    idle(60);
+    line_words({b.wdata[1], b.wdata[0]}, words);
+    find_row("u_wbuf.u_data_ram", words, 0, row);
+    strobes = $urandom_range(1);
+    if (strobes) begin
+      check_strobe_word("u_wbuf.u_strb_ram", row, 0, '1);
+      flip_word("u_wbuf.u_strb_ram", row, 0, count, $sformatf("strobes of write-through %010h", addr));
+    end else
+      flip_word("u_wbuf.u_data_ram", row, $urandom_range(7), count, $sformatf("data of write-through %010h", addr));
+    release_memory();
+    env.axi.wait_done(b, 50000);
+    if (count == 1) begin
+      note_write(b);
+      expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: write-through %010h answered %0d", name, addr, b.bresp));
+      expect_true(env.mem.writes_done == writes + 1 && env.mem.peek(addr[39:6]) == expected_line(addr),
+                  $sformatf("%s: memory does not hold write-through %010h", name, addr));
+    end else begin
+      expect_true(b.done && b.bresp == RESP_SLVERR,
+                  $sformatf("%s: write-through %010h answered %0d, expected SLVERR", name, addr, b.bresp));
+      idle(100);
+      expect_true(env.mem.writes_done == writes && env.mem.peek(addr[39:6]) == old_line,
+                  $sformatf("%s: uncorrectable write-through %010h reached memory", name, addr));
+    end
+    env.apb.write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4), slverr);
+    check_line(addr, $sformatf("%s write-through", name));
+  endtask
+
+  // Find the first beat of a fetch in the line buffer and flip a word of it between the beats
+  task line_buffer(int unsigned count);
     akg_axi_burst b;
     bit [39:0] addr;
     bit [511:0] whole;
-    bit [255:0] first_beat;
+    bit [63:0] words[$];
+    string halves[2];
     bit [AKG_RAM_MAX_W-1:0] value;
     bit seen_first;
-    bit seen_last;
     bit flipped;
     int unsigned waited;
-    int unsigned index;
-    halves[0] = ram("u_mshr.u_buffer_low");
-    halves[1] = ram("u_mshr.u_buffer_high");
-    if (halves[0] == null || halves[1] == null) return;
+    int row;
+    halves[0] = "u_mshr.u_buffer_low";
+    halves[1] = "u_mshr.u_buffer_high";
     addr = fresh_line(fresh_set());
     whole = env.mem.peek(addr[39:6]);
-    first_beat = whole[255:0];
+    half_words(whole[255:0], words);
     env.mem.fixed_latency = 60;
+    env.mem.r_beat_gap = 100;
     b = line_op(0, addr, -1, 0);
+    if (count == 2) env.scoreboard.expect_read_error(b, addr[39:6], 2'b01);
     send(b);
 
-    // Watch for the first R beat of the fetch, then look for its row
+    // Wait for the first beat, then find its row in either half of the buffer
     seen_first = 0;
-    seen_last = 0;
-    flipped = 0;
     waited = 0;
-    index = $urandom_range(255);
-    while (!flipped && waited < 5000) begin
+    while (!seen_first && waited < 5000) begin
       idle(1);
       waited++;
-      if (seen_first) begin
-        foreach (halves[h]) begin
-          for (int unsigned row = 0; row < halves[h].depth && !flipped; row++) begin
-            halves[h].peek(row, value);
-            if (value == AKG_RAM_MAX_W'(first_beat)) begin
-              halves[h].flip_bit(row, index);
-              flipped = 1;
-              akg_report::info($sformatf("%s: line buffer %0d row %0d bit %0d flipped for line %010h, %s", name, h,
-                                         row, index, addr, seen_last ? "after the last beat" : "between the beats"));
-            end
-          end
-        end
-      end
-      if (env.mem.vif.rvalid === 1'b1 && env.mem.vif.rready === 1'b1) begin
-        if (env.mem.vif.rdata === first_beat && env.mem.vif.rlast === 1'b0) seen_first = 1;
-        else if (seen_first && env.mem.vif.rlast === 1'b1) seen_last = 1;
+      if (env.mem.vif.rvalid === 1'b1 && env.mem.vif.rready === 1'b1 && env.mem.vif.rlast === 1'b0 &&
+          env.mem.vif.rdata === whole[255:0])
+        seen_first = 1;
+    end
+    idle(10);
+    flipped = 0;
+    foreach (halves[h]) begin
+      if (flipped) continue;
+      search_row(halves[h], words, 0, row);
+      if (row >= 0) begin
+        flip_word(halves[h], row, $urandom_range(3), count, $sformatf("first beat of fetch %010h", addr));
+        flipped = 1;
       end
     end
     if (!flipped) akg_report::fail($sformatf("%s: first beat of line %010h not found in the line buffer", name, addr));
     env.axi.wait_done(b, 50000);
     env.mem.fixed_latency = 0;
-    expect_true(b.done && {b.rdata[1], b.rdata[0]} == expected_line(addr),
-                $sformatf("%s: fetch of %010h returned data changed in the line buffer", name, addr));
-    check_line(addr, $sformatf("%s line buffer, cached copy", name));
+    env.mem.r_beat_gap = 0;
+    if (!b.done) begin
+      akg_report::fail($sformatf("%s: fetch of %010h never completed", name, addr));
+      return;
+    end
+    if (count == 1) begin
+      expect_true(b.rresp[0] == RESP_OKAY && b.rresp[1] == RESP_OKAY && {b.rdata[1], b.rdata[0]} == whole,
+                  $sformatf("%s: fetch of %010h returned data changed in the line buffer", name, addr));
+      check_line(addr, $sformatf("%s line buffer, cached copy", name));
+      return;
+    end
+
+    // The filled half reads SLVERR until the retire drops the line, then memory's copy returns
+    expect_true(b.rresp[0] == RESP_SLVERR && b.rresp[1] == RESP_OKAY && b.rdata[1] == whole[511:256],
+                $sformatf("%s: fetch of %010h answered %p, expected SLVERR on beat 0 only", name, addr, b.rresp));
+    env.scoreboard.may_fail[addr[39:6]] = 2'b01;
+    read_line(addr);
+    idle(300);
+    env.scoreboard.may_fail.delete(addr[39:6]);
+    check_line(addr, $sformatf("%s line buffer, after the retire", name));
   endtask
 
   virtual task body();
-    read_buffer(1);
-    read_buffer(0);
-    write_buffer();
-    write_back_buffer();
-    line_buffer();
+    for (int unsigned count = 1; count <= 2; count++) begin
+      akg_report::info($sformatf("%s: %s errors", name, count == 1 ? "single-bit" : "double-bit"));
+      read_buffer(1, count);
+      read_buffer(0, count);
+      write_buffer(count);
+      write_buffer_through(count);
+      write_back_data(count);
+      write_back_strobes(count);
+      write_back_through(count);
+      line_buffer(count);
+    end
     akg_report::info($sformatf("%s: done", name));
   endtask
 endclass
