@@ -118,7 +118,10 @@ signal                    width  notes
 
 The memory controller may answer reads and writes in any order across IDs. It is expected to
 keep the poison bit of every line written with ``m_axi_awuser[0]`` set and to answer a later read
-of such a line with SLVERR, which the slice returns to the reader. The slice never has
+of such a line with SLVERR, which the slice returns to the reader. A write of the whole line (all
+64 strobes set, as every eviction is) replaces the poison bit with its own ``m_axi_awuser[0]``. A
+partial write, which is a write-through, keeps the poison bit of a poisoned line, because the bytes
+it leaves untouched are still bad, so later reads of the line are still answered SLVERR. The slice never has
 two reads, or two writes, outstanding with the same ID. A read of a line is not issued while a
 write of that line is outstanding.
 

@@ -903,17 +903,85 @@ class akg_test_flip_buffers extends akg_error_test;
   endtask
 endclass
 
+// Partial and full write-throughs to a line that memory holds poisoned
+class akg_test_poison_write_through extends akg_error_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "poison_write_through";
+  endfunction
+
+  task expect_poison(bit [39:0] addr, bit value, string what);
+    expect_true(env.mem.poison.exists(addr[39:6]) && env.mem.poison[addr[39:6]] == value,
+                $sformatf("%s: line %010h %s poisoned in memory after %s", name, addr, value ? "not" : "still", what));
+  endtask
+
+  task expect_read(bit [39:0] addr, bit [1:0] resp, string what);
+    akg_axi_burst b;
+    b = line_op(0, addr, -1, 0);
+    run_one(b);
+    expect_true(b.done && b.rresp[0] == resp && b.rresp[1] == resp,
+                $sformatf("%s: read of %010h %s answered %p, expected %0d on both beats", name, addr, what, b.rresp,
+                          resp));
+  endtask
+
+  virtual task body();
+    akg_axi_burst b;
+    bit [39:0] addr;
+    bit slverr;
+    for (int round = 0; round < 4; round++) begin
+      addr = fresh_line(fresh_set());
+      env.mem.poison[addr[39:6]] = 1;
+      akg_report::info($sformatf("%s: line %010h poisoned in memory", name, addr));
+
+      // Write through with partition 0's mask empty
+      env.apb.write(AKG_SLC_GMASK_OFFSET(0), 0, slverr);
+      b = make(1, addr + 40'($urandom_range(1) * 32), 0, 5, BURST_INCR, -1, 0);
+      if ($urandom_range(1)) b.wstrb[0][$urandom_range(31)] = 0;
+      run_one(b);
+      expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: partial write of %010h answered %0d", name, addr,
+                                                             b.bresp));
+      note_write(b);
+      expect_poison(addr, 1, "a partial write");
+      expect_read(addr, RESP_SLVERR, "after a partial write");
+
+      // A full-line write clears the poison, by write-through or, in later rounds, by eviction
+      if (round < 2) begin
+        b = line_op(1, addr, -1, 0);
+        run_one(b);
+        note_write(b);
+        expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: full write of %010h answered %0d", name, addr,
+                                                               b.bresp));
+        env.apb.write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4), slverr);
+      end else begin
+        env.apb.write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4), slverr);
+        b = line_op(1, addr, -1, 0);
+        run_one(b);
+        note_write(b);
+        expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: full write of %010h answered %0d", name, addr,
+                                                               b.bresp));
+        evict_set(env.set_of(addr));
+        check_write_back(addr, name);
+      end
+      expect_poison(addr, 0, "a full-line write");
+      check_line(addr, $sformatf("%s round %0d", name, round));
+    end
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
 // Return the error test of the given name, or null
 function automatic akg_test akg_create_error_test(string name, akg_env env);
   akg_test_flip_data_single flip_data_single;
   akg_test_flip_data_double flip_data_double;
   akg_test_flip_tag_one_copy flip_tag_one_copy;
   akg_test_flip_buffers flip_buffers;
+  akg_test_poison_write_through poison_write_through;
   case (name)
     "flip_data_single": begin flip_data_single = new(env); return flip_data_single; end
     "flip_data_double": begin flip_data_double = new(env); return flip_data_double; end
     "flip_tag_one_copy": begin flip_tag_one_copy = new(env); return flip_tag_one_copy; end
     "flip_buffers": begin flip_buffers = new(env); return flip_buffers; end
+    "poison_write_through": begin poison_write_through = new(env); return poison_write_through; end
     default: return null;
   endcase
 endfunction
