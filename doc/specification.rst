@@ -198,6 +198,37 @@ operations take effect in the order the front issued them.
 #. The front issues a line operation only with its RDB slot or its write data in hand. Read data
    drains in per-ID order and slots are taken in issue order, so the oldest slot can always drain.
 
+Progress
+--------
+
+Once memory has answered every fetch and write that the slice has sent, the oldest open request
+completes within 1994 cycles in the large build and 1914 cycles in the small one. A read is open
+from its AR handshake and a write from its WLAST, and the oldest is the one that became open first.
+Cycles in which memory owes an answer, holds off AR, AW or W, or in which the agent holds off R or
+B are not counted.
+
+The figure is 5/4 × (14 × 64 + 4 × (``MSHRS`` + 64)) + 394. The oldest request has at most 64 line
+operations. Each of them needs at most 14 cycles of T0: five for its own pass, five for one replay
+against the three commits ahead of it, one empty cycle for a tag write or a write hit ahead of it,
+one for a hold request of akg_data, and two while the write-back buffer presents a write that
+memory then owes. Fills take T0 first and hold it for at most four cycles each, its own and one
+empty cycle for each further target. At most ``MSHRS`` fills wait when memory falls quiet, and each
+line operation allocates at most one more. System operations (maintenance steps and retires) are
+offered one at a time and take five cycles from their grant to T4, so they take at most one T0
+cycle in five, which scales the sum by 5/4. Last, the request's 256 R beats can wait behind the
+128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take the
+last commit to the B or to the first R beat.
+
+While read hits arrive at every cycle, a write still completes within a fixed time:
+
+- The B of a write hit is valid at most 9 cycles after the write commits at T4 (cycle c). T0 is
+  empty in cycle c+1, that empty cycle reaches D3 in cycle c+8 and carries the completion, and the
+  front presents B in the next cycle.
+- The B of a write-through is valid at most 11 cycles after memory's B handshake (cycle m). The
+  write-back buffer offers the completion in cycle m+1, akg_data asks for an empty T0 cycle in
+  cycle m+2, that cycle enters T0 in cycle m+3 and reaches D3 seven cycles later, and the front
+  presents B in the next cycle.
+
 Replacement
 -----------
 

@@ -14,8 +14,14 @@ class akg_scoreboard extends akg_axi_listener;
   akg_mem_model mem;
   int unsigned parts;
 
-  // Cycles a request may stay open once accepted
-  longint unsigned bound = 20000;
+  virtual akg_s_axi_if s_vif;
+
+  // Cycles the oldest open request may stay open while memory owes nothing, from the progress
+  // bound of the Specification chapter (1994 large, 1914 small)
+  longint unsigned bound;
+  local int unsigned oldest_serial;
+  local bit oldest_seen;
+  local longint unsigned oldest_age;
 
   // Past this many images of a line, the bytes on which they differ become unknown
   int unsigned max_images = 32;
@@ -55,6 +61,11 @@ class akg_scoreboard extends akg_axi_listener;
   function new(akg_mem_model mem, int unsigned parts);
     this.mem = mem;
     this.parts = parts;
+  endfunction
+
+  // Set the progress bound for the build's MSHR count
+  function void set_bound(int unsigned mshrs);
+    bound = (5 * (14 * 64 + 4 * (mshrs + 64))) / 4 + 394;
   endfunction
 
   // Expect SLVERR on every beat of the read that falls in the given half-lines of a line
@@ -644,18 +655,43 @@ class akg_scoreboard extends akg_axi_listener;
     while (folded.size() != 0 && folded[0].done_cycle < oldest) void'(folded.pop_front());
   endfunction
 
+  // Age the oldest open request (reads from AR, writes from WLAST) in the cycles in which memory
+  // owes nothing and neither side holds off a handshake
   local function void check_age();
+    akg_axi_burst oldest;
+    longint unsigned key;
+    longint unsigned best;
+    bit stalled;
+    oldest = null;
+    best = '1;
     foreach (reads_open[i]) begin
-      if (!reads_open[i].done && !reads_open[i].late && now - reads_open[i].addr_cycle > bound) begin
-        reads_open[i].late = 1;
-        akg_report::fail($sformatf("read open for more than %0d cycles: %s", bound, reads_open[i].describe()));
-      end
+      if (reads_open[i].done || reads_open[i].addr_cycle >= best) continue;
+      best = reads_open[i].addr_cycle;
+      oldest = reads_open[i];
     end
     foreach (writes_open[i]) begin
-      if (!writes_open[i].late && now - writes_open[i].addr_cycle > bound) begin
-        writes_open[i].late = 1;
-        akg_report::fail($sformatf("write open for more than %0d cycles: %s", bound, writes_open[i].describe()));
+      if (!writes_open[i].data_complete) continue;
+      key = writes_open[i].data_cycle;
+      if (key < best) begin
+        best = key;
+        oldest = writes_open[i];
       end
+    end
+    if (oldest == null || !oldest_seen || oldest.serial != oldest_serial) begin
+      oldest_seen = oldest != null;
+      if (oldest != null) oldest_serial = oldest.serial;
+      oldest_age = 0;
+      return;
+    end
+    stalled = !mem.idle() || (mem.vif.arvalid && !mem.vif.arready) || (mem.vif.awvalid && !mem.vif.awready) ||
+              (mem.vif.wvalid && !mem.vif.wready);
+    if (s_vif != null) stalled |= (s_vif.rvalid && !s_vif.rready) || (s_vif.bvalid && !s_vif.bready);
+    if (stalled || bound == 0) return;
+    oldest_age++;
+    if (oldest_age == bound + 1 && !oldest.late) begin
+      oldest.late = 1;
+      akg_report::fail($sformatf("%s open for more than %0d cycles while memory owed nothing: %s",
+                                 oldest.write ? "write" : "read", bound, oldest.describe()));
     end
   endfunction
 endclass

@@ -3,6 +3,7 @@
 package akg_test_pkg;
   import akg_dv_pkg::*;
   `include "akg_test_base.svh"
+  `include "errors/akg_commit_log.svh"
   `include "directed/akg_directed_tests.svh"
   `include "akg_reg_tests.svh"
   `include "errors/akg_error_tests.svh"

@@ -262,6 +262,10 @@ class akg_test_write_among_hits extends akg_directed_test;
   // then needs about 20 cycles for its read-modify-write and return, so 200 leaves twice that
   int unsigned bound = 200;
 
+  // Completion bounds of the Specification chapter, Progress
+  int unsigned commit_bound = 9;
+  int unsigned through_bound = 11;
+
   function new(akg_env env);
     super.new(env);
     name = "write_among_hits";
@@ -284,7 +288,10 @@ class akg_test_write_among_hits extends akg_directed_test;
     env.drain();
     akg_report::info("write_among_hits: 32 lines cached");
 
-    for (int pass = 0; pass < 2; pass++) begin
+    for (int pass = 0; pass < 3; pass++) begin
+      // Pass 2 writes through partition 1, whose mask is empty, to lines outside the cache
+      if (pass == 2) set_mask(1, 0);
+
       // Queue the read hits, pass 0 to bank 0 only, pass 1 to whole lines
       reads.delete();
       for (int i = 0; i < 2000; i++) begin
@@ -298,8 +305,11 @@ class akg_test_write_among_hits extends akg_directed_test;
       writes.delete();
       idle(300);
       for (int k = 0; k < 8; k++) begin
-        b = make(1, base + 40'($urandom_range(31) * 64 + (pass == 0 ? 0 : $urandom_range(1) * 32) +
-                                $urandom_range(7) * 4), 0, 2, BURST_INCR, 8'hf0 + k, 0);
+        if (pass == 2)
+          b = make(1, base + 40'(64 * (64 + 8 * k) + $urandom_range(15) * 4), 0, 2, BURST_INCR, 8'hf0 + k, 1);
+        else
+          b = make(1, base + 40'($urandom_range(31) * 64 + (pass == 0 ? 0 : $urandom_range(1) * 32) +
+                                  $urandom_range(7) * 4), 0, 2, BURST_INCR, 8'hf0 + k, 0);
         note_write(b);
         writes.push_back(b);
         send(b);
@@ -316,18 +326,52 @@ class akg_test_write_among_hits extends akg_directed_test;
                               writes[k].describe(), latency, bound));
         expect_true(writes[k].bresp == RESP_OKAY,
                     $sformatf("write_among_hits: %s answered %0d", writes[k].describe(), writes[k].bresp));
+        check_completion(writes[k], pass == 2);
       end
+      if (pass == 2) set_mask(1, 32'hF >> (4 - env.ways / 4));
       first = reads[0].addr_cycle;
       last = reads[reads.size()-1].done_cycle;
       akg_report::info($sformatf("write_among_hits: pass %0d, %0d read hits in %0d cycles, worst B %0d cycles",
                                  pass, reads.size(), last - first, worst));
-      report_measure($sformatf("write_among_hits_b_latency_%s", pass == 0 ? "bank" : "line"), real'(worst),
+      report_measure($sformatf("write_among_hits_b_latency_%s", pass == 0 ? "bank" : (pass == 1 ? "line" : "through")),
+                     real'(worst),
                      "cycles", real'(bound), 0);
     end
 
     // The writes landed
     for (int i = 0; i < 32; i++) check_line(base + 40'(i * 64), "write_among_hits");
   endtask
+
+  task set_mask(int unsigned part, bit [31:0] groups);
+    bit slverr;
+    env.apb.write(AKG_SLC_GMASK_OFFSET(part), groups, slverr);
+    expect_true(!slverr, $sformatf("write_among_hits: GMASK%0d write answered PSLVERR", part));
+  endtask
+
+  // Check B against the write hit's commit, or against memory's B for a write-through
+  function void check_completion(akg_axi_burst w, bit through);
+    longint unsigned start;
+    bit [33:0] line;
+    line = w.addr[39:6];
+    start = 0;
+    if (through) begin
+      foreach (env.mem.writes[i])
+        if (env.mem.writes[i].line == line && env.mem.writes[i].cycle >= w.data_cycle &&
+            env.mem.writes[i].cycle <= w.done_cycle)
+          start = env.mem.writes[i].cycle;
+    end else start = akg_commit_log::find(line, w.data_cycle, w.done_cycle);
+    if (start == 0) begin
+      akg_report::fail($sformatf("write_among_hits: no %s found for %s", through ? "memory write" : "commit",
+                                 w.describe()));
+      return;
+    end
+    expect_true(w.done_cycle - start <= (through ? through_bound : commit_bound),
+                $sformatf("write_among_hits: B of %s came %0d cycles after %s, bound %0d", w.describe(),
+                          w.done_cycle - start, through ? "memory's B" : "its commit",
+                          through ? through_bound : commit_bound));
+    akg_report::debug($sformatf("write_among_hits: B %0d cycles after %s", w.done_cycle - start,
+                                through ? "memory's B" : "the commit"));
+  endfunction
 endclass
 
 // Streaming read misses against a fixed 60-cycle memory

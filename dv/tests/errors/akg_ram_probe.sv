@@ -1,4 +1,5 @@
 // RAM model access for the error tests
+`include "akg_defs.vh"
 
 // Serve the error tests' accesses to one behavioral RAM model. The probe is bound into the model
 // and reaches its array by the model's name. Verilator resolves that name to the right instance
@@ -53,3 +54,46 @@ bind akg_ram_1r1w akg_ram_probe_1r1w #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_test_probe ();
+
+// Record the cycle in which each front write op commits, for completion bounds
+module akg_commit_probe (
+    input wire clk,
+    input wire rst_n,
+    input wire fe_op_valid,
+    input wire tp_op_ready,
+    input wire [`AKG_QID_W-1:0] fe_op_qid,
+    input wire fe_op_write,
+    input wire [`AKG_LINE_W-1:0] fe_op_line,
+    input wire tp_cmt_valid,
+    input wire [`AKG_QID_W-1:0] tp_cmt_qid,
+    input wire tp_cmt_replay
+);
+  import akg_test_pkg::*;
+
+  longint unsigned cycle = 0;
+  reg entry_write[0:(1<<`AKG_QID_W)-1];
+  reg [`AKG_LINE_W-1:0] entry_line[0:(1<<`AKG_QID_W)-1];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && fe_op_valid && tp_op_ready) begin
+      entry_write[fe_op_qid] <= fe_op_write;
+      entry_line[fe_op_qid] <= fe_op_line;
+    end
+    if (rst_n && tp_cmt_valid && !tp_cmt_replay && entry_write[tp_cmt_qid] === 1'b1)
+      akg_commit_log::add(entry_line[tp_cmt_qid], cycle);
+  end
+endmodule
+
+bind akg_slc akg_commit_probe u_commit_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fe_op_valid(fe_op_valid),
+    .tp_op_ready(tp_op_ready),
+    .fe_op_qid(fe_op_qid),
+    .fe_op_write(fe_op_write),
+    .fe_op_line(fe_op_line),
+    .tp_cmt_valid(tp_cmt_valid),
+    .tp_cmt_qid(tp_cmt_qid),
+    .tp_cmt_replay(tp_cmt_replay)
+);
