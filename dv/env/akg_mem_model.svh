@@ -54,6 +54,9 @@ class akg_mem_model;
   bit [1:0] r_error_line[bit [33:0]];
   bit [1:0] b_error_line[bit [33:0]];
 
+  // Writes of a line that b_error_line refuses before memory takes them again, when listed
+  int unsigned b_error_times[bit [33:0]];
+
   // Events for the scoreboard and the tests
   akg_mem_event_t fetches[$];
   akg_mem_event_t fetch_errors[$];
@@ -110,7 +113,10 @@ class akg_mem_model;
   // Answer a read of a poisoned line with SLVERR, as the memory controller does
   local function bit [1:0] pick_error(bit [33:0] line, bit is_write);
     if (!is_write && r_error_line.exists(line)) return r_error_line[line];
-    if (is_write && b_error_line.exists(line)) return b_error_line[line];
+    if (is_write && b_error_line.exists(line) && !(b_error_times.exists(line) && b_error_times[line] == 0)) begin
+      if (b_error_times.exists(line)) b_error_times[line]--;
+      return b_error_line[line];
+    end
     if (!is_write && poison.exists(line) && poison[line]) return RESP_SLVERR;
     if (roll(is_write ? b_error_pct : r_error_pct)) return $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
     return RESP_OKAY;

@@ -53,6 +53,7 @@ class akg_scoreboard extends akg_axi_listener;
 
   // Lines whose last write-back memory refused once, so a second refusal loses the data
   bit evict_refused[bit [33:0]];
+  int unsigned lines_lost = 0;
   int unsigned reads_checked = 0;
   int unsigned writes_checked = 0;
   int unsigned beats_checked = 0;
@@ -456,6 +457,7 @@ class akg_scoreboard extends akg_axi_listener;
   endfunction
 
   local function void lose_line(akg_mem_event_t event_);
+    lines_lost++;
     akg_report::info($sformatf("scoreboard: write-back of line %09h refused twice, its bytes are unknown", event_.line));
     if (!image.exists(event_.line)) begin
       image[event_.line] = new();

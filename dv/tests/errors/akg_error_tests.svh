@@ -78,6 +78,9 @@ class akg_error_test extends akg_directed_test;
   int unsigned next_tag = 'h100;
   bit used_set[int unsigned];
 
+  // Row of the last flip_word call
+  int last_row = -1;
+
   function new(akg_env env);
     super.new(env);
   endfunction
@@ -252,6 +255,7 @@ class akg_error_test extends akg_directed_test;
       bit_index = 72 * word + $urandom_range(71);
       if (!(bit_index inside {bits})) bits.push_back(bit_index);
     end
+    last_row = row;
     model.peek(row, old_row);
     expected = old_row;
     foreach (bits[i]) begin
@@ -969,6 +973,8 @@ class akg_test_poison_write_through extends akg_error_test;
   endtask
 endclass
 
+`include "errors/akg_error_log_tests.svh"
+
 // Return the error test of the given name, or null
 function automatic akg_test akg_create_error_test(string name, akg_env env);
   akg_test_flip_data_single flip_data_single;
@@ -982,6 +988,6 @@ function automatic akg_test akg_create_error_test(string name, akg_env env);
     "flip_tag_one_copy": begin flip_tag_one_copy = new(env); return flip_tag_one_copy; end
     "flip_buffers": begin flip_buffers = new(env); return flip_buffers; end
     "poison_write_through": begin poison_write_through = new(env); return poison_write_through; end
-    default: return null;
+    default: return akg_create_error_log_test(name, env);
   endcase
 endfunction

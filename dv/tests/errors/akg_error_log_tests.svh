@@ -1,0 +1,747 @@
+// Error log, failed-line table, retire and scrubber tests
+
+// Register access and expectations of the error log
+class akg_error_log_test extends akg_test_flip_buffers;
+  localparam bit [11:0] IRQ_STATUS = 12'h014;
+  localparam bit [11:0] ERR_STATUS = 12'h040;
+  localparam bit [11:0] ERR_ADDR_LO = 12'h044;
+  localparam bit [11:0] ERR_ADDR_HI = 12'h048;
+  localparam bit [11:0] ERR_COUNT0 = 12'h060;
+  localparam bit [11:0] FLT_STATUS = 12'h0C0;
+  localparam bit [11:0] FLT_CLEAR = 12'h0C4;
+  localparam bit [11:0] FLT_DROP_LO = 12'h0C8;
+  localparam bit [11:0] FLT_DROP_HI = 12'h0CC;
+  localparam bit [11:0] FLT_LINE0_LO = 12'h0D0;
+
+  localparam int MALFORMED = 1;
+  localparam int FILL = 2;
+  localparam int WBACK = 3;
+  localparam int WTHRU = 4;
+  localparam int DATA_CE = 5;
+  localparam int DATA_UE = 6;
+  localparam int TAG_CE = 7;
+  localparam int TAG_UE = 8;
+  localparam int STATE = 9;
+  localparam int FLT_OVF = 10;
+  localparam int RDB_UE = 11;
+  localparam int WDB_UE = 12;
+  localparam int WBUF_UE = 13;
+  localparam int MLB_UE = 14;
+  localparam int BUF_CE = 15;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "error_log";
+  endfunction
+
+  task reg_read(bit [11:0] addr, output bit [31:0] data);
+    bit slverr;
+    env.apb.read(addr, data, slverr);
+    if (slverr) akg_report::fail($sformatf("%s: APB read of %03h answered PSLVERR", name, addr));
+  endtask
+
+  task reg_write(bit [11:0] addr, bit [31:0] data);
+    bit slverr;
+    env.apb.write(addr, data, slverr);
+    if (slverr) akg_report::fail($sformatf("%s: APB write of %03h answered PSLVERR", name, addr));
+  endtask
+
+  // Clear the capture, every count and the interrupt causes
+  task clear_log();
+    reg_write(ERR_STATUS, 32'h100);
+    for (int k = 0; k < 8; k++) reg_write(ERR_COUNT0 + 12'(4 * k), 0);
+    reg_write(IRQ_STATUS, 32'h7);
+  endtask
+
+  task read_counts(output int unsigned counts[16]);
+    bit [31:0] value;
+    for (int k = 0; k < 8; k++) begin
+      reg_read(ERR_COUNT0 + 12'(4 * k), value);
+      counts[2*k] = value[15:0];
+      counts[2*k+1] = value[31:16];
+    end
+  endtask
+
+  // Expect the capture to hold the class and address, its count in a range, and no count of a
+  // class outside the allowed mask. The log is then cleared.
+  task expect_log(int code, bit [39:0] addr, int unsigned low, int unsigned high, string what,
+                  bit [15:0] allowed = 0);
+    bit [31:0] status;
+    bit [31:0] addr_lo;
+    bit [31:0] addr_hi;
+    bit [31:0] irq;
+    int unsigned counts[16];
+    idle(5);
+    reg_read(ERR_STATUS, status);
+    reg_read(ERR_ADDR_LO, addr_lo);
+    reg_read(ERR_ADDR_HI, addr_hi);
+    reg_read(IRQ_STATUS, irq);
+    read_counts(counts);
+    expect_true(status[8] && status[3:0] == code,
+                $sformatf("%s: %s: ERR_STATUS %08h, expected VALID and class %0d", name, what, status, code));
+    expect_true({addr_hi[7:0], addr_lo} == addr,
+                $sformatf("%s: %s: ERR_ADDR %010h, expected %010h", name, what, {addr_hi[7:0], addr_lo}, addr));
+    expect_true(irq[0], $sformatf("%s: %s: IRQ_STATUS %08h, expected ERROR", name, what, irq));
+    expect_true(counts[code] >= low && counts[code] <= high,
+                $sformatf("%s: %s: class %0d counted %0d, expected %0d to %0d", name, what, code, counts[code], low,
+                          high));
+    for (int c = 1; c < 16; c++)
+      if (c != code && !allowed[c])
+        expect_true(counts[c] == 0, $sformatf("%s: %s: class %0d counted %0d, expected none", name, what, c, counts[c]));
+    clear_log();
+  endtask
+
+  // Expect nothing logged since the last clear
+  task expect_quiet(string what);
+    bit [31:0] status;
+    int unsigned counts[16];
+    idle(5);
+    reg_read(ERR_STATUS, status);
+    read_counts(counts);
+    expect_true(!status[8], $sformatf("%s: %s: ERR_STATUS %08h, expected nothing logged", name, what, status));
+    for (int c = 1; c < 16; c++)
+      expect_true(counts[c] == 0, $sformatf("%s: %s: class %0d counted %0d, expected none", name, what, c, counts[c]));
+    clear_log();
+  endtask
+
+  function bit [39:0] set_way_field(int unsigned set, int unsigned way);
+    int unsigned set_w;
+    set_w = $clog2(env.sets);
+    return (40'(set) << 6) | (40'(way) << (6 + set_w));
+  endfunction
+
+  function bit [39:0] line_of(bit [39:0] addr);
+    return {addr[39:6], 6'd0};
+  endfunction
+
+  function bit [11:0] buffer_field(int row, int unsigned ram_id);
+    return 12'((ram_id << 8) | (row & 8'hFF));
+  endfunction
+
+  // Find the way that holds a line by its first half in bank 0, or -1
+  task find_way(bit [39:0] addr, output int way);
+    akg_ram_access bank;
+    bit [AKG_RAM_MAX_W-1:0] value;
+    bit [511:0] line;
+    bit match;
+    int unsigned set;
+    way = -1;
+    bank = ram("u_data.u_bank0");
+    if (bank == null) return;
+    set = env.set_of(addr);
+    line = expected_line(addr);
+    for (int unsigned w = 0; w < env.ways; w++) begin
+      bank.peek(set * env.ways + w, value);
+      match = 1;
+      for (int i = 0; i < 4; i++) if (value[72*i+:64] != line[64*i+:64]) match = 0;
+      if (match) begin
+        way = int'(w);
+        return;
+      end
+    end
+    akg_report::fail($sformatf("%s: line %010h not found in bank 0 of set %0d", name, addr, set));
+  endtask
+
+  function string bank_ram(int unsigned half);
+    return half == 0 ? "u_data.u_bank0" : "u_data.u_bank1";
+  endfunction
+
+  // Bring a line in clean by a read miss, or dirty by a write, and return its way
+  task resident_line(bit dirty, output bit [39:0] addr, output int way);
+    addr = fresh_line(fresh_set());
+    if (dirty) write_line(addr);
+    else read_line(addr);
+    idle(50);
+    find_way(addr, way);
+  endtask
+
+  task wait_fetch(bit [39:0] addr, int unsigned since, output bit seen);
+    seen = 0;
+    for (int unsigned i = since; i < env.mem.fetches.size(); i++)
+      if (env.mem.fetches[i].line == addr[39:6]) seen = 1;
+  endtask
+
+  // Classes raised at the ports and by memory
+  task port_classes();
+    akg_axi_burst b;
+    bit [39:0] addr;
+    bit [39:0] victim;
+    bit [1:0] codes[2];
+    codes[0] = RESP_SLVERR;
+    codes[1] = RESP_DECERR;
+
+    // A malformed read and a malformed write
+    addr = fresh_line(fresh_set());
+    b = malformed(0, BAD_BURST_RSVD, addr);
+    run_one(b);
+    expect_log(MALFORMED, b.addr, 1, 1, "malformed read");
+    b = malformed(1, BAD_FIXED_LONG, addr + 40'h40);
+    run_one(b);
+    expect_log(MALFORMED, b.addr, 1, 1, "malformed write");
+
+    // Fetches answered SLVERR and DECERR
+    foreach (codes[i]) begin
+      addr = fresh_line(fresh_set());
+      env.mem.r_error_line[addr[39:6]] = codes[i];
+      b = line_op(0, addr, -1, 0);
+      run_one(b);
+      expect_true(b.done && b.rresp[0] == codes[i] && b.rresp[1] == codes[i],
+                  $sformatf("%s: read of %010h answered %p, expected %0d", name, addr, b.rresp, codes[i]));
+      env.mem.r_error_line.delete(addr[39:6]);
+      expect_log(FILL, line_of(addr), 1, 1, $sformatf("fetch answered %0d", codes[i]));
+    end
+
+    // A write-back that fails once is retried and logs nothing
+    victim = fresh_line(fresh_set());
+    write_line(victim);
+    env.mem.b_error_line[victim[39:6]] = RESP_SLVERR;
+    env.mem.b_error_times[victim[39:6]] = 1;
+    evict_set(env.set_of(victim));
+    check_write_back(victim, $sformatf("%s write-back refused once", name));
+    env.mem.b_error_line.delete(victim[39:6]);
+    env.mem.b_error_times.delete(victim[39:6]);
+    expect_quiet("write-back refused once");
+    check_line(victim, $sformatf("%s write-back refused once", name));
+
+    // A write-through refused by memory
+    addr = fresh_line(fresh_set());
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 0);
+    env.mem.b_error_line[addr[39:6]] = RESP_SLVERR;
+    b = make(1, addr + 8, 0, 3, BURST_INCR, -1, 0);
+    run_one(b);
+    expect_true(b.done && b.bresp == RESP_SLVERR,
+                $sformatf("%s: refused write-through of %010h answered %0d", name, addr, b.bresp));
+    env.mem.b_error_line.delete(addr[39:6]);
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4));
+    expect_log(WTHRU, line_of(addr), 1, 1, "write-through refused");
+  endtask
+
+  // A write-back that fails twice enters the failed-line table and logs WBACK
+  task fail_write_back(bit [39:0] addr);
+    env.mem.b_error_line[addr[39:6]] = RESP_SLVERR;
+    evict_set(env.set_of(addr));
+    idle(200);
+  endtask
+
+  // Classes raised by the tag, state and data arrays
+  task array_classes();
+    akg_axi_burst b;
+    akg_ram_access model;
+    bit [39:0] addr;
+    int unsigned set;
+    int unsigned half;
+    int way;
+    bit seen;
+    int unsigned fetches;
+
+    // Data single-bit error, corrected and rewritten
+    resident_line(1, addr, way);
+    half = $urandom_range(1);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 1,
+                $sformatf("half %0d of dirty line %010h", half, addr));
+      check_line(addr, $sformatf("%s data single-bit", name));
+      expect_log(DATA_CE, set_way_field(set, way), 1, 2, "data single-bit error");
+    end
+
+    // Data double-bit error in a clean line, retired so the next read fetches memory's copy
+    resident_line(0, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 2,
+                $sformatf("half %0d of clean line %010h", half, addr));
+      env.scoreboard.may_fail[addr[39:6]] = 2'b01 << half;
+      read_line(addr);
+      idle(200);
+      env.scoreboard.may_fail.delete(addr[39:6]);
+      fetches = env.mem.fetches.size();
+      check_line(addr, $sformatf("%s data double-bit, after the retire", name));
+      wait_fetch(addr, fetches, seen);
+      expect_true(seen, $sformatf("%s: read of retired line %010h did not fetch", name, addr));
+      expect_log(DATA_UE, set_way_field(set, way), 1, 2, "data double-bit error in a clean line");
+    end
+
+    // Tag error in copy 0
+    resident_line(1, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      model = ram(tag_ram(way));
+      if (model != null) model.flip_bit(set, $urandom_range(tag_entry_width() - 1));
+      check_line(addr, $sformatf("%s tag one copy", name));
+      expect_log(TAG_CE, set_way_field(set, way), 1, 2, "tag error in one copy");
+    end
+
+    // Tag errors in both copies of a clean line's way
+    resident_line(0, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      model = ram(tag_ram(way));
+      if (model != null) begin
+        model.flip_bit(set, $urandom_range(tag_entry_width() - 1));
+        model.flip_bit(set, tag_entry_width() + $urandom_range(tag_entry_width() - 1));
+      end
+      b = line_op(0, addr, -1, 0);
+      env.scoreboard.expect_read_error(b, addr[39:6], 2'b11);
+      run_one(b);
+      expect_true(b.done && b.rresp[0] == RESP_SLVERR && b.rresp[1] == RESP_SLVERR,
+                  $sformatf("%s: read of %010h with both tag copies bad answered %p", name, addr, b.rresp));
+      idle(50);
+      check_line(addr, $sformatf("%s tag both copies, after the invalidation", name));
+      expect_log(TAG_UE, set_way_field(set, way), 1, 1, "tag errors in both copies");
+    end
+
+    // Replacement state parity
+    set = fresh_set();
+    model = ram("u_repl.u_state_ram");
+    if (model != null) model.flip_bit(set, $urandom_range(model.width - 1));
+    addr = fresh_line(set);
+    read_line(addr);
+    expect_log(STATE, 40'(set) << 6, 1, 1, "replacement state error");
+  endtask
+
+  // Buffer RAM classes, after each flip of the buffer test
+  task buffer_classes();
+    int unsigned half;
+    for (int unsigned count = 1; count <= 2; count++) begin
+      half = $urandom_range(1);
+      read_buffer(half, count);
+      expect_log(count == 1 ? BUF_CE : RDB_UE, buffer_field(last_row, 1), 1, 1, "read data buffer");
+      write_buffer(count);
+      expect_log(count == 1 ? BUF_CE : WDB_UE, buffer_field(last_row, 2), 1, 1, "write data buffer, fill target");
+      write_buffer_through(count);
+      expect_log(count == 1 ? BUF_CE : WDB_UE, buffer_field(last_row, 2), 1, 1, "write data buffer, write-through");
+
+      // The forward and the write-back each read the flipped half, and the poisoned line is
+      // then fetched with an error
+      write_back_data(count);
+      expect_log(count == 1 ? BUF_CE : WBUF_UE, buffer_field(last_row, 3), 1, 2, "write-back data",
+                 count == 2 ? 16'h1 << FILL : 16'h0);
+      write_back_through(count);
+      expect_log(count == 1 ? BUF_CE : WBUF_UE, buffer_field(last_row, 3), 1, 2, "write-back data, write-through");
+      line_buffer(count);
+      expect_log(count == 1 ? BUF_CE : MLB_UE, buffer_field(last_row, 4), 1, 1, "MSHR line buffer",
+                 count == 2 ? 16'h1 << DATA_UE : 16'h0);
+    end
+  endtask
+
+  virtual task body();
+    clear_log();
+    port_classes();
+    array_classes();
+    buffer_classes();
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
+// The failed-line table: four lines that failed twice, a fifth that overflows, and the clears
+class akg_test_failed_lines extends akg_error_log_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "failed_lines";
+  endfunction
+
+  task expect_flt(bit [3:0] valid, bit overflow, string what);
+    bit [31:0] status;
+    reg_read(FLT_STATUS, status);
+    expect_true(status[3:0] == valid && status[8] == overflow,
+                $sformatf("%s: %s: FLT_STATUS %08h, expected entries %04b and overflow %0d", name, what, status, valid,
+                          overflow));
+  endtask
+
+  task expect_flt_line(bit [11:0] lo, bit [39:0] addr, string what);
+    bit [31:0] value_lo;
+    bit [31:0] value_hi;
+    reg_read(lo, value_lo);
+    reg_read(lo + 12'h4, value_hi);
+    expect_true({value_hi[7:0], value_lo} == addr,
+                $sformatf("%s: %s holds %010h, expected %010h", name, what, {value_hi[7:0], value_lo}, addr));
+  endtask
+
+  // Expect a read, or a write that then changes nothing, to be answered SLVERR
+  task expect_refused(bit write, bit [39:0] addr, string what);
+    akg_axi_burst b;
+    int unsigned fetches;
+    b = line_op(write, addr, -1, 0);
+    if (write) env.scoreboard.expect_write_refused(b);
+    else env.scoreboard.expect_read_error(b, addr[39:6], 2'b11);
+    fetches = env.mem.fetches.size();
+    run_one(b);
+    if (write)
+      expect_true(b.done && b.bresp == RESP_SLVERR,
+                  $sformatf("%s: %s: write of %010h answered %0d, expected SLVERR", name, what, addr, b.bresp));
+    else
+      expect_true(b.done && b.rresp[0] == RESP_SLVERR && b.rresp[1] == RESP_SLVERR,
+                  $sformatf("%s: %s: read of %010h answered %p, expected SLVERR", name, what, addr, b.rresp));
+    expect_true(env.mem.fetches.size() == fetches,
+                $sformatf("%s: %s: an access to %010h fetched from memory", name, what, addr));
+  endtask
+
+  virtual task body();
+    bit [39:0] lines[$];
+    bit [39:0] hit;
+    bit [31:0] irq;
+    bit [31:0] status;
+    int unsigned counts[16];
+    clear_log();
+
+    // A line to hit while misses are refused
+    hit = fresh_line(fresh_set());
+    write_line(hit);
+
+    // Four lines fail twice and fill the table in entry order
+    for (int i = 0; i < 5; i++) begin
+      lines.push_back(fresh_line(fresh_set()));
+      write_line(lines[i]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      fail_write_back(lines[i]);
+      expect_flt(4'((1 << (i + 1)) - 1), 0, $sformatf("line %0d failed twice", i));
+      expect_flt_line(FLT_LINE0_LO + 12'(8 * i), line_of(lines[i]), $sformatf("FLT_LINE%0d", i));
+      reg_read(IRQ_STATUS, irq);
+      expect_true(irq[2], $sformatf("%s: IRQ_STATUS %08h after line %0d failed, expected FLT", name, irq, i));
+      expect_log(WBACK, line_of(lines[i]), 1, 1, $sformatf("line %0d failed twice", i));
+    end
+    akg_report::info($sformatf("%s: table full", name));
+
+    // A line in the table is answered SLVERR for reads and writes
+    expect_refused(0, lines[1], "line in the table");
+    expect_refused(1, lines[2], "line in the table");
+    expect_quiet("accesses to lines in the table");
+
+    // The fifth is dropped and sets the overflow
+    fail_write_back(lines[4]);
+    expect_flt(4'hF, 1, "fifth line failed twice");
+    expect_flt_line(FLT_DROP_LO, line_of(lines[4]), "FLT_DROP");
+    read_counts(counts);
+    expect_true(counts[FLT_OVF] == 1 && counts[WBACK] <= 1,
+                $sformatf("%s: fifth line counted FLT_OVF %0d and WBACK %0d, expected 1 and at most 1", name,
+                          counts[FLT_OVF], counts[WBACK]));
+
+    // WBACK and FLT_OVF may be raised in one cycle, when the tag pipe's source is captured first
+    reg_read(ERR_STATUS, status);
+    expect_true(status[8] && (status[3:0] == FLT_OVF || status[3:0] == WBACK),
+                $sformatf("%s: ERR_STATUS %08h after the drop, expected FLT_OVF or WBACK", name, status));
+    expect_flt_line(ERR_ADDR_LO, line_of(lines[4]), "ERR_ADDR after the drop");
+    clear_log();
+
+    // Every miss is refused while the overflow is set, in every partition, and hits still hit
+    expect_refused(0, fresh_line(fresh_set()), "miss while overflowed");
+    expect_refused(1, fresh_line(fresh_set()), "write miss while overflowed");
+    expect_refused(0, lines[4], "dropped line while overflowed");
+    check_line(hit, $sformatf("%s hit while overflowed", name), env.parts - 1);
+
+    // Clear the overflow, then entry 1
+    reg_write(FLT_CLEAR, 32'h100);
+    expect_flt(4'hF, 0, "overflow cleared");
+    expect_flt_line(FLT_DROP_LO, 0, "FLT_DROP after the clear");
+    check_line(fresh_line(fresh_set()), $sformatf("%s miss after the overflow clear", name));
+    expect_refused(0, lines[1], "line 1 still in the table");
+    reg_write(FLT_CLEAR, 32'h2);
+    expect_flt(4'b1101, 0, "entry 1 cleared");
+    read_line(lines[1]);
+    foreach (lines[i]) env.mem.b_error_line.delete(lines[i][39:6]);
+    reg_write(FLT_CLEAR, 32'h10F);
+    expect_flt(4'h0, 0, "every entry cleared");
+    expect_quiet("clears");
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
+// Retires after uncorrectable data in reads and read-modify-writes
+class akg_test_retire_lines extends akg_error_log_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "retire_lines";
+  endfunction
+
+  // Return whether memory took a write of the line since the given count of writes
+  function bit written(bit [39:0] addr, int unsigned since, output bit poisoned);
+    poisoned = 0;
+    for (int unsigned i = since; i < env.mem.writes.size(); i++) begin
+      if (env.mem.writes[i].line == addr[39:6]) begin
+        poisoned = env.mem.poison.exists(addr[39:6]) && env.mem.poison[addr[39:6]];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  virtual task body();
+    akg_axi_burst first;
+    akg_axi_burst second;
+    bit [39:0] addr;
+    int unsigned set;
+    int unsigned half;
+    int unsigned writes;
+    int unsigned fetches;
+    int way;
+    bit seen;
+    bit poisoned;
+    clear_log();
+
+    // An uncorrectable read of a clean line, then a miss that returns memory's copy
+    resident_line(0, addr, way);
+    set = env.set_of(addr);
+    half = $urandom_range(1);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 2, $sformatf("clean line %010h", addr));
+      first = line_op(0, addr, -1, 0);
+      env.scoreboard.expect_read_error(first, addr[39:6], 2'b01 << half);
+      writes = env.mem.writes.size();
+      run_one(first);
+      idle(100);
+      fetches = env.mem.fetches.size();
+      check_line(addr, $sformatf("%s clean line after the retire", name));
+      wait_fetch(addr, fetches, seen);
+      expect_true(seen, $sformatf("%s: read of retired clean line %010h did not fetch", name, addr));
+      expect_true(!written(addr, writes, poisoned), $sformatf("%s: retired clean line %010h was written back", name,
+                                                              addr));
+      expect_log(DATA_UE, set_way_field(set, way), 1, 2, "uncorrectable read of a clean line");
+    end
+
+    // An uncorrectable read of a dirty line, written back with poison by its retire
+    resident_line(1, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 2, $sformatf("dirty line %010h", addr));
+      first = line_op(0, addr, -1, 0);
+      env.scoreboard.expect_read_error(first, addr[39:6], 2'b01 << half);
+      writes = env.mem.writes.size();
+      run_one(first);
+      idle(200);
+      expect_true(written(addr, writes, poisoned) && poisoned,
+                  $sformatf("%s: retired dirty line %010h was not written back with poison", name, addr));
+      first = line_op(0, addr, -1, 0);
+      run_one(first);
+      expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
+                  $sformatf("%s: read of poisoned line %010h answered %p", name, addr, first.rresp));
+      expect_log(DATA_UE, set_way_field(set, way), 2, 3, "uncorrectable read of a dirty line", 16'h1 << FILL);
+    end
+
+    // A failed read-modify-write on a clean line is dropped without a write-back
+    resident_line(0, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 2, $sformatf("clean line %010h", addr));
+      first = make(1, addr + 40'(32 * half), 0, 5, BURST_INCR, -1, 0);
+      first.wstrb[0][$urandom_range(31)] = 0;
+      env.scoreboard.expect_write_refused(first);
+      writes = env.mem.writes.size();
+      run_one(first);
+      expect_true(first.done && first.bresp == RESP_SLVERR,
+                  $sformatf("%s: failed read-modify-write of %010h answered %0d", name, addr, first.bresp));
+      idle(200);
+      expect_true(!written(addr, writes, poisoned),
+                  $sformatf("%s: clean line %010h of a failed read-modify-write was written back", name, addr));
+      fetches = env.mem.fetches.size();
+      check_line(addr, $sformatf("%s failed read-modify-write, clean", name));
+      wait_fetch(addr, fetches, seen);
+      expect_true(seen, $sformatf("%s: read of retired line %010h did not fetch", name, addr));
+      expect_log(DATA_UE, set_way_field(set, way), 1, 2, "failed read-modify-write of a clean line");
+    end
+
+    // A write behind the failed one makes the retire write the line back, with poison
+    resident_line(0, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 2, $sformatf("clean line %010h", addr));
+      first = make(1, addr + 40'(32 * half), 0, 5, BURST_INCR, -1, 0);
+      first.wstrb[0][$urandom_range(31)] = 0;
+      second = make(1, addr + 40'(32 * (1 - half)), 0, 5, BURST_INCR, -1, 0);
+      env.scoreboard.expect_write_refused(first);
+      writes = env.mem.writes.size();
+      send(first);
+      send(second);
+      env.axi.wait_done(first, 50000);
+      env.axi.wait_done(second, 50000);
+      expect_true(first.done && first.bresp == RESP_SLVERR,
+                  $sformatf("%s: failed read-modify-write of %010h answered %0d", name, addr, first.bresp));
+      expect_true(second.done && second.bresp == RESP_OKAY,
+                  $sformatf("%s: write behind it to %010h answered %0d", name, addr, second.bresp));
+      idle(200);
+      expect_true(written(addr, writes, poisoned) && poisoned,
+                  $sformatf("%s: line %010h written behind a failed read-modify-write was not written back with poison",
+                            name, addr));
+      first = line_op(0, addr, -1, 0);
+      run_one(first);
+      expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
+                  $sformatf("%s: read of poisoned line %010h answered %p", name, addr, first.rresp));
+      expect_log(DATA_UE, set_way_field(set, way), 2, 3, "failed read-modify-write followed by a write",
+                 16'h1 << FILL);
+    end
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
+// The patrol scrubber in an idle slice
+class akg_test_scrub extends akg_error_log_test;
+  int unsigned limit = 1000000;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "scrub";
+  endfunction
+
+  virtual task body();
+    akg_ram_access bank;
+    bit [AKG_RAM_MAX_W-1:0] original;
+    bit [AKG_RAM_MAX_W-1:0] value;
+    bit [39:0] addr;
+    int unsigned set;
+    int unsigned half;
+    int unsigned waited;
+    int unsigned fetches;
+    int unsigned counts[16];
+    int way;
+    bit seen;
+    clear_log();
+
+    // A single-bit error is corrected in the RAM without any access
+    resident_line(1, addr, way);
+    set = env.set_of(addr);
+    half = $urandom_range(1);
+    bank = ram(bank_ram(half));
+    if (way >= 0 && bank != null) begin
+      bank.peek(set * env.ways + way, original);
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 1, $sformatf("dirty line %010h", addr));
+      waited = 0;
+      do begin
+        idle(500);
+        waited += 500;
+        bank.peek(set * env.ways + way, value);
+      end while (value != original && waited < limit);
+      expect_true(value == original, $sformatf("%s: row of %010h not corrected within %0d idle cycles", name, addr,
+                                               limit));
+      akg_report::info($sformatf("%s: single-bit error corrected after about %0d cycles", name, waited));
+      expect_log(DATA_CE, set_way_field(set, way), 1, 1, "scrubbed single-bit error");
+      check_line(addr, $sformatf("%s single-bit", name));
+    end
+
+    // A double-bit error in a clean line is retired, so the next read fetches memory's copy
+    resident_line(0, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 2, $sformatf("clean line %010h", addr));
+      waited = 0;
+      do begin
+        idle(500);
+        waited += 500;
+        read_counts(counts);
+      end while (counts[DATA_UE] == 0 && waited < limit);
+      idle(100);
+      akg_report::info($sformatf("%s: double-bit error found after about %0d cycles", name, waited));
+      expect_log(DATA_UE, set_way_field(set, way), 1, 1, "scrubbed double-bit error");
+      fetches = env.mem.fetches.size();
+      check_line(addr, $sformatf("%s double-bit, after the retire", name));
+      wait_fetch(addr, fetches, seen);
+      expect_true(seen, $sformatf("%s: read of scrubbed line %010h did not fetch", name, addr));
+    end
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
+// Memory refusing many fetches and write-backs while data and tag bits flip under traffic
+class akg_test_error_storm extends akg_error_log_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "error_storm";
+  endfunction
+
+  // Flip one or two bits of a data row, or one bit of a tag copy, in the traffic's sets
+  task flip_some(bit [39:0] base, int unsigned window_lines);
+    akg_ram_access model;
+    int unsigned set;
+    int unsigned way;
+    int unsigned word;
+    int unsigned first;
+    int unsigned second;
+    set = env.set_of(base + 40'(64 * $urandom_range(window_lines - 1)));
+    way = $urandom_range(env.ways - 1);
+    if ($urandom_range(3) == 0) begin
+      model = ram(tag_ram(way));
+      if (model != null) model.flip_bit(set, $urandom_range(tag_entry_width() - 1));
+      return;
+    end
+    model = ram(bank_ram($urandom_range(1)));
+    if (model == null) return;
+    word = $urandom_range(3);
+    first = $urandom_range(71);
+    model.flip_bit(set * env.ways + way, 72 * word + first);
+    if ($urandom_range(1)) begin
+      do second = $urandom_range(71); while (second == first);
+      model.flip_bit(set * env.ways + way, 72 * word + second);
+    end
+  endtask
+
+  virtual task body();
+    akg_axi_burst b;
+    bit [39:0] base;
+    bit [31:0] status;
+    int unsigned counts[16];
+    int unsigned fetch_errors;
+    int unsigned lost;
+    int unsigned window = 96;
+    clear_log();
+    base = 40'h00_3000_0000;
+    fetch_errors = env.mem.fetch_errors.size();
+    lost = env.scoreboard.lines_lost;
+    env.scoreboard.any_read_error = 1;
+    env.scoreboard.any_write_error = 1;
+    env.mem.r_error_pct = 20;
+    env.mem.b_error_pct = 25;
+
+    // Random traffic with flips between the bursts
+    for (int i = 0; i < 600; i++) begin
+      b = random_burst($urandom_range(1), base, window);
+      send(b);
+      if (i % 10 == 0) flip_some(base, window);
+      if (i % 50 == 49) begin
+        akg_report::info($sformatf("%s: %0d bursts sent", name, i + 1));
+        idle($urandom_range(200));
+      end
+      if (env.axi.pending() > 48) idle(20);
+    end
+    env.drain(400000);
+    env.mem.r_error_pct = 0;
+    env.mem.b_error_pct = 0;
+    idle(2000);
+
+    // Compare the counts with what memory answered
+    read_counts(counts);
+    reg_read(ERR_STATUS, status);
+    fetch_errors = env.mem.fetch_errors.size() - fetch_errors;
+    lost = env.scoreboard.lines_lost - lost;
+    akg_report::info($sformatf("%s: counts %p, %0d fetch errors, %0d lines refused twice", name, counts, fetch_errors,
+                               lost));
+    expect_true(status[8], $sformatf("%s: ERR_STATUS %08h, expected a capture", name, status));
+    expect_true(counts[FILL] == (fetch_errors > 16'hFFFF ? 16'hFFFF : fetch_errors),
+                $sformatf("%s: FILL counted %0d, memory refused %0d fetches", name, counts[FILL], fetch_errors));
+    expect_true(counts[WBACK] == lost,
+                $sformatf("%s: WBACK counted %0d, memory refused %0d lines twice", name, counts[WBACK], lost));
+    expect_true(counts[FLT_OVF] == (lost > 4 ? lost - 4 : 0),
+                $sformatf("%s: FLT_OVF counted %0d with %0d lines refused twice", name, counts[FLT_OVF], lost));
+    reg_write(FLT_CLEAR, 32'h10F);
+    clear_log();
+    env.scoreboard.any_read_error = 0;
+    env.scoreboard.any_write_error = 0;
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
+// Return the error log test of the given name, or null
+function automatic akg_test akg_create_error_log_test(string name, akg_env env);
+  akg_error_log_test error_log;
+  akg_test_failed_lines failed_lines;
+  akg_test_retire_lines retire_lines;
+  akg_test_scrub scrub;
+  akg_test_error_storm error_storm;
+  case (name)
+    "error_log": begin error_log = new(env); return error_log; end
+    "failed_lines": begin failed_lines = new(env); return failed_lines; end
+    "retire_lines": begin retire_lines = new(env); return retire_lines; end
+    "scrub": begin scrub = new(env); return scrub; end
+    "error_storm": begin error_storm = new(env); return error_storm; end
+    default: return null;
+  endcase
+endfunction
