@@ -286,6 +286,8 @@ class akg_test_flip_data_single extends akg_error_test;
     int unsigned set;
     int unsigned restored;
     int unsigned groups;
+    bit [511:0] value;
+    bit match;
     groups = env.ways / 4;
     banks[0] = ram("u_data.u_bank0");
     banks[1] = ram("u_data.u_bank1");
@@ -322,16 +324,22 @@ class akg_test_flip_data_single extends akg_error_test;
     foreach (lines[i]) check_line(lines[i], $sformatf("%s second read", name));
     idle(200);
 
-    // Expect the rows of the resident lines rewritten with their original code words
-    foreach (sets[s]) begin
+    // Expect the row of every resident line rewritten with its original code words. The patrol
+    // scrubber may rewrite the rows of empty ways too, so those are not counted.
+    foreach (lines[i]) begin
+      value = expected_line(lines[i]);
+      set = env.set_of(lines[i]);
       for (int b = 0; b < 2; b++) begin
         restored = 0;
         for (int unsigned way = 0; way < env.ways; way++) begin
-          banks[b].peek(sets[s] * env.ways + way, row);
-          if (row == original[b][sets[s]*env.ways+way]) restored++;
+          match = 1;
+          for (int word = 0; word < 4; word++)
+            if (original[b][set*env.ways+way][72*word+:64] != value[256*b+64*word+:64]) match = 0;
+          if (!match) continue;
+          banks[b].peek(set * env.ways + way, row);
+          if (row == original[b][set*env.ways+way]) restored++;
         end
-        expect_true(restored == groups, $sformatf("%s: set %0d bank %0d has %0d rows rewritten, expected %0d",
-                                                  name, sets[s], b, restored, groups));
+        expect_true(restored == 1, $sformatf("%s: row of line %010h in bank %0d not rewritten", name, lines[i], b));
       end
     end
     akg_report::info($sformatf("%s: reads corrected, rows checked", name));
@@ -385,23 +393,29 @@ class akg_test_flip_data_double extends akg_error_test;
     word = $urandom_range(3);
     two_bits(word, bits);
     flip_data_rows(clean_set, half, bits);
-    env.scoreboard.uncorrectable[clean[39:6]] = 2'b01 << half;
     akg_report::info($sformatf("%s: clean line %010h, half %0d word %0d bits %p", name, clean, half, word, bits));
 
-    // Read it whole and by halves
-    repeat (2) begin
-      b = line_op(0, clean, -1, 0);
-      run_one(b);
-      expect_true(b.done && b.rresp.size() == 2 && b.rresp[half] == RESP_SLVERR && b.rresp[1-half] == RESP_OKAY,
-                  $sformatf("%s: line read of %010h answered %p, expected SLVERR on beat %0d only", name, clean,
-                            b.rresp, half));
-    end
+    // Read it whole, then again whole and by halves. The first read retires the clean line, so
+    // the later ones may return memory's copy instead of SLVERR.
+    b = line_op(0, clean, -1, 0);
+    env.scoreboard.expect_read_error(b, clean[39:6], 2'b01 << half);
+    run_one(b);
+    expect_true(b.done && b.rresp.size() == 2 && b.rresp[half] == RESP_SLVERR && b.rresp[1-half] == RESP_OKAY,
+                $sformatf("%s: line read of %010h answered %p, expected SLVERR on beat %0d only", name, clean,
+                          b.rresp, half));
+    env.scoreboard.may_fail[clean[39:6]] = 2'b01 << half;
+    b = line_op(0, clean, -1, 0);
+    run_one(b);
+    expect_true(b.done && b.rresp.size() == 2 && b.rresp[1-half] == RESP_OKAY,
+                $sformatf("%s: second line read of %010h answered %p", name, clean, b.rresp));
     for (int h = 0; h < 2; h++) begin
       b = make(0, clean + 40'(32 * h), 0, 5, BURST_INCR, -1, 0);
       run_one(b);
-      expect_true(b.done && b.rresp.size() == 1 && b.rresp[0] == (h == half ? RESP_SLVERR : RESP_OKAY),
+      expect_true(b.done && b.rresp.size() == 1 && (b.rresp[0] == RESP_OKAY || (h == half && b.rresp[0] == RESP_SLVERR)),
                   $sformatf("%s: read of half %0d of %010h answered %p", name, h, clean, b.rresp));
     end
+    idle(1);
+    env.scoreboard.may_fail.delete(clean[39:6]);
 
     // Make a dirty line and break one word of its row
     dirty_set = fresh_set();
