@@ -45,6 +45,7 @@ class akg_scoreboard extends akg_axi_listener;
   // Reads with half-lines that must be answered SLVERR, and writes that must be refused and never
   // take effect, each registered by an error test before the burst is sent
   bit [1:0] failing_halves[string];
+  bit refused_keys[string];
   akg_axi_burst refused_writes[$];
 
   // Accept SLVERR on any read beat or write, for error storms
@@ -69,13 +70,20 @@ class akg_scoreboard extends akg_axi_listener;
     bound = (5 * (14 * 64 + 4 * (mshrs + 64))) / 4 + 394;
   endfunction
 
-  // Expect SLVERR on every beat of the read that falls in the given half-lines of a line
-  function void expect_read_error(akg_axi_burst b, bit [33:0] line, bit [1:0] halves);
-    failing_halves[$sformatf("%0d:%09h", b.serial, line)] = halves;
+  // The monitor rebuilds its own bursts from the pins, so an expectation names the burst by its
+  // direction, ID and address and is used up by the first burst that matches
+  local function string key(akg_axi_burst b);
+    return $sformatf("%s %02h %010h", b.write ? "W" : "R", b.id, b.addr);
   endfunction
 
+  // Expect SLVERR on every beat of the read that falls in the given half-lines of a line
+  function void expect_read_error(akg_axi_burst b, bit [33:0] line, bit [1:0] halves);
+    failing_halves[$sformatf("%s:%09h", key(b), line)] = halves;
+  endfunction
+
+  // Expect the write to be answered SLVERR and never to take effect
   function void expect_write_refused(akg_axi_burst b);
-    refused_writes.push_back(b);
+    refused_keys[key(b)] = 1;
   endfunction
 
   function bit refused(akg_axi_burst b);
@@ -84,9 +92,14 @@ class akg_scoreboard extends akg_axi_listener;
   endfunction
 
   local function bit [1:0] failing(akg_axi_burst b, bit [33:0] line);
-    string key;
-    key = $sformatf("%0d:%09h", b.serial, line);
-    return failing_halves.exists(key) ? failing_halves[key] : 2'b00;
+    string name;
+    name = $sformatf("%s:%09h", key(b), line);
+    return failing_halves.exists(name) ? failing_halves[name] : 2'b00;
+  endfunction
+
+  local function void forget_failing(akg_axi_burst b);
+    for (int unsigned i = 0; i < b.rdata.size(); i++)
+      failing_halves.delete($sformatf("%s:%09h", key(b), b.beat_addr(i) >> 6));
   endfunction
 
   function int unsigned outstanding();
@@ -166,7 +179,9 @@ class akg_scoreboard extends akg_axi_listener;
     end
 
     // A write whose buffered data was uncorrectable is refused and changes nothing
-    if (refused(b)) begin
+    if (refused_keys.exists(key(b))) begin
+      refused_keys.delete(key(b));
+      refused_writes.push_back(b);
       b.applied = 0;
       if (b.bresp == RESP_SLVERR) akg_report::pass();
       else akg_report::fail($sformatf("BRESP %0d, expected SLVERR for %s with uncorrectable buffered data", b.bresp,
@@ -508,6 +523,7 @@ class akg_scoreboard extends akg_axi_listener;
         first = i;
       end
     end
+    forget_failing(r);
   endfunction
 
   // Check the beats of one line operation against one allowed image of its line

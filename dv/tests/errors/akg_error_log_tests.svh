@@ -228,6 +228,8 @@ class akg_error_log_test extends akg_test_flip_buffers;
     akg_axi_burst b;
     akg_ram_access model;
     bit [39:0] addr;
+    int unsigned first;
+    int unsigned second;
     int unsigned set;
     int unsigned half;
     int way;
@@ -277,9 +279,14 @@ class akg_error_log_test extends akg_test_flip_buffers;
     set = env.set_of(addr);
     if (way >= 0) begin
       model = ram(tag_ram(way));
+      // Make each copy uncorrectable with two flipped bits
       if (model != null) begin
-        model.flip_bit(set, $urandom_range(tag_entry_width() - 1));
-        model.flip_bit(set, tag_entry_width() + $urandom_range(tag_entry_width() - 1));
+        for (int copy = 0; copy < 2; copy++) begin
+          first = $urandom_range(tag_entry_width() - 1);
+          do second = $urandom_range(tag_entry_width() - 1); while (second == first);
+          model.flip_bit(set, copy * tag_entry_width() + first);
+          model.flip_bit(set, copy * tag_entry_width() + second);
+        end
       end
       b = line_op(0, addr, -1, 0);
       env.scoreboard.expect_read_error(b, addr[39:6], 2'b11);
@@ -681,7 +688,7 @@ class akg_test_error_storm extends akg_error_log_test;
     int unsigned counts[16];
     int unsigned fetch_errors;
     int unsigned lost;
-    int unsigned window = 96;
+    int unsigned window = 8;
     clear_log();
     base = 40'h00_3000_0000;
     fetch_errors = env.mem.fetch_errors.size();
@@ -691,9 +698,11 @@ class akg_test_error_storm extends akg_error_log_test;
     env.mem.r_error_pct = 20;
     env.mem.b_error_pct = 25;
 
-    // Random traffic with flips between the bursts
+    // Random traffic on eight sets, with three times as many tags as ways so that dirty lines are
+    // evicted, and flips between the bursts
     for (int i = 0; i < 600; i++) begin
-      b = random_burst($urandom_range(1), base, window);
+      b = random_burst($urandom_range(1), base + 40'($urandom_range(3 * env.ways - 1)) * 40'(64 * env.sets), window,
+                       4);
       send(b);
       if (i % 10 == 0) flip_some(base, window);
       if (i % 50 == 49) begin
