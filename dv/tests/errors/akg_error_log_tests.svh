@@ -46,6 +46,15 @@ class akg_error_log_test extends akg_test_flip_buffers;
     if (slverr) akg_report::fail($sformatf("%s: APB write of %03h answered PSLVERR", name, addr));
   endtask
 
+  // Stop a test early on a slice without the error log, rather than fail every access
+  task log_present(output bit present);
+    bit [31:0] data;
+    bit slverr;
+    env.apb.read(ERR_STATUS, data, slverr);
+    present = !slverr;
+    if (slverr) akg_report::fail($sformatf("%s: ERR_STATUS answered PSLVERR, the slice has no error log", name));
+  endtask
+
   // Clear the capture, every count and the interrupt causes
   task clear_log();
     reg_write(ERR_STATUS, 32'h100);
@@ -333,6 +342,9 @@ class akg_error_log_test extends akg_test_flip_buffers;
   endtask
 
   virtual task body();
+    bit present;
+    log_present(present);
+    if (!present) return;
     clear_log();
     port_classes();
     array_classes();
@@ -385,11 +397,14 @@ class akg_test_failed_lines extends akg_error_log_test;
   endtask
 
   virtual task body();
+    bit present;
     bit [39:0] lines[$];
     bit [39:0] hit;
     bit [31:0] irq;
     bit [31:0] status;
     int unsigned counts[16];
+    log_present(present);
+    if (!present) return;
     clear_log();
 
     // A line to hit while misses are refused
@@ -475,6 +490,7 @@ class akg_test_retire_lines extends akg_error_log_test;
   endfunction
 
   virtual task body();
+    bit present;
     akg_axi_burst first;
     akg_axi_burst second;
     bit [39:0] addr;
@@ -485,6 +501,8 @@ class akg_test_retire_lines extends akg_error_log_test;
     int way;
     bit seen;
     bit poisoned;
+    log_present(present);
+    if (!present) return;
     clear_log();
 
     // An uncorrectable read of a clean line, then a miss that returns memory's copy
@@ -591,6 +609,7 @@ class akg_test_scrub extends akg_error_log_test;
   endfunction
 
   virtual task body();
+    bit present;
     akg_ram_access bank;
     bit [AKG_RAM_MAX_W-1:0] original;
     bit [AKG_RAM_MAX_W-1:0] value;
@@ -602,6 +621,8 @@ class akg_test_scrub extends akg_error_log_test;
     int unsigned counts[16];
     int way;
     bit seen;
+    log_present(present);
+    if (!present) return;
     clear_log();
 
     // A single-bit error is corrected in the RAM without any access
@@ -682,6 +703,7 @@ class akg_test_error_storm extends akg_error_log_test;
   endtask
 
   virtual task body();
+    bit present;
     akg_axi_burst b;
     bit [39:0] base;
     bit [31:0] status;
@@ -689,6 +711,8 @@ class akg_test_error_storm extends akg_error_log_test;
     int unsigned fetch_errors;
     int unsigned lost;
     int unsigned window = 8;
+    log_present(present);
+    if (!present) return;
     clear_log();
     base = 40'h00_3000_0000;
     fetch_errors = env.mem.fetch_errors.size();
