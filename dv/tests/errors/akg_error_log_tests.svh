@@ -316,6 +316,21 @@ class akg_error_log_test extends akg_test_flip_buffers;
     expect_log(STATE, 40'(set) << 6, 1, 1, "replacement state error");
   endtask
 
+  // An eviction ignores its strobes, so a strobe error may go unread, but one that is read is
+  // logged against the entry
+  task expect_strobe_log(int unsigned count);
+    bit [31:0] status;
+    bit [31:0] addr_lo;
+    idle(5);
+    reg_read(ERR_STATUS, status);
+    reg_read(ERR_ADDR_LO, addr_lo);
+    if (status[8])
+      expect_true(status[3:0] == (count == 1 ? BUF_CE : WBUF_UE) && addr_lo == 32'(buffer_field(last_row, 3)),
+                  $sformatf("%s: eviction strobes: ERR_STATUS %08h ERR_ADDR_LO %08h, expected class %0d at %03h", name,
+                            status, addr_lo, count == 1 ? BUF_CE : WBUF_UE, buffer_field(last_row, 3)));
+    clear_log();
+  endtask
+
   // Buffer RAM classes, after each flip of the buffer test
   task buffer_classes();
     int unsigned half;
@@ -333,6 +348,8 @@ class akg_error_log_test extends akg_test_flip_buffers;
       write_back_data(count);
       expect_log(count == 1 ? BUF_CE : WBUF_UE, buffer_field(last_row, 3), 1, 2, "write-back data",
                  count == 2 ? 16'h1 << FILL : 16'h0);
+      write_back_strobes(count);
+      expect_strobe_log(count);
       write_back_through(count);
       expect_log(count == 1 ? BUF_CE : WBUF_UE, buffer_field(last_row, 3), 1, 2, "write-back data, write-through");
       line_buffer(count);
@@ -542,6 +559,23 @@ class akg_test_retire_lines extends akg_error_log_test;
       expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
                   $sformatf("%s: read of poisoned line %010h answered %p", name, addr, first.rresp));
       expect_log(DATA_UE, set_way_field(set, way), 2, 3, "uncorrectable read of a dirty line", 16'h1 << FILL);
+    end
+
+    // A dirty victim with a double-bit error, evicted without being read, is written back with poison
+    resident_line(1, addr, way);
+    set = env.set_of(addr);
+    if (way >= 0) begin
+      flip_word(bank_ram(half), set * env.ways + way, $urandom_range(3), 2, $sformatf("dirty victim %010h", addr));
+      writes = env.mem.writes.size();
+      evict_set(set);
+      idle(200);
+      expect_true(written(addr, writes, poisoned) && poisoned,
+                  $sformatf("%s: dirty victim %010h was not written back with poison", name, addr));
+      first = line_op(0, addr, -1, 0);
+      run_one(first);
+      expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
+                  $sformatf("%s: read of poisoned victim %010h answered %p", name, addr, first.rresp));
+      expect_log(DATA_UE, set_way_field(set, way), 1, 2, "double-bit error in a dirty victim", 16'h1 << FILL);
     end
 
     // A failed read-modify-write on a clean line is dropped without a write-back
