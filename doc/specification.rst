@@ -202,22 +202,24 @@ Progress
 --------
 
 Once memory has answered every fetch and write that the slice has sent, the oldest open request
-completes within 1994 cycles in the large build and 1914 cycles in the small one. A read is open
+completes within 2528 cycles in the large build and 2421 cycles in the small one. A read is open
 from its AR handshake and a write from its WLAST, and the oldest is the one that became open first.
 Cycles in which memory owes an answer, holds off AR, AW or W, or in which the agent holds off R or
 B are not counted.
 
-The figure is 5/4 × (14 × 64 + 4 × (``MSHRS`` + 64)) + 394. The oldest request has at most 64 line
-operations. Each of them needs at most 14 cycles of T0: five for its own pass, five for one replay
-against the three commits ahead of it, one empty cycle for a tag write or a write hit ahead of it,
-one for a hold request of akg_data, and two while the write-back buffer presents a write that
-memory then owes. Fills take T0 first and hold it for at most four cycles each, its own and one
-empty cycle for each further target. At most ``MSHRS`` fills wait when memory falls quiet, and each
-line operation allocates at most one more. System operations (maintenance steps and retires) are
-offered one at a time and take five cycles from their grant to T4, so they take at most one T0
-cycle in five, which scales the sum by 5/4. Last, the request's 256 R beats can wait behind the
-128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take the
-last commit to the B or to the first R beat.
+The figure is 5/3 × (14 × 64 + 4 × (``MSHRS`` + 64)) + 394, rounded up. The oldest request has at
+most 64 line operations. Each of them needs at most 14 cycles of T0: five for its own pass, five
+for one replay against the three commits ahead of it, one empty cycle for a tag write or a write
+hit ahead of it, one for a hold request of akg_data, and two while the write-back buffer presents a
+write that memory then owes. Fills take T0 first and hold it for at most four cycles each, its own
+and one empty cycle for each further target. At most ``MSHRS`` fills wait when memory falls quiet,
+and each line operation allocates at most one more. System operations (maintenance steps and
+retires) are offered one at a time and the next is offered only after the last has reached T4,
+where T0 is left empty, so they take at most two T0 cycles in five, which scales the sum by 5/3.
+The figure holds while fewer than four retires wait, because a longer retire queue asks for an
+empty T0 cycle in every other cycle until it drains. Last, the request's 256 R beats can wait
+behind the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles
+take the last commit to the B or to the first R beat.
 
 While read hits arrive at every cycle, a write still completes within a fixed time:
 

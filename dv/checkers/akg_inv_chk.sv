@@ -13,8 +13,8 @@ module akg_inv_chk #(
     parameter GROUPS = WAYS / 4,
     parameter GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
     parameter LOGIC_W = 2 * WAYS + GROUP_W,
-    // Progress bound of the Specification chapter: 1994 cycles large, 1914 small
-    parameter PROGRESS_BOUND = (5 * (14 * 64 + 4 * (MSHRS + 64))) / 4 + 394
+    // Progress bound of the Specification chapter: 2528 cycles large, 2421 small
+    parameter PROGRESS_BOUND = (5 * (14 * 64 + 4 * (MSHRS + 64)) + 2) / 3 + 394
 ) (
     input wire clk,
     input wire rst_n,

@@ -17,7 +17,7 @@ class akg_scoreboard extends akg_axi_listener;
   virtual akg_s_axi_if s_vif;
 
   // Cycles the oldest open request may stay open while memory owes nothing, from the progress
-  // bound of the Specification chapter (1994 large, 1914 small)
+  // bound of the Specification chapter (2528 large, 2421 small)
   longint unsigned bound;
   local int unsigned oldest_serial;
   local bit oldest_seen;
@@ -67,7 +67,7 @@ class akg_scoreboard extends akg_axi_listener;
 
   // Set the progress bound for the build's MSHR count
   function void set_bound(int unsigned mshrs);
-    bound = (5 * (14 * 64 + 4 * (mshrs + 64))) / 4 + 394;
+    bound = (5 * (14 * 64 + 4 * (mshrs + 64)) + 2) / 3 + 394;
   endfunction
 
   // The monitor rebuilds its own bursts from the pins, so an expectation names the burst by its
