@@ -270,6 +270,7 @@ class akg_error_log_test extends akg_test_flip_buffers;
       check_line(addr, $sformatf("%s data double-bit, after the retire", name));
       wait_fetch(addr, fetches, seen);
       expect_true(seen, $sformatf("%s: read of retired line %010h did not fetch", name, addr));
+      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 1, 2, "data double-bit error in a clean line");
     end
 
@@ -539,6 +540,7 @@ class akg_test_retire_lines extends akg_error_log_test;
       expect_true(seen, $sformatf("%s: read of retired clean line %010h did not fetch", name, addr));
       expect_true(!written(addr, writes, poisoned), $sformatf("%s: retired clean line %010h was written back", name,
                                                               addr));
+      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 1, 2, "uncorrectable read of a clean line");
     end
 
@@ -558,6 +560,7 @@ class akg_test_retire_lines extends akg_error_log_test;
       run_one(first);
       expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
                   $sformatf("%s: read of poisoned line %010h answered %p", name, addr, first.rresp));
+      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 2, 3, "uncorrectable read of a dirty line", 16'h1 << FILL);
     end
 
@@ -575,6 +578,7 @@ class akg_test_retire_lines extends akg_error_log_test;
       run_one(first);
       expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
                   $sformatf("%s: read of poisoned victim %010h answered %p", name, addr, first.rresp));
+      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 1, 2, "double-bit error in a dirty victim", 16'h1 << FILL);
     end
 
@@ -597,6 +601,7 @@ class akg_test_retire_lines extends akg_error_log_test;
       check_line(addr, $sformatf("%s failed read-modify-write, clean", name));
       wait_fetch(addr, fetches, seen);
       expect_true(seen, $sformatf("%s: read of retired line %010h did not fetch", name, addr));
+      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 1, 2, "failed read-modify-write of a clean line");
     end
 
@@ -626,6 +631,7 @@ class akg_test_retire_lines extends akg_error_log_test;
       run_one(first);
       expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
                   $sformatf("%s: read of poisoned line %010h answered %p", name, addr, first.rresp));
+      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 2, 3, "failed read-modify-write followed by a write",
                  16'h1 << FILL);
     end
@@ -693,6 +699,7 @@ class akg_test_scrub extends akg_error_log_test;
       end while (counts[DATA_UE] == 0 && waited < limit);
       idle(100);
       akg_report::info($sformatf("%s: double-bit error found after about %0d cycles", name, waited));
+      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 1, 1, "scrubbed double-bit error");
       fetches = env.mem.fetches.size();
       check_line(addr, $sformatf("%s double-bit, after the retire", name));

@@ -78,8 +78,11 @@ class akg_error_test extends akg_directed_test;
   int unsigned next_tag = 'h100;
   bit used_set[int unsigned];
 
-  // Row of the last flip_word call
+  // Row, bits and flipped value of the last flip_word call
   int last_row = -1;
+  string last_ram;
+  int unsigned last_bits[$];
+  bit [AKG_RAM_MAX_W-1:0] last_flipped;
 
   function new(akg_env env);
     super.new(env);
@@ -241,6 +244,18 @@ class akg_error_test extends akg_directed_test;
                                                           below_slice, row, value[72*word+:64], strobes));
   endtask
 
+  // Undo the last flip if the row still holds the flipped value. A retired line leaves its row
+  // bad in an empty way, which the patrol scrubber would otherwise log again later.
+  task restore_last();
+    akg_ram_access model;
+    bit [AKG_RAM_MAX_W-1:0] value;
+    model = ram(last_ram);
+    if (model == null || last_row < 0) return;
+    model.peek(last_row, value);
+    if (value != last_flipped) return;
+    foreach (last_bits[i]) model.flip_bit(last_row, last_bits[i]);
+  endtask
+
   // Flip one bit, or two bits of the same word, and check through peek that only they changed
   task flip_word(string below_slice, int row, int unsigned word, int unsigned count, string what);
     akg_ram_access model;
@@ -263,6 +278,9 @@ class akg_error_test extends akg_directed_test;
       expected[bits[i]] = !expected[bits[i]];
     end
     model.peek(row, new_row);
+    last_ram = below_slice;
+    last_bits = bits;
+    last_flipped = new_row;
     expect_true(new_row == expected, $sformatf("%s: flip of bits %p in %s row %0d did not take", name, bits, below_slice,
                                              row));
     akg_report::info($sformatf("%s: %s, bits %p of row %0d flipped in %s", name, what, bits, row, below_slice));
