@@ -699,12 +699,12 @@ class akg_test_scrub extends akg_error_log_test;
       end while (counts[DATA_UE] == 0 && waited < limit);
       idle(100);
       akg_report::info($sformatf("%s: double-bit error found after about %0d cycles", name, waited));
-      restore_last();
       expect_log(DATA_UE, set_way_field(set, way), 1, 1, "scrubbed double-bit error");
       fetches = env.mem.fetches.size();
       check_line(addr, $sformatf("%s double-bit, after the retire", name));
       wait_fetch(addr, fetches, seen);
       expect_true(seen, $sformatf("%s: read of scrubbed line %010h did not fetch", name, addr));
+      restore_last();
     end
     akg_report::info($sformatf("%s: done", name));
   endtask
