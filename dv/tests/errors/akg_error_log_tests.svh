@@ -781,20 +781,32 @@ class akg_test_error_storm extends akg_error_log_test;
     env.mem.b_error_pct = 0;
     idle(2000);
 
-    // Compare the counts with what memory answered
+    // Compare the counts with what memory answered. A refused full-line write may be a
+    // write-through or an eviction, so WBACK and WTHRU are bounded rather than exact.
     read_counts(counts);
     reg_read(ERR_STATUS, status);
+    reg_read(FLT_STATUS, flt);
     fetch_errors = env.mem.fetch_errors.size() - fetch_errors;
     lost = env.scoreboard.lines_lost - lost;
-    akg_report::info($sformatf("%s: counts %p, %0d fetch errors, %0d lines refused twice", name, counts, fetch_errors,
-                               lost));
+    partial = 0;
+    full = 0;
+    for (int unsigned i = write_errors; i < env.mem.write_errors.size(); i++) begin
+      if (env.mem.write_errors[i].strb == '1) full++;
+      else partial++;
+    end
+    akg_report::info($sformatf("%s: counts %p, %0d fetch errors, %0d partial and %0d full-line writes refused, %0d lines refused twice",
+                               name, counts, fetch_errors, partial, full, lost));
     expect_true(status[8], $sformatf("%s: ERR_STATUS %08h, expected a capture", name, status));
     expect_true(counts[FILL] == (fetch_errors > 16'hFFFF ? 16'hFFFF : fetch_errors),
                 $sformatf("%s: FILL counted %0d, memory refused %0d fetches", name, counts[FILL], fetch_errors));
-    expect_true(counts[WBACK] == lost,
-                $sformatf("%s: WBACK counted %0d, memory refused %0d lines twice", name, counts[WBACK], lost));
-    expect_true(counts[FLT_OVF] == (lost > 4 ? lost - 4 : 0),
-                $sformatf("%s: FLT_OVF counted %0d with %0d lines refused twice", name, counts[FLT_OVF], lost));
+    expect_true(counts[WBACK] <= lost && counts[WBACK] + counts[WTHRU] >= lost + partial &&
+                2 * counts[WBACK] + counts[WTHRU] <= partial + full && counts[WTHRU] >= partial,
+                $sformatf("%s: WBACK %0d and WTHRU %0d do not fit %0d lines refused twice and %0d partial and %0d full-line writes refused",
+                          name, counts[WBACK], counts[WTHRU], lost, partial, full));
+    expect_true(counts[FLT_OVF] == (counts[WBACK] > 4 ? counts[WBACK] - 4 : 0),
+                $sformatf("%s: FLT_OVF counted %0d with WBACK %0d", name, counts[FLT_OVF], counts[WBACK]));
+    expect_true(flt[3:0] == 4'((1 << (counts[WBACK] > 4 ? 4 : counts[WBACK])) - 1) && flt[8] == (counts[WBACK] > 4),
+                $sformatf("%s: FLT_STATUS %08h with WBACK %0d", name, flt, counts[WBACK]));
     reg_write(FLT_CLEAR, 32'h10F);
     clear_log();
     env.scoreboard.any_read_error = 0;
