@@ -59,7 +59,8 @@ akg_repl         the grouped replacement policy, its state RAM with read-modify-
 akg_mshr         miss entries with up to four targets, the line buffer, fetch and fill requests
 akg_wbuf         write-back entries with their data, forwarding, the ``m_axi`` manager
 akg_data         two banks of half-lines with (72,64) SECDED, read-modify-write, the return port
-akg_regs         the APB4 registers: identification, configuration, status, group masks
+akg_regs         the APB4 registers, the error log, the partition counters, the interrupt and the
+                 maintenance engine
 ===============  ======================================================================================
 
 Normal operation
@@ -85,8 +86,8 @@ The tag pipe takes one operation per cycle and commits operations in the order t
 ======  ========================================================================================
 stage   work
 ======  ========================================================================================
-T0      arbitration (a fill first, then a front operation); tag and state RAM addresses; the
-        fill's tag write
+T0      arbitration (a fill first, then a system operation or a front operation); tag and state
+        RAM addresses; the fill's tag write
 T1      RAM access; the line address goes to the MSHR and write-back CAMs
 T2      tag SECDED correction and copy selection; CAM results; state parity and permutation check
 T3      way compare; pending-way mask; hazards against older commits; victim choice
@@ -104,8 +105,8 @@ Every operation takes exactly one outcome at T4:
 outcome        condition                                             action
 =============  ====================================================  ==============================================
 read hit       tag match in a way that is not reserved               data read, promotion
-write hit      tag match in a way that is not reserved               data write (read-modify-write unless the half
-                                                                     is fully strobed), dirty set in the tag if the
+write hit      tag match in a way that is not reserved, and no       data write (read-modify-write unless the half
+               write-back entry holds the line                       is fully strobed), dirty set in the tag if the
                                                                      line was clean, promotion
 merge          an MSHR holds the line and takes merges               target added to the entry
 forward        read of a line held whole in the write-back buffer    data from the buffer, no allocation
@@ -141,7 +142,10 @@ fill looks up nothing. It writes the new tag, or an invalid entry after an error
 victim's old tag can never come back. The dirty bit is set when the entry holds a write target or
 when an older front write to the same line is still between T1 and T4. A line marked dirty in this
 way without a write only costs an extra write-back. The way stays reserved until the fill commits
-at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. No tag write other
+at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. From the next
+cycle on the way is free for every operation that reaches T4, even one whose MSHR lookup at T1
+still found the entry: such an operation read its tags after the fill's own tag write, so it can
+hit the new line or take the way as its victim. No tag write other
 than the fill's own touches a reserved way: an ECC repair or an invalidation aimed at it is
 dropped, and an ECC error in a reserved way fails no operation.
 
@@ -191,7 +195,10 @@ operations take effect in the order the front issued them.
    a whole line, because memory may still refuse the write. Every other operation on that line
    replays until the entry frees on its B response. No MSHR is
    allocated for such a line, so a refetch can never pass its own write-back. The manager also
-   holds back an AR whose line matches an outstanding AW.
+   holds back an AR whose line matches an outstanding AW. A line that a maintenance clean wrote
+   back stays valid and clean in its way while its write-back entry is busy. A read of it hits
+   the array (and counts as a hit), and a write replays until the entry frees, so a way never
+   holds a dirty line while a write-back entry holds the same line.
 #. akg_data executes operations in commit order and lands the writes to a row in commit order. A
    read of a row that has a write pending takes the merged data. A later write to such a row merges
    into the pending write or waits for it.
@@ -309,6 +316,11 @@ Errors
      - SLVERR if the operation misses in every healthy way
      - way invalidated without a write-back; logged
 
+A lookup logs at most one tag error. If any way has both copies bad, the event is TAG_UE with the
+lowest such way; otherwise it is TAG_CE with the lowest way that has one bad copy. Only that way is
+rewritten, and later lookups of the set log and repair the others one at a time. A reserved way's
+errors are neither logged nor repaired.
+
 Retiring lines with uncorrectable data, the failed-line table for write-backs that fail twice,
 the patrol scrubber and the error log registers are not built in this release. The Known issues
 list in the README says so. Their rules are settled here, so that the parts built later follow
@@ -318,11 +330,21 @@ Failed lines
 ~~~~~~~~~~~~
 
 A line whose write-back fails twice enters a four-entry failed-line table, and every operation on
-a line in the table is answered SLVERR until software clears the entry. When the table is full,
-the error log keeps the first dropped line's address and counts the others, and an overflow flag
-is set. While that flag is set, every operation that misses is answered SLVERR and allocates
-nothing, in every partition, until software clears the flag, because a dropped line's stale copy
-in memory would otherwise be returned with OKAY.
+a line in the table is answered SLVERR until software clears the entry. The line takes the lowest
+free entry. An operation answered this way changes nothing: it touches no tag, replacement state,
+MSHR or write-back entry, and it repairs no tag. When the table is full, the line is dropped, the
+overflow flag is set and an FLT_OVF event carries the dropped line's address. The first line
+dropped while the flag was clear is kept until the flag is cleared. While that flag is set, every
+operation that does not hit is answered SLVERR and allocates nothing, in every partition, until
+software clears the flag, because a dropped line's stale copy in memory would otherwise be
+returned with OKAY. A merge, a forward and a write-through do not hit, so they are answered SLVERR
+too.
+
+The tag pipe compares an operation's line with the table at T1, in the same cycle as the
+write-back buffer's CAM, and counts a line that enters the table in that cycle. The write-back
+entry that held the line frees in that same cycle, so an operation always finds the line in one
+of the two. The overflow flag is read at T3. A clear and an insertion in the same cycle are
+applied in that order, so the new line can take an entry that is being cleared.
 
 Retired lines
 ~~~~~~~~~~~~~
@@ -338,21 +360,228 @@ into the failed read-modify-write is answered SLVERR too. Until the retire commi
 keeps the failed line and its flag, and an eviction of that line in that window writes nothing
 back.
 
+Error log
+---------
+
+Every error event is logged by akg_regs. The units raise events on twelve sources that the log
+takes in parallel, and each source raises at most one event per cycle. An event is one RAM read
+(an operation's read or a scrub read) or one memory response. A read whose words show both a
+corrected and an uncorrectable error is logged with the uncorrectable class only. A tag lookup
+raises at most one event, with the worst class found over its ways and, in the address field,
+the set and the lowest way with that class.
+
+=====  =========  ==================================================================  ==========================================
+class  name       raised when                                                         address field
+=====  =========  ==================================================================  ==========================================
+1      MALFORMED  a request fails a protocol check                                    AxADDR of the burst
+2      FILL       a fetch is answered SLVERR or DECERR (one event per fetch)          line address
+3      WBACK      an eviction's write-back fails twice, and the line enters the       line address
+                  failed-line table
+4      WTHRU      a write-through is answered with an error                           line address
+5      DATA_CE    the data array corrects a single-bit error (read, read-modify-      set in bits [6 +: SET_W], way in bits
+                  write, eviction or scrub)                                           [6 + SET_W +: WAY_W]
+6      DATA_UE    the data array finds an uncorrectable error (same reads)            set and way as for DATA_CE
+7      TAG_CE     one copy of a tag entry is bad and is repaired                      set and way
+8      TAG_UE     both copies of a tag entry are bad                                  set and way
+9      STATE      the replacement state of a set fails its parity or permutation      set in bits [6 +: SET_W]
+                  check
+10     FLT_OVF    a line that failed twice is dropped because the failed-line         line address
+                  table is full
+11     RDB_UE     the read data buffer finds an uncorrectable error                   row in bits 7:0, RAM id 1 in bits 11:8
+12     WDB_UE     the write data buffer finds an uncorrectable error in the data or   row in bits 7:0, RAM id 2 in bits 11:8
+                  the strobes
+13     WBUF_UE    the write-back data or strobe RAM finds an uncorrectable error      entry in bits 7:0, RAM id 3 in bits 11:8
+14     MLB_UE     the MSHR line buffer finds an uncorrectable error                   entry in bits 7:0, RAM id 4 in bits 11:8
+15     BUF_CE     one of the four buffer RAMs corrects a single-bit error             row in bits 7:0, RAM id 1 to 4 in bits
+                                                                                      11:8
+=====  =========  ==================================================================  ==========================================
+
+A line address is the 40-bit byte address of the line with bits 5:0 zero. Address bits that the
+table does not name are zero.
+
+Every event adds one to the 16-bit count of its class in ERR_COUNT, and several events of one
+class in a cycle add as many. A count stops at 0xFFFF. Every event also sets IRQ_STATUS.ERROR.
+While ERR_STATUS.VALID is clear, the first event is captured in ERR_STATUS and ERR_ADDR. When
+several events arrive in the same cycle, the event of the lowest-numbered source below is
+captured and the others set OVERFLOW. An event that arrives while VALID is set only sets
+OVERFLOW. Clearing VALID clears the whole capture, and the next event is captured in full.
+
+======  ============================================  =============================
+source  unit                                          classes
+======  ============================================  =============================
+0       front protocol checks                         MALFORMED
+1       front read data buffer                        RDB_UE, BUF_CE
+2       front write data buffer                       WDB_UE, BUF_CE
+3       tag pipe, tag entries                         TAG_CE, TAG_UE
+4       tag pipe, replacement state                   STATE
+5       tag pipe, failed-line table                   FLT_OVF
+6       data array, reads of operations               DATA_CE, DATA_UE
+7       write-back buffer, fetch responses            FILL
+8       write-back buffer, write responses            WBACK, WTHRU
+9       write-back buffer, data and strobe RAMs       WBUF_UE, BUF_CE
+10      MSHR line buffer                              MLB_UE, BUF_CE
+11      patrol scrubber                               DATA_CE, DATA_UE
+======  ============================================  =============================
+
+The log shows an event in the capture, the counts and IRQ_STATUS within three cycles of the unit
+raising it.
+
 Maintenance
 -----------
 
-Maintenance commands (clean, invalidate, and clean-and-invalidate by address range, by set and
-way, or by partition) are not built in this release. They will follow these rules. The engine
-walks line addresses for a range that covers fewer lines than there are sets, and sets for a
-larger range or a partition. A step acts on at most one way per commit, so it needs at most one
-write-back entry, and a step that waited for one gets the next that frees. Reserved ways are
-skipped, because their old line has already left as a victim. A step that meets an MSHR for its
-line waits for it to retire. A step by set, by partition or by set and way also waits for every
-MSHR that has reserved a way in its set if the command covers that MSHR's incoming line or its
-way; it records those MSHRs at its first wait and waits only for them, so misses that keep
-arriving in the set cannot starve it. A command completes when every step has committed and
-every write-back entry occupied at the last step's commit has had its B response. Steps get at
-least one T0 slot in four while front operations also wait.
+A maintenance command cleans, invalidates, or cleans and invalidates the lines of an address
+range, of one set and way, or of the ways that a partition may allocate into. You describe the
+command in the MAINT registers and start it with a write to MAINT_CMD. One command runs at a
+time.
+
+The engine in akg_regs takes MAINT_BASE, MAINT_LINES, MAINT_SETWAY and, for a partition command,
+the partition's group mask when the MAINT_CMD write is accepted. You can write these registers
+again while the command runs, to prepare the next one, and the running command does not see it.
+A refused MAINT_CMD write changes nothing, not even the value that MAINT_CMD reads.
+
+The engine breaks a command into steps and sends them to the tag pipe one at a time.
+A step names one set, the ways it may act on and, for a range, the line addresses it may act on.
+The tag pipe grants steps at T0 like any other operation, and a step gets at least one T0 slot in
+every four cycles in which front operations also wait. At T4 a step acts on at most one way, so
+it needs at most one write-back entry.
+
+=================  ============================================================================
+scope              steps
+=================  ============================================================================
+address range      When MAINT_LINES is below the number of sets, one step per line, in
+                   address order, on that line's set in every way. Otherwise one step per set,
+                   from set 0 upward, in every way, acting on lines within the range
+set and way        One step on the given set and way
+partition          One step per set, from set 0 upward, on the ways of the groups in the
+                   partition's group mask when MAINT_CMD is written
+=================  ============================================================================
+
+A partition command acts on every line in those ways, whichever partition brought it in. A mask
+written while the command runs has no effect on it.
+
+A way qualifies for a step when it holds a valid line, is not reserved for a fill, is one of the
+step's ways, holds a line within the range for a range step, and, for a clean, is dirty. Clean
+writes a dirty line back and clears its dirty bit. Invalidate writes the tag invalid, and clean
+and invalidate also writes a dirty line back first. A line written back takes a write-back entry
+and leaves through it as an eviction does. The engine sends a step again in these cases:
+
+* The step acted on a way and another way of the set still qualifies.
+* A qualifying way needed a write-back entry and none was free, so nothing was done. Until that
+  step next commits, front operations do not take an entry that frees, so the step gets it.
+
+A step acts on each of its ways at most once. The tag pipe reports the way it acted on, and the
+engine removes that way from the step's ways before it sends the step again. Writes that dirty a
+cleaned way again therefore cannot keep a step going, and a command under write traffic always
+ends.
+
+Ways reserved for fills are skipped, because their old line has already left as a victim, but the
+command waits for those fills. When a step finds MSHRs it must wait for, the engine records them
+at the step's first wait, waits until each recorded MSHR has committed its fill, and then sends
+the step once more, so that it acts on a filled line that the command covers. An MSHR whose fill
+commits in the cycle of the step's result is not recorded. It records nothing
+at later waits of the same step, so misses that keep arriving in the set cannot starve it. A
+range step by line waits for an MSHR that holds its line. Any other step waits for every
+allocating MSHR that has reserved one of the step's ways in its set (and, for a range, whose line
+is within the range).
+
+A command completes when its last step has committed and every write-back entry that was occupied
+in the cycle after that commit has had its B response, so memory then holds every line the
+command cleaned. The engine waits for each such entry to free, and an entry that frees and takes
+another line in the same cycle counts as freed, so later traffic cannot hold the command back.
+Completion clears MAINT_STATUS.BUSY and sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE. Every
+accepted command completes this way, including a command with OP 0 and a range command with
+MAINT_LINES 0, which send no steps. A command written during initialization starts when
+initialization ends, and MAINT_STATUS.BUSY reads 1 from the write. A command that steps through the sets sends one
+step per set (2048 in the large build, 1024 in the small one) besides the steps it sends again,
+and a step takes at least five cycles.
+
+Counters
+--------
+
+Each partition has a HIT, a MISS, an EVICT and a WBACK counter. The counters count the outcome
+of each operation as it commits at T4, and an operation that replays counts nothing until it
+commits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - event
+     - counted as
+   * - front line operation that hits (read or write)
+     - HIT of the requester's partition
+   * - front line operation that allocates, merges, is forwarded, is served without allocation,
+       is written through, or is answered SLVERR at commit (a failed line, the failed-line
+       overflow flag, or both copies of a tag bad)
+     - MISS of the requester's partition
+   * - allocating miss whose victim way held a valid line
+     - EVICT of the requester's partition, and WBACK too if the line was dirty
+   * - maintenance step that writes a dirty line back
+     - WBACK of the partition in MAINT_CMD.PART
+   * - fill, retire, scrub, retry of a failed write-back
+     - nothing
+   * - line operation of a malformed burst
+     - nothing
+
+The requester's partition is the one in AxUSER[1:0], also for a stash write that allocates into
+another partition. Every front line operation that commits therefore counts exactly once as a HIT
+or a MISS. A hit counts as a HIT even if its data later proves uncorrectable. A front operation
+and a maintenance step can each add to the same WBACK counter in one cycle, and both are counted.
+A counter shows an operation at most four cycles after its commit at T4.
+
+System operations
+~~~~~~~~~~~~~~~~~
+
+Maintenance steps from akg_regs and retires from akg_data are system operations. T0 grants a fill
+first, then a system operation or a front operation, and a retire goes before a step. A system
+operation goes first when no front operation waits, and also after front operations have won
+three arbitrations in which it waited, so it is granted at least once in every four cycles in
+which both wait. One system operation is between T1 and T3 at a time.
+
+A system operation looks its set up like a front operation and acts at T4. It uses the corrected
+copy of each tag, treats a way whose copies are both bad as invalid, and neither logs nor repairs
+tag or state errors. It never replays and
+is never cancelled by a front replay. A younger front operation in the same set replays until the
+system operation's tag write has reached the tag RAM, and one that forwards from a write-back
+entry replays if the system operation took that entry. T0 stays empty while a system operation
+is at T4, and its tag write never touches a reserved way. A line that a system operation writes back takes a write-back entry
+as an eviction and is read by an EVICT data operation.
+
+A way qualifies for a step when it is valid, not reserved, in the step's way mask, within the
+step's line range for a range step, and dirty for a clean. A step acts on the lowest qualifying
+way, reports that way, and reports whether another way still qualifies. The engine removes the
+reported way from the step's way mask before it issues the step again, so a step acts on each way
+of a set at most once.
+
+=====================================  =========================================================
+case at T4                             step action
+=====================================  =========================================================
+no way qualifies                       nothing
+clean                                  the line is written back and its tag is written clean
+invalidate                             the tag is written invalid, dirty data is discarded
+clean and invalidate                   a dirty line is written back, the tag is written invalid
+write-back needed, no entry free       nothing, the step asks to be issued again
+a fill in the set during T1 to T3      nothing, the step asks to be issued again
+=====================================  =========================================================
+
+Each step also reports the MSHR entries it must wait for. For a range step these are the active
+entries whose line lies in the range and in the step's set. For a step by set they are the active
+allocating entries that have reserved a way of the set that is in the step's way mask. An entry
+whose fill committed before the step reached T4 is left out. While akg_regs claims a write-back
+entry for a waiting step, a front operation that needs one replays, so the step takes the next
+entry that frees. A retire that found no free entry makes the same claim inside the tag pipe
+until it reaches T4 again.
+
+=====================================  =========================================================
+case at T4                             retire action
+=====================================  =========================================================
+way reserved, invalid or other tag     nothing (a retire from the scrubber ignores the tag)
+clean line                             tag written invalid
+dirty line, flagged clean by akg_data  tag written invalid, no write-back
+other dirty line, entry free           written back (poisoned if the read is uncorrectable),
+                                       tag written invalid
+other dirty line, no entry free        nothing, akg_data offers the retire again
+=====================================  =========================================================
 
 Reset and initialization
 ------------------------

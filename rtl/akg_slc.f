@@ -13,6 +13,10 @@ rtl/akg_front.v
 rtl/akg_tagpipe_array.v
 rtl/akg_tagpipe_decide.v
 rtl/akg_tagpipe_events.v
+rtl/akg_tagpipe_flt.v
+rtl/akg_tagpipe_sysop.v
+rtl/akg_tagpipe_mswait.v
+rtl/akg_tagpipe_arb.v
 rtl/akg_tagpipe.v
 rtl/akg_repl.v
 rtl/akg_mshr_queue.v
@@ -23,5 +27,8 @@ rtl/akg_data_row_dec.v
 rtl/akg_data_wq.v
 rtl/akg_data_fill.v
 rtl/akg_data.v
+rtl/akg_regs_errlog.v
+rtl/akg_regs_counters.v
+rtl/akg_maint.v
 rtl/akg_regs.v
 rtl/akg_slc.v

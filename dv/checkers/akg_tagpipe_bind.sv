@@ -1,6 +1,7 @@
 // Tag pipeline checker binding
 bind akg_tagpipe akg_tagpipe_chk #(
     .WAYS     (WAYS),
+    .WAY_W    (WAY_W),
     .MSHR_W   (MSHR_W),
     .DT_HOLD_W(DT_HOLD_W)
 ) u_chk (
@@ -27,15 +28,34 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .tp_rp_upd_valid  (tp_rp_upd_valid),
     .tp_rp_upd_alloc  (tp_rp_upd_alloc),
     .tp_evt_valid     (tp_evt_valid),
-    .tp_err_valid     (tp_err_valid),
+    .tp_tag_err_valid (tp_tag_err_valid),
+    .tp_state_err_valid(tp_state_err_valid),
+    .tp_flt_err_valid (tp_flt_err_valid),
+    .t4_commit        (t4_commit),
+    .tag_err_raised   (t4_fix_valid),
+    .state_err_raised (t4_state_err && t4_done),
+    .flt_err_raised   (flt_drop_valid),
+    .rg_mt_valid      (rg_mt_valid),
+    .tp_mt_ready      (tp_mt_ready),
+    .tp_mt_done_valid (tp_mt_done_valid),
+    .tp_mt_done_acted (tp_mt_done_acted),
+    .tp_mt_done_wback (tp_mt_done_wback),
+    .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
+    .tp_mt_done_way   (tp_mt_done_way),
+    .dt_rt_valid      (dt_rt_valid),
+    .tp_rt_ready      (tp_rt_ready),
+    .tp_rt_done_valid (tp_rt_done_valid),
+    .tp_rt_done_retry (tp_rt_done_retry),
+    .sys_valid        (u_arb.sys_valid),
+    .wb_claim         (wb_claim),
+    .t4_sys           (t4_sys),
     .t3_front         (t3_front),
     .t3_match         (t3_match),
     .t3_rsv           (t3_rsv),
+    .t3_rsv_seen      (t3_rsv_seen),
     .t4_tag_write     (t4_tag_write),
     .array_wr_en      (array_wr_en),
     .walk_busy        (walk_busy_reg),
-    .evt_overflow     (evt_overflow),
-    .err_overflow     (err_overflow),
     .dt_hold_req      (dt_hold_req),
-    .dt_hold_reg      (dt_hold_reg)
+    .dt_hold_reg      (u_arb.dt_hold_reg)
 );
