@@ -9,7 +9,8 @@ module akg_data #(
     parameter SET_W  = $clog2(SETS),
     parameter WAY_W  = $clog2(WAYS),
     parameter MSHR_W = $clog2(MSHRS),
-    parameter WBUF_W = $clog2(WBUFS)
+    parameter WBUF_W = $clog2(WBUFS),
+    parameter TAG_W  = 34 - SET_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,12 +23,14 @@ module akg_data #(
     output wire [`AKG_SLOT_W-1:0] dt_wdb_rd_slot,
     input wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
     input wire [63:0] fe_wdb_rd_strb,
+    input wire [1:0] fe_wdb_rd_ue,
     input wire ms_dt_fill_valid,
     input wire [2:0] ms_dt_fill_ntgt,
     input wire [3:0] ms_dt_fill_tgt_write,
     input wire [4*`AKG_SLOT_W-1:0] ms_dt_fill_tgt_slot,
     input wire [1:0] ms_dt_fill_resp,
     input wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
+    input wire [7:0] ms_dt_fill_ue,
     input wire tp_dop_valid,
     input wire [`AKG_DOP_W-1:0] tp_dop_kind,
     input wire [SET_W-1:0] tp_dop_set,
@@ -37,12 +40,14 @@ module akg_data #(
     input wire [1:0] tp_dop_half,
     input wire [1:0] tp_dop_half_full,
     input wire [1:0] tp_dop_resp,
-    // The fill descriptor is matched by its fixed delay, so the entry number is not needed.
+    // The fill descriptor is matched by its fixed delay, so the entry number is unused.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [MSHR_W-1:0] tp_dop_mshr,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [WBUF_W-1:0] tp_dop_wbuf,
     input wire tp_dop_noalloc,
+    input wire [TAG_W-1:0] tp_dop_tag,
+    input wire tp_dop_dirty,
     output wire dt_hold_req,
     output wire dt_init_done,
     output wire dt_wb_valid,
@@ -50,35 +55,46 @@ module akg_data #(
     output wire [`AKG_LINE_BITS-1:0] dt_wb_data,
     output wire [63:0] dt_wb_strb,
     output wire dt_wb_poison,
+    output wire dt_wb_drop,
     output wire dt_wb_rd_valid,
     output wire [WBUF_W-1:0] dt_wb_rd_idx,
     input wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
+    input wire [1:0] wb_dt_rd_ue,
     input wire wb_dt_cmp_valid,
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     input wire [1:0] wb_dt_cmp_resp,
     output wire dt_wb_cmp_ready,
     output wire dt_err_valid,
     output wire [`AKG_ERR_W-1:0] dt_err_code,
-    output wire [`AKG_ADDR_W-1:0] dt_err_addr
+    output wire [`AKG_ADDR_W-1:0] dt_err_addr,
+    output wire dt_rt_valid,
+    output wire [SET_W-1:0] dt_rt_set,
+    output wire [WAY_W-1:0] dt_rt_way,
+    output wire [TAG_W-1:0] dt_rt_tag,
+    output wire dt_rt_any,
+    output wire dt_rt_clean,
+    input wire tp_rt_ready,
+    input wire tp_rt_done_valid,
+    input wire tp_rt_done_retry
 );
 
   localparam ROWS = SETS * WAYS;
   localparam ROW_W = SET_W + WAY_W;
   localparam ROW_BITS = 288;
   localparam HALF_BITS = 256;
-  localparam LINE_BYTES = `AKG_LINE_BITS / 8;
   localparam WQ_DEPTH = 16;
   localparam WQ_W = 4;
   localparam WQ_THROTTLE = 8;
   localparam FILL_DEPTH = 8;
   localparam FILL_W = 3;
   localparam FILL_THROTTLE = 3;
+  localparam RT_DEPTH = 16;
+  localparam RT_THROTTLE = 4;
   localparam CREDIT_W = 4;
-  localparam [CREDIT_W-1:0] CREDIT_MAX = {CREDIT_W{1'b1}};
   localparam ERR_ADDR_PAD_W = `AKG_ADDR_W - ROW_W - 6;
   localparam [ERR_ADDR_PAD_W-1:0] ERR_ADDR_PAD = {ERR_ADDR_PAD_W{1'b0}};
 
-  // Initialization walk
+  // Walk the rows after reset
   reg [ROW_W-1:0] init_row_reg;
   reg init_done_reg;
 
@@ -94,7 +110,7 @@ module akg_data #(
 
   assign dt_init_done = init_done_reg;
 
-  // Work queue
+  // Work queue wires
   wire wq_push_valid;
   wire wq_push_op;
   wire wq_push_defer;
@@ -118,8 +134,9 @@ module akg_data #(
   wire [1:0] wq_head_half;
   wire [1:0] wq_head_half_full;
   wire [WBUF_W-1:0] wq_head_wbuf;
+  wire [TAG_W-1:0] wq_head_tag;
 
-  // Fill unit
+  // Fill unit wires
   wire fill_wdb_req;
   wire [`AKG_SLOT_W-1:0] fill_wdb_slot;
   wire fill_done_valid;
@@ -161,7 +178,7 @@ module akg_data #(
   assign ext_land = ext_valid && !ext_defer && (ext_write ||
       (ext_fill && (tp_dop_resp == `AKG_RESP_OKAY) && !tp_dop_noalloc));
 
-  // Reissue a deferred op in a cycle with no new op
+  // Reissue a deferred op
   wire reissue;
   wire head_write;
   wire [1:0] head_rmw;
@@ -182,6 +199,8 @@ module akg_data #(
   wire [1:0] iss_banks;
   wire [WBUF_W-1:0] iss_wbuf;
   wire [WQ_W-1:0] iss_land_idx;
+  wire [TAG_W-1:0] iss_tag;
+  wire iss_clean;
 
   assign iss_valid = (ext_valid && !ext_defer && (tp_dop_kind != `AKG_DOP_RETIRE)) || reissue;
   assign iss_kind = reissue ? wq_head_kind : tp_dop_kind;
@@ -190,13 +209,41 @@ module akg_data #(
   assign iss_banks = reissue ? head_banks : ext_banks;
   assign iss_wbuf = reissue ? wq_head_wbuf : tp_dop_wbuf;
   assign iss_land_idx = reissue ? wq_head_idx : wq_tail_idx;
+  assign iss_tag = reissue ? wq_head_tag : tp_dop_tag;
+  assign iss_clean = !reissue && !tp_dop_dirty;
 
-  // Bank ports: ops first, then the head's pending write
-  // A bank is enabled for a ready head even when its land waits on the other bank. That read is
-  // never used, and it keeps the land decision off the enable pins of the macros. A reissue
-  // addresses the head's row like a land, so only a new op selects its own row.
-  wire [1:0] d0_banks;
+  // Run the patrol scrubber
   wire land_go;
+  wire scrub_idle;
+  wire scrub_sel;
+  wire scrub_go;
+  wire [ROW_W-1:0] scrub_row;
+  wire scrub_written;
+
+  assign scrub_idle = !wq_head_ready && !(wq_head_valid && wq_head_defer);
+
+  akg_data_scrub #(
+      .ROW_W(ROW_W)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(init_done_reg),
+      .idle(scrub_idle),
+      .op_valid(tp_dop_valid),
+      .sel(scrub_sel),
+      .go(scrub_go),
+      .row(scrub_row),
+      .land_valid(land_go),
+      .land_row(wq_head_row),
+      .written(scrub_written)
+  );
+
+  // Drive the bank ports
+  // A bank is enabled for a ready head even when its land waits on the other bank, which keeps
+  // the land decision off the macro enables. The idle row (head or scrubber) is chosen from
+  // registers, and only a new op overrides it.
+  wire [1:0] d0_banks;
+  wire [ROW_W-1:0] idle_row;
   wire [1:0] bank_en;
   wire [1:0] bank_we;
   wire [ROW_W-1:0] bank_addr[0:1];
@@ -205,14 +252,16 @@ module akg_data #(
 
   assign d0_banks = !init_done_reg ? 2'b00 : (tp_dop_valid ? ext_banks : reissue_banks);
   assign land_go  = init_done_reg && wq_head_ready && ((wq_head_halves & d0_banks) == 2'b00);
+  assign idle_row = scrub_sel ? scrub_row : wq_head_row;
 
   genvar g;
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_bank
-      assign bank_en[g] = !init_done_reg || d0_banks[g] || (wq_head_ready && wq_head_halves[g]);
+      assign bank_en[g] = !init_done_reg || d0_banks[g] || (wq_head_ready && wq_head_halves[g]) ||
+          scrub_go;
       assign bank_we[g] = !init_done_reg || (land_go && wq_head_halves[g]);
       assign bank_addr[g] = !init_done_reg ? init_row_reg :
-          ((tp_dop_valid && ext_banks[g]) ? ext_row : wq_head_row);
+          ((tp_dop_valid && ext_banks[g]) ? ext_row : idle_row);
       assign bank_wdata[g] = init_done_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b0}};
     end
   endgenerate
@@ -241,7 +290,7 @@ module akg_data #(
       .rdata(bank_rdata[1])
   );
 
-  // Write data buffer and write-back buffer reads
+  // Read the write data and write-back buffers
   wire d0_wdb;
 
   assign d0_wdb = (ext_valid && (ext_write || (tp_dop_kind == `AKG_DOP_WTHRU))) ||
@@ -251,7 +300,7 @@ module akg_data #(
   assign dt_wb_rd_valid = ext_valid && (tp_dop_kind == `AKG_DOP_FWD);
   assign dt_wb_rd_idx = tp_dop_wbuf;
 
-  // D1 and D2 stages
+  // Stage ops through D1 and D2
   reg d1_valid_reg;
   reg [`AKG_DOP_W-1:0] d1_kind_reg;
   reg [ROW_W-1:0] d1_row_reg;
@@ -262,6 +311,10 @@ module akg_data #(
   reg [WBUF_W-1:0] d1_wbuf_reg;
   reg [WQ_W-1:0] d1_land_idx_reg;
   reg d1_land_reg;
+  reg d1_scrub_reg;
+  reg d1_clean_reg;
+  reg [TAG_W-1:0] d1_tag_reg;
+  reg d1_reissue_reg;
   reg d2_valid_reg;
   reg [`AKG_DOP_W-1:0] d2_kind_reg;
   reg [ROW_W-1:0] d2_row_reg;
@@ -272,20 +325,44 @@ module akg_data #(
   reg [WBUF_W-1:0] d2_wbuf_reg;
   reg [WQ_W-1:0] d2_land_idx_reg;
   reg d2_land_reg;
+  reg d2_scrub_reg;
+  reg d2_clean_reg;
+  reg [TAG_W-1:0] d2_tag_reg;
+  reg d2_reissue_reg;
+  wire d0_row_write;
+
+  assign d0_row_write = ext_valid && (ext_write || ext_fill);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       d1_valid_reg <= 1'b0;
       d2_valid_reg <= 1'b0;
+      d1_scrub_reg <= 1'b0;
+      d2_scrub_reg <= 1'b0;
     end else begin
       d1_valid_reg <= iss_valid;
       d2_valid_reg <= d1_valid_reg;
+      d1_scrub_reg <= scrub_go;
+      d2_scrub_reg <= d1_scrub_reg;
     end
+  end
+
+  // Carry the clean flag and tag
+  always @(posedge clk) begin
+    d1_clean_reg <= iss_clean;
+    d2_clean_reg <= d1_clean_reg && !(d0_row_write && (ext_row == d1_row_reg));
+    d1_tag_reg   <= iss_tag;
+    d2_tag_reg   <= d1_tag_reg;
+  end
+
+  always @(posedge clk) begin
+    d1_reissue_reg <= reissue;
+    d2_reissue_reg <= d1_reissue_reg;
   end
 
   always @(posedge clk) begin
     d1_kind_reg <= iss_kind;
-    d1_row_reg <= iss_row;
+    d1_row_reg <= scrub_go ? scrub_row : iss_row;
     d1_slot_reg <= iss_slot;
     d1_write_reg <= tp_dop_write;
     d1_resp_reg <= tp_dop_resp;
@@ -334,7 +411,8 @@ module akg_data #(
   wire [1:0] ce_half;
   wire ue_any;
   wire ce_any;
-  wire rmw_fail;
+  wire write_fail;
+  wire [1:0] read_banks;
   wire [1:0] rewrite_halves;
 
   assign corr_line = {corr_half[1], corr_half[0]};
@@ -344,121 +422,79 @@ module akg_data #(
   assign d2_wthru = d2_valid_reg && (d2_kind_reg == `AKG_DOP_WTHRU);
   assign d2_fwd = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FWD);
   assign d2_resp = d2_valid_reg && (d2_kind_reg == `AKG_DOP_RESP);
-  assign ue_half = {|double_error[1], |double_error[0]} & d2_banks_reg & {2{d2_valid_reg}};
-  assign ce_half = {|single_error[1], |single_error[0]} & d2_banks_reg & {2{d2_valid_reg}};
+  assign read_banks = (d2_banks_reg & {2{d2_valid_reg}}) | {2{d2_scrub_reg}};
+  assign ue_half = {|double_error[1], |double_error[0]} & read_banks;
+  assign ce_half = {|single_error[1], |single_error[0]} & read_banks;
   assign ue_any = |ue_half;
   assign ce_any = |ce_half;
-  assign rmw_fail = d2_write && ue_any;
-  assign rewrite_halves = (d2_read || d2_evict) ? (ce_half & ~ue_half) : 2'b00;
+  assign write_fail = d2_write && (ue_any || (fe_wdb_rd_ue != 2'b00));
+  assign rewrite_halves = (d2_read || d2_evict || d2_scrub_reg) ? (ce_half & ~ue_half) : 2'b00;
 
-  // Return a fill's first target at once when no write data has to be merged. This uses the
-  // return cycle that the fill's own slot leaves free, which the fill unit would reach a cycle late.
+  // Share the return port
   wire fill_cap;
-  wire [3:0] fill_tgt_valid;
   wire fill_bypass;
+  wire grant_fill;
 
   assign fill_cap = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL) && ms_dt_fill_valid;
-  assign fill_tgt_valid = {
-    ms_dt_fill_ntgt > 3'd3, ms_dt_fill_ntgt > 3'd2, ms_dt_fill_ntgt > 3'd1, ms_dt_fill_ntgt > 3'd0
-  };
-  assign fill_bypass = fill_cap && (ms_dt_fill_ntgt != 3'd0) &&
-      (((ms_dt_fill_tgt_write & fill_tgt_valid) == 4'b0000) ||
-       (ms_dt_fill_resp != `AKG_RESP_OKAY));
 
-  // Return the line or completion of the op at D2. A write completes here, before its row lands,
-  // because every later op to the row is ordered behind the pending write.
-  wire pipe_ret;
-  reg pipe_ret_write;
-  reg [3:0] pipe_ret_resp;
-  wire [`AKG_LINE_BITS-1:0] pipe_ret_data;
-  wire [1:0] read_resp_low;
-  wire [1:0] read_resp_high;
+  akg_data_ret u_ret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d2_read(d2_read),
+      .d2_write(d2_write),
+      .d2_fwd(d2_fwd),
+      .d2_resp(d2_resp),
+      .d2_fill(d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)),
+      .d2_op_write(d2_write_reg),
+      .d2_resp_code(d2_resp_reg),
+      .d2_slot(d2_slot_reg),
+      .ue_half(ue_half),
+      .write_fail(write_fail),
+      .corr_line(corr_line),
+      .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
+      .fill_cap(fill_cap),
+      .ms_dt_fill_ntgt(ms_dt_fill_ntgt),
+      .ms_dt_fill_tgt_write(ms_dt_fill_tgt_write),
+      .fill_first_slot(ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0]),
+      .ms_dt_fill_resp(ms_dt_fill_resp),
+      .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(ms_dt_fill_ue),
+      .bypass(fill_bypass),
+      .fill_ret_req(fill_ret_req),
+      .fill_ret_write(fill_ret_write),
+      .fill_ret_slot(fill_ret_slot),
+      .fill_ret_resp(fill_ret_resp),
+      .fill_ret_data(fill_ret_data),
+      .fill_grant(grant_fill),
+      .wb_dt_cmp_valid(wb_dt_cmp_valid),
+      .wb_dt_cmp_slot(wb_dt_cmp_slot),
+      .wb_dt_cmp_resp(wb_dt_cmp_resp),
+      .dt_wb_cmp_ready(dt_wb_cmp_ready),
+      .dt_ret_valid(dt_ret_valid),
+      .dt_ret_write(dt_ret_write),
+      .dt_ret_slot(dt_ret_slot),
+      .dt_ret_resp(dt_ret_resp),
+      .dt_ret_data(dt_ret_data)
+  );
 
-  assign pipe_ret = d2_read || d2_write || d2_fwd || d2_resp || fill_bypass;
-  assign read_resp_low = ue_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
-  assign read_resp_high = ue_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY;
-  assign pipe_ret_data = d2_fwd ? wb_dt_rd_data : (fill_bypass ? ms_dt_fill_data : corr_line);
-
-  always @* begin
-    pipe_ret_write = 1'b0;
-    pipe_ret_resp  = {`AKG_RESP_OKAY, `AKG_RESP_OKAY};
-    if (d2_read) begin
-      pipe_ret_resp = {read_resp_high, read_resp_low};
-    end else if (d2_write) begin
-      pipe_ret_write = 1'b1;
-      if (rmw_fail) pipe_ret_resp = {`AKG_RESP_SLVERR, `AKG_RESP_SLVERR};
-    end else if (d2_resp) begin
-      pipe_ret_write = d2_write_reg;
-      pipe_ret_resp  = {d2_resp_reg, d2_resp_reg};
-    end else if (fill_bypass) begin
-      pipe_ret_write = ms_dt_fill_tgt_write[0];
-      pipe_ret_resp  = {ms_dt_fill_resp, ms_dt_fill_resp};
-    end
-  end
-
-  // Share the remaining return cycles between fills and write-through completions
-  reg  ret_turn_reg;
-  wire grant_fill;
-  wire grant_cmp;
-
-  assign grant_fill = !pipe_ret && fill_ret_req && (!wb_dt_cmp_valid || !ret_turn_reg);
-  assign grant_cmp = !pipe_ret && wb_dt_cmp_valid && !grant_fill;
-  assign dt_wb_cmp_ready = grant_cmp;
-
-  reg ret_valid_reg;
-  reg ret_write_reg;
-  reg [`AKG_SLOT_W-1:0] ret_slot_reg;
-  reg [3:0] ret_resp_reg;
-  reg [`AKG_LINE_BITS-1:0] ret_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ret_valid_reg <= 1'b0;
-      ret_turn_reg  <= 1'b0;
-    end else begin
-      ret_valid_reg <= pipe_ret || grant_fill || grant_cmp;
-      if (grant_fill) ret_turn_reg <= 1'b1;
-      else if (grant_cmp) ret_turn_reg <= 1'b0;
-    end
-  end
-
-  // Load the return registers in every cycle
-  // They are read only with dt_ret_valid, so the late fill grant only selects and never enables.
-  always @(posedge clk) begin
-    if (pipe_ret) begin
-      ret_write_reg <= pipe_ret_write;
-      ret_slot_reg  <= fill_bypass ? ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0] : d2_slot_reg;
-      ret_resp_reg  <= pipe_ret_resp;
-      ret_data_reg  <= pipe_ret_data;
-    end else if (grant_fill) begin
-      ret_write_reg <= fill_ret_write;
-      ret_slot_reg  <= fill_ret_slot;
-      ret_resp_reg  <= fill_ret_resp;
-      ret_data_reg  <= fill_ret_data;
-    end else begin
-      ret_write_reg <= 1'b1;
-      ret_slot_reg  <= wb_dt_cmp_slot;
-      ret_resp_reg  <= {wb_dt_cmp_resp, wb_dt_cmp_resp};
-      ret_data_reg  <= fill_ret_data;
-    end
-  end
-
-  assign dt_ret_valid = ret_valid_reg;
-  assign dt_ret_write = ret_write_reg;
-  assign dt_ret_slot  = ret_slot_reg;
-  assign dt_ret_resp  = ret_resp_reg;
-  assign dt_ret_data  = ret_data_reg;
-
-  // Pass eviction and write-through data to the write-back buffer
+  // Pass data to the write-back buffer
   reg wb_valid_reg;
   reg [WBUF_W-1:0] wb_idx_reg;
   reg [`AKG_LINE_BITS-1:0] wb_data_reg;
   reg [63:0] wb_strb_reg;
   reg wb_poison_reg;
+  reg wb_drop_reg;
+  wire evict_drop;
 
   always @(posedge clk) begin
-    if (!rst_n) wb_valid_reg <= 1'b0;
-    else wb_valid_reg <= d2_evict || d2_wthru;
+    if (!rst_n) begin
+      wb_valid_reg <= 1'b0;
+      wb_drop_reg  <= 1'b0;
+    end else begin
+      wb_valid_reg <= d2_evict || d2_wthru;
+      if (d2_evict || d2_wthru) wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
+    end
   end
 
   always @(posedge clk) begin
@@ -475,6 +511,7 @@ module akg_data #(
   assign dt_wb_data = wb_data_reg;
   assign dt_wb_strb = wb_strb_reg;
   assign dt_wb_poison = wb_poison_reg;
+  assign dt_wb_drop = wb_drop_reg;
 
   // Report array errors
   reg err_valid_reg;
@@ -486,8 +523,8 @@ module akg_data #(
     else err_valid_reg <= ue_any || ce_any;
   end
 
-  // Load the code and row in every cycle, because they are read only with dt_err_valid and the
-  // decoders' error flags are late
+  // Load the code in every cycle
+  // It is read only with dt_err_valid, which keeps the late decoder flags off the enables.
   always @(posedge clk) begin
     err_code_reg <= ue_any ? `AKG_ERR_DATA_UE : `AKG_ERR_DATA_CE;
     err_row_reg  <= d2_row_reg;
@@ -495,75 +532,71 @@ module akg_data #(
 
   assign dt_err_valid = err_valid_reg;
   assign dt_err_code  = err_code_reg;
-  // Report the set above the byte offset and the way above the set
+  // Place the set and way
   assign dt_err_addr  = {ERR_ADDR_PAD, err_row_reg[WAY_W-1:0], err_row_reg[ROW_W-1:WAY_W], 6'd0};
 
-  // Merge write data over the corrected row
-  reg merge_valid_reg;
-  reg merge_rewrite_reg;
-  reg merge_cancel_reg;
-  reg [WQ_W-1:0] merge_idx_reg;
-  reg [ROW_W-1:0] merge_row_reg;
-  reg [1:0] merge_halves_reg;
-  reg [`AKG_LINE_BITS-1:0] merge_data_reg;
-  reg [`AKG_LINE_BITS-1:0] merge_data;
-  integer b;
-
-  always @* begin
-    for (b = 0; b < LINE_BYTES; b = b + 1) begin
-      merge_data[b*8+:8] = (d2_write && fe_wdb_rd_strb[b]) ? fe_wdb_rd_data[b*8+:8] :
-          corr_line[b*8+:8];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) merge_valid_reg <= 1'b0;
-    else merge_valid_reg <= d2_write || (rewrite_halves != 2'b00);
-  end
-
-  always @(posedge clk) begin
-    merge_rewrite_reg <= !d2_write;
-    merge_cancel_reg <= rmw_fail;
-    merge_idx_reg <= d2_land_idx_reg;
-    merge_row_reg <= d2_row_reg;
-    merge_halves_reg <= rewrite_halves;
-    merge_data_reg <= merge_data;
-  end
-
-  // Encode the merged row at D3
+  // Merge write data at D3
+  wire merge_valid;
+  wire merge_rewrite;
+  wire merge_cancel;
+  wire merge_scrub;
+  wire [WQ_W-1:0] merge_idx;
+  wire [ROW_W-1:0] merge_row;
+  wire [1:0] merge_halves;
   wire [575:0] merge_row_code;
 
-  akg_data_row_enc u_merge_enc_low (
-      .data(merge_data_reg[255:0]),
-      .row (merge_row_code[287:0])
+  akg_data_merge #(
+      .ROW_W(ROW_W),
+      .WQ_W (WQ_W)
+  ) u_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d2_write(d2_write),
+      .d2_scrub(d2_scrub_reg),
+      .d2_fail(write_fail),
+      .d2_land_idx(d2_land_idx_reg),
+      .d2_row(d2_row_reg),
+      .rewrite_halves(rewrite_halves),
+      .corr_line(corr_line),
+      .wdb_data(fe_wdb_rd_data),
+      .wdb_strb(fe_wdb_rd_strb),
+      .merge_valid(merge_valid),
+      .merge_rewrite(merge_rewrite),
+      .merge_cancel(merge_cancel),
+      .merge_scrub(merge_scrub),
+      .merge_idx(merge_idx),
+      .merge_row(merge_row),
+      .merge_halves(merge_halves),
+      .merge_code(merge_row_code)
   );
 
-  akg_data_row_enc u_merge_enc_high (
-      .data(merge_data_reg[511:256]),
-      .row (merge_row_code[575:288])
-  );
+  assign wq_upd_valid = merge_valid && !merge_rewrite;
 
-  assign wq_upd_valid = merge_valid_reg && !merge_rewrite_reg;
-
-  // Drop a rewrite that a newer write to the row would undo, or that finds the queue busy
+  // Drop stale rewrites
+  // A rewrite is dropped when a newer write to the row is queued or the queue is busy. A scrub
+  // rewrite is also dropped when a write landed after the scrub read, because the scrubber does
+  // not wait for the queue.
   wire d0_push;
+  wire scrub_stale;
   wire rewrite_ok;
 
   assign d0_push = ext_defer || ext_land;
-  assign rewrite_ok = merge_valid_reg && merge_rewrite_reg && !wq_check_hit &&
+  assign scrub_stale = merge_scrub && scrub_written;
+  assign rewrite_ok = merge_valid && merge_rewrite && !wq_check_hit && !scrub_stale &&
       (wq_count < WQ_THROTTLE[WQ_W:0]);
 
   assign wq_push_valid = d0_push || rewrite_ok;
   assign wq_push_op = ext_valid && (ext_reads_row || ext_write || ext_fill);
   assign wq_push_defer = d0_push && ext_defer;
   assign wq_push_rewrite = !d0_push;
-  assign wq_push_row = d0_push ? ext_row : merge_row_reg;
-  assign wq_push_halves = d0_push ? (ext_fill ? 2'b11 : tp_dop_half) : merge_halves_reg;
+  assign wq_push_row = d0_push ? ext_row : merge_row;
+  assign wq_push_halves = d0_push ? (ext_fill ? 2'b11 : tp_dop_half) : merge_halves;
 
   akg_data_wq #(
       .DEPTH (WQ_DEPTH),
       .ROW_W (ROW_W),
-      .WBUF_W(WBUF_W)
+      .WBUF_W(WBUF_W),
+      .TAG_W (TAG_W)
   ) u_wq (
       .clk(clk),
       .rst_n(rst_n),
@@ -578,16 +611,17 @@ module akg_data #(
       .push_half(tp_dop_half),
       .push_half_full(tp_dop_half_full),
       .push_wbuf(tp_dop_wbuf),
+      .push_tag(tp_dop_tag),
       .tail_idx(wq_tail_idx),
       .count(wq_count),
       .query_row(ext_row),
       .query_write_hit(wq_query_write_hit),
-      .check_row(merge_row_reg),
+      .check_row(merge_row),
       .check_hit(wq_check_hit),
       .upd_valid(wq_upd_valid),
-      .upd_idx(merge_idx_reg),
-      .upd_cancel(merge_cancel_reg),
-      .rewrite_valid(merge_valid_reg && merge_rewrite_reg),
+      .upd_idx(merge_idx),
+      .upd_cancel(merge_cancel),
+      .rewrite_valid(merge_valid && merge_rewrite),
       .merge_data(merge_row_code),
       .fill_valid(fill_done_valid),
       .fill_idx(fill_done_idx),
@@ -604,11 +638,12 @@ module akg_data #(
       .head_half(wq_head_half),
       .head_half_full(wq_head_half_full),
       .head_wbuf(wq_head_wbuf),
+      .head_tag(wq_head_tag),
       .land_go(land_go),
       .reissue_go(reissue)
   );
 
-  // Fill merge and returns
+  // Merge fills and return targets
 
   akg_data_fill #(
       .DEPTH(FILL_DEPTH),
@@ -624,12 +659,14 @@ module akg_data #(
       .cap_tgt_slot(ms_dt_fill_tgt_slot),
       .cap_resp(ms_dt_fill_resp),
       .cap_data(ms_dt_fill_data),
+      .cap_ue(ms_dt_fill_ue),
       .cap_ret_skip(fill_bypass),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),
       .wdb_grant(!d0_wdb),
       .wdb_data(fe_wdb_rd_data),
       .wdb_strb(fe_wdb_rd_strb),
+      .wdb_ue(fe_wdb_rd_ue != 2'b00),
       .done_valid(fill_done_valid),
       .done_idx(fill_done_idx),
       .done_data(fill_done_data),
@@ -642,49 +679,78 @@ module akg_data #(
       .count(fill_count)
   );
 
-  // Ask the tag pipe for bubbles while queued work is blocked. Each request is counted as a credit
-  // until a free cycle arrives, and the queues are throttled early enough to absorb the ops that
-  // are already in the tag pipe.
-  reg hold_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-  reg [CREDIT_W-1:0] credit_next;
+  // Queue retires
+  wire rt_throttle;
+  wire [ROW_W-1:0] rt_row;
+
+  akg_data_retire #(
+      .DEPTH(RT_DEPTH),
+      .THROTTLE(RT_THROTTLE),
+      .WQ_DEPTH(WQ_DEPTH),
+      .ROW_W(ROW_W),
+      .TAG_W(TAG_W)
+  ) u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fail_valid(ue_any && (d2_read || d2_write || d2_scrub_reg)),
+      .fail_row(d2_row_reg),
+      .fail_tag(d2_scrub_reg ? {TAG_W{1'b0}} : d2_tag_reg),
+      .fail_scrub(d2_scrub_reg),
+      .fail_rmw(d2_write),
+      .fail_clean(d2_clean_reg),
+      .scrub_stale(scrub_written),
+      .write_valid(d0_row_write),
+      .write_fill(ext_fill),
+      .write_row(ext_row),
+      .evict_row(d2_row_reg),
+      .evict_tag(d2_tag_reg),
+      .evict_drop(evict_drop),
+      .defer_valid(ext_defer && ext_evict),
+      .defer_idx(wq_tail_idx),
+      .defer_row(ext_row),
+      .defer_tag(tp_dop_tag),
+      .reissue_valid(d2_reissue_reg),
+      .reissue_idx(d2_land_idx_reg),
+      .rt_valid(dt_rt_valid),
+      .rt_row(rt_row),
+      .rt_tag(dt_rt_tag),
+      .rt_any(dt_rt_any),
+      .rt_clean(dt_rt_clean),
+      .rt_ready(tp_rt_ready),
+      .done_valid(tp_rt_done_valid),
+      .done_retry(tp_rt_done_retry),
+      .throttle(rt_throttle)
+  );
+
+  assign dt_rt_set = rt_row[ROW_W-1:WAY_W];
+  assign dt_rt_way = rt_row[WAY_W-1:0];
+
+  // Ask the tag pipe for bubbles
+  // The queues are throttled early enough to absorb the ops that are already in the tag pipe.
   wire free_d0;
   wire blocked;
   wire [FILL_W:0] fills_pending;
   wire throttle;
-  wire hold_next;
 
   assign free_d0 = init_done_reg && !tp_dop_valid;
   assign blocked = (wq_head_ready && !land_go) || (fill_wdb_req && d0_wdb) ||
-      (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !grant_cmp);
+      (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready);
   assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_valid && ext_fill} +
       {{FILL_W{1'b0}}, d1_valid_reg && (d1_kind_reg == `AKG_DOP_FILL)} +
       {{FILL_W{1'b0}}, d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)};
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
-  assign hold_next = init_done_reg && (throttle || (blocked && (credit_reg == {CREDIT_W{1'b0}})));
 
-  // Prepare both credit values ahead of the late hold decision
-  reg [CREDIT_W-1:0] credit_kept;
-  reg [CREDIT_W-1:0] credit_added;
-
-  always @* begin
-    credit_kept = credit_reg;
-    if (free_d0 && (credit_kept != {CREDIT_W{1'b0}})) credit_kept = credit_kept - 1'b1;
-    credit_added = credit_kept;
-    if (credit_added != CREDIT_MAX) credit_added = credit_added + 1'b1;
-    credit_next = hold_next ? credit_added : credit_kept;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_reg   <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
-    end else begin
-      hold_reg   <= hold_next;
-      credit_reg <= credit_next;
-    end
-  end
-
-  assign dt_hold_req = hold_reg;
+  akg_data_hold #(
+      .CREDIT_W(CREDIT_W)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(init_done_reg),
+      .free(free_d0),
+      .blocked(blocked),
+      .throttle(throttle),
+      .throttle_half(rt_throttle),
+      .hold_req(dt_hold_req)
+  );
 
 endmodule

@@ -17,6 +17,7 @@ module akg_data_fill #(
     input wire [ 4*`AKG_SLOT_W-1:0] cap_tgt_slot,
     input wire [               1:0] cap_resp,
     input wire [`AKG_LINE_BITS-1:0] cap_data,
+    input wire [               7:0] cap_ue,
     input wire                      cap_ret_skip,
 
     output wire                      wdb_req,
@@ -24,6 +25,7 @@ module akg_data_fill #(
     input  wire                      wdb_grant,
     input  wire [`AKG_LINE_BITS-1:0] wdb_data,
     input  wire [              63:0] wdb_strb,
+    input  wire                      wdb_ue,
 
     output wire            done_valid,
     output wire [WQ_W-1:0] done_idx,
@@ -50,6 +52,7 @@ module akg_data_fill #(
   reg [3:0] tgt_write_reg[0:DEPTH-1];
   reg [4*`AKG_SLOT_W-1:0] tgt_slot_reg[0:DEPTH-1];
   reg [1:0] resp_reg[0:DEPTH-1];
+  reg [7:0] bad_reg[0:DEPTH-1];
 
   reg [DEPTH-1:0] head_sel_reg;
   reg [DEPTH-1:0] line_sel_reg;
@@ -68,7 +71,13 @@ module akg_data_fill #(
   reg done_next;
   reg [TGT_W-1:0] ret_ptr_reg;
   reg [TGT_W-1:0] ret_ptr_next;
-  reg [1:0] track_reg;
+  reg [2:0] track_reg;
+  reg [1:0] track_tgt_reg[0:2];
+  reg [`AKG_LINE_BITS-1:0] wdb_data_reg;
+  reg [63:0] wdb_strb_reg;
+  reg wdb_ue_reg;
+  reg [3:0] tgt_err_reg;
+  reg [3:0] tgt_err_next;
   reg done_valid_reg;
   reg [WQ_W-1:0] done_idx_reg;
   reg [575:0] done_data_reg;
@@ -96,12 +105,13 @@ module akg_data_fill #(
   reg [`AKG_LINE_BITS-1:0] merged;
   integer b;
 
-  // Select the head line and data fields through one-hot head pointers
+  // Select the head line and fields
   // The line select has its own copy of the pointer to keep its fan-out off the control fields.
   reg [`AKG_LINE_BITS-1:0] head_line_sel;
   reg head_land_sel;
   reg [WQ_W-1:0] head_land_idx_sel;
   reg [4*`AKG_SLOT_W-1:0] head_tgt_slot_sel;
+  reg [7:0] head_bad_sel;
   integer i;
 
   always @* begin
@@ -109,8 +119,10 @@ module akg_data_fill #(
     head_land_sel = 1'b0;
     head_land_idx_sel = {WQ_W{1'b0}};
     head_tgt_slot_sel = {(4 * `AKG_SLOT_W) {1'b0}};
+    head_bad_sel = 8'h00;
     for (i = 0; i < DEPTH; i = i + 1) begin
       head_line_sel = head_line_sel | (entry_line[i] & {`AKG_LINE_BITS{line_sel_reg[i]}});
+      head_bad_sel = head_bad_sel | (bad_reg[i] & {8{head_sel_reg[i]}});
       head_land_sel = head_land_sel | (land_reg[i] & head_sel_reg[i]);
       head_land_idx_sel = head_land_idx_sel | (land_idx_reg[i] & {WQ_W{head_sel_reg[i]}});
       head_tgt_slot_sel = head_tgt_slot_sel |
@@ -118,7 +130,7 @@ module akg_data_fill #(
     end
   end
 
-  // Select the control fields behind the head
+  // Select the next head's controls
   wire [ DEPTH-1:0] next_sel;
   reg  [CTRL_W-1:0] next_ctrl;
 
@@ -132,9 +144,8 @@ module akg_data_fill #(
     end
   end
 
-  // Count entries by pointer difference
-  // The head pointer is one-hot and both pointers carry a wrap bit, so the late pop decision
-  // passes through no adder.
+  // Count entries
+  // The one-hot head and the wrap bits keep the late pop decision out of the adder.
   always @* begin
     head_index = {DEPTH_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -145,7 +156,7 @@ module akg_data_fill #(
   assign count_now  = {tail_wrap_reg, tail_reg} - {head_wrap_reg, head_index};
   assign last_entry = (count_now == {{DEPTH_W{1'b0}}, 1'b1});
 
-  // Track an empty queue in a register
+  // Track an empty queue
   always @(posedge clk) begin
     if (!rst_n) head_valid_reg <= 1'b0;
     else head_valid_reg <= cap_valid || (head_valid_reg && !(pop && last_entry));
@@ -153,9 +164,7 @@ module akg_data_fill #(
 
   assign head_valid = head_valid_reg;
 
-  // Keep the head's control fields in registers
-  // They are loaded from the entry behind the head when the head pops, or from the capture port
-  // when that entry is written in the same cycle, so the head's control logic starts at registers.
+  // Register the head's control fields
   // Both candidates are prepared ahead, so the late pop only selects between them.
   reg  [CTRL_W-1:0] head_ctrl_reg;
   wire [CTRL_W-1:0] cap_ctrl;
@@ -175,7 +184,7 @@ module akg_data_fill #(
   assign head_line = head_line_sel;
   assign count = count_now;
 
-  // Read write data of the targets in order; an error response merges nothing
+  // Read target write data in order
   assign head_tgt_valid = {head_ntgt > 3'd3, head_ntgt > 3'd2, head_ntgt > 3'd1, head_ntgt > 3'd0};
   assign pending_write = (head_resp == `AKG_RESP_OKAY) ?
       (head_tgt_write & head_tgt_valid & ~issued_reg) : 4'b0000;
@@ -193,21 +202,53 @@ module akg_data_fill #(
   assign wdb_req = walking;
   assign wdb_slot = head_tgt_slot[next_write*`AKG_SLOT_W+:`AKG_SLOT_W];
   assign issue = walking && wdb_grant;
-  assign merge = track_reg[1];
+  assign merge = track_reg[2];
 
-  // Apply write data over the line
+  // Register the write data
+  // The buffer's error flag arrives late and gates every line register's enable, so it gets a
+  // cycle of its own.
+  always @(posedge clk) begin
+    wdb_data_reg <= wdb_data;
+    wdb_strb_reg <= wdb_strb;
+    wdb_ue_reg   <= wdb_ue;
+  end
+
+  // Merge write data
   always @* begin
     for (b = 0; b < LINE_BYTES; b = b + 1) begin
-      merged[b*8+:8] = wdb_strb[b] ? wdb_data[b*8+:8] : head_line[b*8+:8];
+      merged[b*8+:8] = wdb_strb_reg[b] ? wdb_data_reg[b*8+:8] : head_line[b*8+:8];
     end
   end
+
+  // Track bad fill words
+  // A target that covers a bad word whole makes it good. One that writes part of a bad word is
+  // answered SLVERR, because its bytes are stored under an uncorrectable code.
+  wire [7:0] touched;
+  wire [7:0] covered;
+  wire merge_apply;
+  wire merge_fail;
+  wire [1:0] merge_tgt;
+  wire [7:0] bad_merged;
+  genvar w;
+
+  generate
+    for (w = 0; w < 8; w = w + 1) begin : g_word
+      assign touched[w] = |wdb_strb_reg[w*8+:8];
+      assign covered[w] = &wdb_strb_reg[w*8+:8];
+    end
+  endgenerate
+
+  assign merge_tgt = track_tgt_reg[2];
+  assign merge_fail = merge && (wdb_ue_reg || ((touched & ~covered & head_bad_sel) != 8'h00));
+  assign merge_apply = merge && !wdb_ue_reg;
+  assign bad_merged = head_bad_sel & ~covered;
 
   // Finish once every write has merged
   assign finish = head_valid && !walking && (inflight_reg == 2'd0) && !done_reg;
 
-  // Encode the finished line and pass it to the work queue a cycle later
-  // The register keeps the encoders off the work queue's data inputs. The row lands one cycle
-  // later, and later ops to the row are still ordered behind it.
+  // Encode the finished line
+  // The register keeps the encoders off the work queue's data inputs. The row lands a cycle
+  // later, and later ops to the row stay ordered behind it.
   akg_data_row_enc u_enc_low (
       .data(head_line[255:0]),
       .row (done_code[287:0])
@@ -223,10 +264,22 @@ module akg_data_fill #(
     else done_valid_reg <= finish && head_land_sel;
   end
 
+  // Poison bad words
+  // Two data bits are inverted, so every later read finds a double error.
+  reg [575:0] bad_code;
+  integer k;
+
+  always @* begin
+    bad_code = done_code;
+    for (k = 0; k < 8; k = k + 1) begin
+      if (head_bad_sel[k]) bad_code[k*72+:2] = ~done_code[k*72+:2];
+    end
+  end
+
   always @(posedge clk) begin
     if (finish) begin
       done_idx_reg  <= head_land_idx_sel;
-      done_data_reg <= done_code;
+      done_data_reg <= bad_code;
     end
   end
 
@@ -234,13 +287,21 @@ module akg_data_fill #(
   assign done_idx = done_idx_reg;
   assign done_data = done_data_reg;
 
-  // Return one target per granted cycle, starting in the finishing cycle
+  // Return one target per grant
   assign returning = done_reg || finish;
   assign ret_index = ret_ptr_reg + {{(TGT_W - 1) {1'b0}}, head_ret_skip};
   assign ret_req = returning && (ret_index < head_ntgt);
   assign ret_write = head_tgt_write[ret_index[1:0]];
   assign ret_slot = head_tgt_slot[ret_index[1:0]*`AKG_SLOT_W+:`AKG_SLOT_W];
-  assign ret_resp = {head_resp, head_resp};
+  wire [1:0] bad_half;
+  wire ret_target_err;
+
+  assign bad_half = {|head_bad_sel[7:4], |head_bad_sel[3:0]};
+  assign ret_target_err = ret_write ? tgt_err_reg[ret_index[1:0]] : 1'b0;
+  assign ret_resp = (head_resp != `AKG_RESP_OKAY) ? {head_resp, head_resp} :
+      (ret_write ? {2{ret_target_err ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY}} :
+       {bad_half[1] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY,
+        bad_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY});
   assign ret_data = head_line;
   assign last_return = ret_req && ret_grant && (ret_index + 1'b1 >= head_ntgt);
   assign pop = returning && ((ret_index >= head_ntgt) || last_return);
@@ -251,13 +312,16 @@ module akg_data_fill #(
     inflight_next = inflight_reg;
     done_next = done_reg;
     ret_ptr_next = ret_ptr_reg;
+    tgt_err_next = tgt_err_reg;
     if (issue) issued_next[next_write] = 1'b1;
+    if (merge_fail) tgt_err_next[merge_tgt] = 1'b1;
     if (issue && !merge) inflight_next = inflight_reg + 1'b1;
     if (merge && !issue) inflight_next = inflight_reg - 1'b1;
     if (finish) done_next = 1'b1;
     if (ret_req && ret_grant) ret_ptr_next = ret_ptr_reg + 1'b1;
     if (pop) begin
       issued_next = 4'b0000;
+      tgt_err_next = 4'b0000;
       done_next = 1'b0;
       ret_ptr_next = {TGT_W{1'b0}};
     end
@@ -271,10 +335,11 @@ module akg_data_fill #(
       tail_wrap_reg <= 1'b0;
       head_wrap_reg <= 1'b0;
       issued_reg <= 4'b0000;
+      tgt_err_reg <= 4'b0000;
       inflight_reg <= 2'd0;
       done_reg <= 1'b0;
       ret_ptr_reg <= {TGT_W{1'b0}};
-      track_reg <= 2'b00;
+      track_reg <= 3'b000;
     end else begin
       if (pop) begin
         head_sel_reg <= {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
@@ -283,11 +348,18 @@ module akg_data_fill #(
       if (cap_valid) {tail_wrap_reg, tail_reg} <= {tail_wrap_reg, tail_reg} + 1'b1;
       if (pop && head_sel_reg[DEPTH-1]) head_wrap_reg <= !head_wrap_reg;
       issued_reg <= issued_next;
+      tgt_err_reg <= tgt_err_next;
       inflight_reg <= inflight_next;
       done_reg <= done_next;
       ret_ptr_reg <= ret_ptr_next;
-      track_reg <= {track_reg[0], issue};
+      track_reg <= {track_reg[1:0], issue};
     end
+  end
+
+  always @(posedge clk) begin
+    track_tgt_reg[0] <= next_write;
+    track_tgt_reg[1] <= track_tgt_reg[0];
+    track_tgt_reg[2] <= track_tgt_reg[1];
   end
 
   // Capture descriptors
@@ -299,11 +371,13 @@ module akg_data_fill #(
       tgt_write_reg[tail_reg] <= cap_tgt_write;
       tgt_slot_reg[tail_reg] <= cap_tgt_slot;
       resp_reg[tail_reg] <= cap_resp;
+      bad_reg[tail_reg] <= cap_ue;
       ret_skip_reg[tail_reg] <= cap_ret_skip;
     end
+    if (merge_apply) bad_reg[head_index] <= bad_merged;
   end
 
-  // Capture lines and merge write data
+  // Capture and merge lines
   // Each line is its own register, which keeps the array out of memory inference.
   genvar e;
   generate
@@ -311,7 +385,7 @@ module akg_data_fill #(
       reg [`AKG_LINE_BITS-1:0] line_reg;
 
       always @(posedge clk) begin
-        if (merge && line_sel_reg[e]) line_reg <= merged;
+        if (merge_apply && line_sel_reg[e]) line_reg <= merged;
         else if (cap_valid && (tail_reg == e)) line_reg <= cap_data;
       end
 

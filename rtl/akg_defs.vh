@@ -52,6 +52,11 @@
 `define AKG_ERR_TAG_UE 4'd8
 `define AKG_ERR_STATE 4'd9
 `define AKG_ERR_FLT_OVF 4'd10
+`define AKG_ERR_RDB_UE 4'd11
+`define AKG_ERR_WDB_UE 4'd12
+`define AKG_ERR_WBUF_UE 4'd13
+`define AKG_ERR_MLB_UE 4'd14
+`define AKG_ERR_BUF_CE 4'd15
 
 // Counter events
 `define AKG_EVT_W 2

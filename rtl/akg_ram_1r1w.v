@@ -1,8 +1,9 @@
 // Two-port RAM wrapper, one read and one write port
 module akg_ram_1r1w #(
     parameter DEPTH  = 64,
-    parameter WIDTH  = 64,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter WIDTH    = 64,
+    parameter READ_REG = 1,
+    parameter ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
     input  wire              rd_en,
@@ -14,7 +15,7 @@ module akg_ram_1r1w #(
 );
 
 `ifdef AKG_SRAM_MACROS
-  // Two-port register file macros that tile the array
+  // Tiling macros
   localparam MACRO_128X64 = 0;
   localparam MACRO_64X64 = 1;
   localparam MACRO_32X46 = 2;
@@ -47,7 +48,7 @@ module akg_ram_1r1w #(
     endcase
   endfunction
 
-  // Pick the macro whose tiling takes the least area
+  // Pick the smallest tiling
   function integer macro_choice;
     input integer depth;
     input integer width;
@@ -74,7 +75,8 @@ module akg_ram_1r1w #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  // Arrays over 4,096 bits become platform macros in synthesis
+  // Map large arrays to macros
+  // Arrays over 4,096 bits become platform macros in synthesis.
 `ifdef AKG_SRAM_MACROS
   localparam USE_MACROS = DEPTH * WIDTH > 4096;
 `else
@@ -86,15 +88,25 @@ module akg_ram_1r1w #(
       reg [WIDTH-1:0] array_out;
 
       // Access array
-      // A read and a write to one row in the same cycle return the old row.
+      // A read and a write of one row in the same cycle return an unknown row, because the
+      // platform's macros do not define that case. Verilator has no X, so it gets a random row.
       always @(posedge clk) begin
         if (wr_en) mem[wr_addr] <= wr_data;
         if (rd_en) array_out <= mem[rd_addr];
+`ifndef SYNTHESIS
+        if (rd_en && wr_en && rd_addr == wr_addr) array_out <= collision_row(0);
+`endif
       end
 
       // Register read data
-      always @(posedge clk) begin
-        rd_data <= array_out;
+      if (READ_REG != 0) begin : g_read_reg
+        always @(posedge clk) begin
+          rd_data <= array_out;
+        end
+      end else begin : g_read_array
+        always @(*) begin
+          rd_data = array_out;
+        end
       end
     end
   endgenerate
@@ -120,7 +132,7 @@ module akg_ram_1r1w #(
       reg read_reg;
       reg [ROW_W-1:0] read_row_reg;
 
-      // Split the addresses into macro row and macro address
+      // Split the addresses
       if (ROWS > 1) begin : g_rows
         assign tile_rd_addr = rd_addr[TILE_ADDR_W-1:0];
         assign tile_wr_addr = wr_addr[TILE_ADDR_W-1:0];
@@ -197,14 +209,23 @@ module akg_ram_1r1w #(
         end
       end
 
-      // Register read data from the macro row that was read
+      // Register the macro row read
       // The macro gives its data one cycle after the address, and this
       // register makes the second cycle. It loads only after a read, so it
       // holds its value between reads like the behavioral model.
       always @(posedge clk) begin
         read_reg <= rd_en;
         if (rd_en) read_row_reg <= tile_rd_row;
-        if (read_reg) rd_data <= tile_rd_data[read_row_reg*LINE_W+:WIDTH];
+      end
+
+      if (READ_REG != 0) begin : g_read_reg
+        always @(posedge clk) begin
+          if (read_reg) rd_data <= tile_rd_data[read_row_reg*LINE_W+:WIDTH];
+        end
+      end else begin : g_read_array
+        always @(*) begin
+          rd_data = tile_rd_data[read_row_reg*LINE_W+:WIDTH];
+        end
       end
     end
   endgenerate
@@ -213,6 +234,27 @@ module akg_ram_1r1w #(
   // The integer task arguments are wider than any row or bit index.
   /* verilator lint_off UNUSEDSIGNAL */
 `ifndef SYNTHESIS
+  // Make the row a colliding read returns
+  // The random row comes from a stream of its own, so that it leaves the testbench's
+  // random sequence as it is.
+  integer collision_seed;
+
+  function [WIDTH-1:0] collision_row;
+    input integer unused;
+    integer k;
+    reg [31:0] bits;
+    begin
+      collision_row = {WIDTH{1'bx}};
+`ifdef VERILATOR
+      bits = 32'd0;
+      for (k = 0; k < WIDTH; k = k + 1) begin
+        if (k % 32 == 0) bits = $random(collision_seed);
+        collision_row[k] = bits[k%32];
+      end
+`endif
+    end
+  endfunction
+
   // Invert one stored bit for error injection
   task flip_bit;
     input integer row;

@@ -2,6 +2,7 @@ rtl/akg_secded_enc.v
 rtl/akg_secded_dec.v
 rtl/akg_ram_sp.v
 rtl/akg_ram_1r1w.v
+rtl/akg_buf_dec.v
 rtl/akg_front_geom.v
 rtl/akg_front_skid.v
 rtl/akg_front_freelist.v
@@ -26,6 +27,11 @@ rtl/akg_data_row_enc.v
 rtl/akg_data_row_dec.v
 rtl/akg_data_wq.v
 rtl/akg_data_fill.v
+rtl/akg_data_scrub.v
+rtl/akg_data_retire.v
+rtl/akg_data_ret.v
+rtl/akg_data_hold.v
+rtl/akg_data_merge.v
 rtl/akg_data.v
 rtl/akg_regs_errlog.v
 rtl/akg_regs_counters.v

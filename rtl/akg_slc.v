@@ -254,9 +254,18 @@ module akg_slc #(
   wire dt_err_valid;
   wire [`AKG_ERR_W-1:0] dt_err_code;
   wire [`AKG_ADDR_W-1:0] dt_err_addr;
-  wire wb_err_valid;
-  wire [`AKG_ERR_W-1:0] wb_err_code;
-  wire [`AKG_ADDR_W-1:0] wb_err_addr;
+  wire dt_wb_drop;
+  wire dt_rt_valid;
+  wire [SET_W-1:0] dt_rt_set;
+  wire [WAY_W-1:0] dt_rt_way;
+  wire [`AKG_LINE_W-SET_W-1:0] dt_rt_tag;
+  wire dt_rt_any;
+  wire dt_rt_clean;
+  wire tp_rt_ready;
+  wire tp_rt_done_valid;
+  wire tp_rt_done_retry;
+  wire [`AKG_LINE_W-SET_W-1:0] tp_dop_tag;
+  wire tp_dop_dirty;
   wire rg_mt_valid;
   wire [1:0] rg_mt_op;
   wire [SET_W-1:0] rg_mt_set;
@@ -280,6 +289,34 @@ module akg_slc #(
   wire tp_flt_ovf;
   wire [`AKG_LINE_W-1:0] tp_flt_drop_line;
 
+  // Buffer RAM checks and error sources
+  wire [1:0] fe_wdb_rd_ue;
+  wire fe_rdb_err_valid;
+  wire [`AKG_ERR_W-1:0] fe_rdb_err_code;
+  wire [`AKG_ADDR_W-1:0] fe_rdb_err_addr;
+  wire fe_wdb_err_valid;
+  wire [`AKG_ERR_W-1:0] fe_wdb_err_code;
+  wire [`AKG_ADDR_W-1:0] fe_wdb_err_addr;
+  wire [7:0] ms_dt_fill_ue;
+  wire ms_err_valid;
+  wire [`AKG_ERR_W-1:0] ms_err_code;
+  wire [`AKG_ADDR_W-1:0] ms_err_addr;
+  wire [1:0] wb_dt_rd_ue;
+  wire [WBUFS-1:0] wb_busy;
+  wire [WBUFS-1:0] wb_free_pulse;
+  wire wb_fail_valid;
+  wire [`AKG_LINE_W-1:0] wb_fail_line;
+  wire wb_fill_err_valid;
+  wire [`AKG_ERR_W-1:0] wb_fill_err_code;
+  wire [`AKG_ADDR_W-1:0] wb_fill_err_addr;
+  wire wb_wr_err_valid;
+  wire [`AKG_ERR_W-1:0] wb_wr_err_code;
+  wire [`AKG_ADDR_W-1:0] wb_wr_err_addr;
+  wire wb_ram_err_valid;
+  wire [`AKG_ERR_W-1:0] wb_ram_err_code;
+  wire [`AKG_ADDR_W-1:0] wb_ram_err_addr;
+
+
   // Combine initialization status
   assign init_done = tp_init_done && dt_init_done;
 
@@ -290,33 +327,45 @@ module akg_slc #(
   wire [ERR_SRCS*`AKG_ADDR_W-1:0] err_addr;
 
   assign err_valid = {
-    4'b0,
-    wb_err_valid,
+    1'b0,
+    ms_err_valid,
+    wb_ram_err_valid,
+    wb_wr_err_valid,
+    wb_fill_err_valid,
     dt_err_valid,
     tp_flt_err_valid,
     tp_state_err_valid,
     tp_tag_err_valid,
-    2'b0,
+    fe_wdb_err_valid,
+    fe_rdb_err_valid,
     fe_err_valid
   };
   assign err_code = {
-    {4 * `AKG_ERR_W{1'b0}},
-    wb_err_code,
+    {`AKG_ERR_W{1'b0}},
+    ms_err_code,
+    wb_ram_err_code,
+    wb_wr_err_code,
+    wb_fill_err_code,
     dt_err_code,
     tp_flt_err_code,
     tp_state_err_code,
     tp_tag_err_code,
-    {2 * `AKG_ERR_W{1'b0}},
+    fe_wdb_err_code,
+    fe_rdb_err_code,
     fe_err_code
   };
   assign err_addr = {
-    {4 * `AKG_ADDR_W{1'b0}},
-    wb_err_addr,
+    {`AKG_ADDR_W{1'b0}},
+    ms_err_addr,
+    wb_ram_err_addr,
+    wb_wr_err_addr,
+    wb_fill_err_addr,
     dt_err_addr,
     tp_flt_err_addr,
     tp_state_err_addr,
     tp_tag_err_addr,
-    {2 * `AKG_ADDR_W{1'b0}},
+    fe_wdb_err_addr,
+    fe_rdb_err_addr,
     fe_err_addr
   };
 
@@ -391,9 +440,16 @@ module akg_slc #(
       .dt_wdb_rd_slot(dt_wdb_rd_slot),
       .fe_wdb_rd_data(fe_wdb_rd_data),
       .fe_wdb_rd_strb(fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(fe_wdb_rd_ue),
       .fe_err_valid(fe_err_valid),
       .fe_err_code(fe_err_code),
-      .fe_err_addr(fe_err_addr)
+      .fe_err_addr(fe_err_addr),
+      .fe_rdb_err_valid(fe_rdb_err_valid),
+      .fe_rdb_err_code(fe_rdb_err_code),
+      .fe_rdb_err_addr(fe_rdb_err_addr),
+      .fe_wdb_err_valid(fe_wdb_err_valid),
+      .fe_wdb_err_code(fe_wdb_err_code),
+      .fe_wdb_err_addr(fe_wdb_err_addr)
   );
 
   // Tag pipe outputs that no unit takes yet are left open
@@ -493,8 +549,8 @@ module akg_slc #(
       .tp_dop_mshr(tp_dop_mshr),
       .tp_dop_wbuf(tp_dop_wbuf),
       .tp_dop_noalloc(tp_dop_noalloc),
-      .tp_dop_tag(),
-      .tp_dop_dirty(),
+      .tp_dop_tag(tp_dop_tag),
+      .tp_dop_dirty(tp_dop_dirty),
       .dt_hold_req(dt_hold_req),
       .tp_init_done(tp_init_done),
       .rg_gmask(rg_gmask),
@@ -514,17 +570,17 @@ module akg_slc #(
       .tp_mt_done_wait_wb(tp_mt_done_wait_wb),
       .tp_mt_done_way(tp_mt_done_way),
       .tp_mt_done_ms(tp_mt_done_ms),
-      .dt_rt_valid(1'b0),
-      .dt_rt_set({SET_W{1'b0}}),
-      .dt_rt_way({WAY_W{1'b0}}),
-      .dt_rt_tag({(`AKG_LINE_W - SET_W) {1'b0}}),
-      .dt_rt_any(1'b0),
-      .dt_rt_clean(1'b0),
-      .tp_rt_ready(),
-      .tp_rt_done_valid(),
-      .tp_rt_done_retry(),
-      .wb_fail_valid(1'b0),
-      .wb_fail_line({`AKG_LINE_W{1'b0}}),
+      .dt_rt_valid(dt_rt_valid),
+      .dt_rt_set(dt_rt_set),
+      .dt_rt_way(dt_rt_way),
+      .dt_rt_tag(dt_rt_tag),
+      .dt_rt_any(dt_rt_any),
+      .dt_rt_clean(dt_rt_clean),
+      .tp_rt_ready(tp_rt_ready),
+      .tp_rt_done_valid(tp_rt_done_valid),
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .wb_fail_valid(wb_fail_valid),
+      .wb_fail_line(wb_fail_line),
       .rg_flt_clear(rg_flt_clear),
       .rg_flt_ovf_clear(rg_flt_ovf_clear),
       .tp_flt_valid(tp_flt_valid),
@@ -616,6 +672,7 @@ module akg_slc #(
       .ms_dt_fill_tgt_slot(ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
       .ms_fetch_line(ms_fetch_line),
@@ -624,7 +681,10 @@ module akg_slc #(
       .wb_ms_r_idx(wb_ms_r_idx),
       .wb_ms_r_last(wb_ms_r_last),
       .wb_ms_r_data(wb_ms_r_data),
-      .wb_ms_r_resp(wb_ms_r_resp)
+      .wb_ms_r_resp(wb_ms_r_resp),
+      .ms_err_valid(ms_err_valid),
+      .ms_err_code(ms_err_code),
+      .ms_err_addr(ms_err_addr)
   );
 
   akg_wbuf #(
@@ -697,16 +757,28 @@ module akg_slc #(
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
-      .wb_err_valid(wb_err_valid),
-      .wb_err_code(wb_err_code),
-      .wb_err_addr(wb_err_addr)
+      .wb_busy(wb_busy),
+      .wb_free_pulse(wb_free_pulse),
+      .wb_fail_valid(wb_fail_valid),
+      .wb_fail_line(wb_fail_line),
+      .wb_fill_err_valid(wb_fill_err_valid),
+      .wb_fill_err_code(wb_fill_err_code),
+      .wb_fill_err_addr(wb_fill_err_addr),
+      .wb_wr_err_valid(wb_wr_err_valid),
+      .wb_wr_err_code(wb_wr_err_code),
+      .wb_wr_err_addr(wb_wr_err_addr),
+      .wb_ram_err_valid(wb_ram_err_valid),
+      .wb_ram_err_code(wb_ram_err_code),
+      .wb_ram_err_addr(wb_ram_err_addr)
   );
 
   akg_data #(
@@ -726,12 +798,14 @@ module akg_slc #(
       .dt_wdb_rd_slot(dt_wdb_rd_slot),
       .fe_wdb_rd_data(fe_wdb_rd_data),
       .fe_wdb_rd_strb(fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(fe_wdb_rd_ue),
       .ms_dt_fill_valid(ms_dt_fill_valid),
       .ms_dt_fill_ntgt(ms_dt_fill_ntgt),
       .ms_dt_fill_tgt_write(ms_dt_fill_tgt_write),
       .ms_dt_fill_tgt_slot(ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
+      .ms_dt_fill_ue(ms_dt_fill_ue),
       .tp_dop_valid(tp_dop_valid),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
@@ -744,6 +818,8 @@ module akg_slc #(
       .tp_dop_mshr(tp_dop_mshr),
       .tp_dop_wbuf(tp_dop_wbuf),
       .tp_dop_noalloc(tp_dop_noalloc),
+      .tp_dop_tag(tp_dop_tag),
+      .tp_dop_dirty(tp_dop_dirty),
       .dt_hold_req(dt_hold_req),
       .dt_init_done(dt_init_done),
       .dt_wb_valid(dt_wb_valid),
@@ -751,16 +827,27 @@ module akg_slc #(
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
       .dt_err_valid(dt_err_valid),
       .dt_err_code(dt_err_code),
-      .dt_err_addr(dt_err_addr)
+      .dt_err_addr(dt_err_addr),
+      .dt_rt_valid(dt_rt_valid),
+      .dt_rt_set(dt_rt_set),
+      .dt_rt_way(dt_rt_way),
+      .dt_rt_tag(dt_rt_tag),
+      .dt_rt_any(dt_rt_any),
+      .dt_rt_clean(dt_rt_clean),
+      .tp_rt_ready(tp_rt_ready),
+      .tp_rt_done_valid(tp_rt_done_valid),
+      .tp_rt_done_retry(tp_rt_done_retry)
   );
 
   akg_regs #(
@@ -812,9 +899,9 @@ module akg_slc #(
       .tp_mt_done_ms(tp_mt_done_ms),
       .tp_fill_cmt_valid(tp_fill_cmt_valid),
       .tp_fill_cmt_idx(tp_fill_cmt_idx),
-      .wb_busy({WBUFS{1'b0}}),
-      .wb_free_pulse({WBUFS{1'b0}}),
-      .wb_fail_valid(1'b0),
+      .wb_busy(wb_busy),
+      .wb_free_pulse(wb_free_pulse),
+      .wb_fail_valid(wb_fail_valid),
       .tp_flt_valid(tp_flt_valid),
       .tp_flt_line(tp_flt_line),
       .tp_flt_ovf(tp_flt_ovf),

@@ -38,12 +38,14 @@ module tb_data;
       .dt_wdb_rd_slot(vif.dt_wdb_rd_slot),
       .fe_wdb_rd_data(vif.fe_wdb_rd_data),
       .fe_wdb_rd_strb(vif.fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(vif.fe_wdb_rd_ue),
       .ms_dt_fill_valid(vif.ms_dt_fill_valid),
       .ms_dt_fill_ntgt(vif.ms_dt_fill_ntgt),
       .ms_dt_fill_tgt_write(vif.ms_dt_fill_tgt_write),
       .ms_dt_fill_tgt_slot(vif.ms_dt_fill_tgt_slot),
       .ms_dt_fill_resp(vif.ms_dt_fill_resp),
       .ms_dt_fill_data(vif.ms_dt_fill_data),
+      .ms_dt_fill_ue(vif.ms_dt_fill_ue),
       .tp_dop_valid(vif.tp_dop_valid),
       .tp_dop_kind(vif.tp_dop_kind),
       .tp_dop_set(vif.tp_dop_set),
@@ -56,6 +58,8 @@ module tb_data;
       .tp_dop_mshr(vif.tp_dop_mshr),
       .tp_dop_wbuf(vif.tp_dop_wbuf),
       .tp_dop_noalloc(vif.tp_dop_noalloc),
+      .tp_dop_tag(vif.tp_dop_tag),
+      .tp_dop_dirty(vif.tp_dop_dirty),
       .dt_hold_req(vif.dt_hold_req),
       .dt_init_done(vif.dt_init_done),
       .dt_wb_valid(vif.dt_wb_valid),
@@ -63,21 +67,32 @@ module tb_data;
       .dt_wb_data(vif.dt_wb_data),
       .dt_wb_strb(vif.dt_wb_strb),
       .dt_wb_poison(vif.dt_wb_poison),
+      .dt_wb_drop(vif.dt_wb_drop),
       .dt_wb_rd_valid(vif.dt_wb_rd_valid),
       .dt_wb_rd_idx(vif.dt_wb_rd_idx),
       .wb_dt_rd_data(vif.wb_dt_rd_data),
+      .wb_dt_rd_ue(vif.wb_dt_rd_ue),
       .wb_dt_cmp_valid(vif.wb_dt_cmp_valid),
       .wb_dt_cmp_slot(vif.wb_dt_cmp_slot),
       .wb_dt_cmp_resp(vif.wb_dt_cmp_resp),
       .dt_wb_cmp_ready(vif.dt_wb_cmp_ready),
       .dt_err_valid(vif.dt_err_valid),
       .dt_err_code(vif.dt_err_code),
-      .dt_err_addr(vif.dt_err_addr)
+      .dt_err_addr(vif.dt_err_addr),
+      .dt_rt_valid(vif.dt_rt_valid),
+      .dt_rt_set(vif.dt_rt_set),
+      .dt_rt_way(vif.dt_rt_way),
+      .dt_rt_tag(vif.dt_rt_tag),
+      .dt_rt_any(vif.dt_rt_any),
+      .dt_rt_clean(vif.dt_rt_clean),
+      .tp_rt_ready(vif.tp_rt_ready),
+      .tp_rt_done_valid(vif.tp_rt_done_valid),
+      .tp_rt_done_retry(vif.tp_rt_done_retry)
   );
 
   data_env env;
 
-  // Apply queued bit flips to the bank models
+  // Apply queued bit flips
   always @(negedge clk) begin
     int row;
     int bank;
@@ -93,7 +108,13 @@ module tb_data;
     end
   end
 
-  // Watchdog
+  // Note scrub reads
+  // No flip is injected under a pending scrub rewrite.
+  always @(negedge clk) begin
+    if (env != null && u_dut.scrub_go) env.scrub_touch[u_dut.scrub_row] = env.cycle;
+  end
+
+  // Stop a hung run
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
     $fatal(1, "watchdog: %0d cycles", MAX_CYCLES);
@@ -103,7 +124,7 @@ module tb_data;
     return (bank == 0) ? u_dut.u_bank0.peek(row) : u_dut.u_bank1.peek(row);
   endfunction
 
-  // Compare every stored word with the model
+  // Compare the array with the model
   function automatic int check_array(string name);
     int errors = 0;
     for (int r = 0; r < ROWS; r++) begin
@@ -133,6 +154,80 @@ module tb_data;
     return errors;
   endfunction
 
+  // Count dropped scrub rewrites
+  int scrub_drops = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.merge_valid && u_dut.merge_rewrite && u_dut.merge_scrub && !u_dut.rewrite_ok)
+      scrub_drops++;
+  end
+
+  function automatic bit row_matches(int row);
+    for (int b = 0; b < 2; b++)
+    for (int w = 0; w < 4; w++)
+    if (bank_row(b, row) [w*72+:72] != encode_word(env.mem[row][b*256+w*64+:64])) return 0;
+    return 1;
+  endfunction
+
+  // Wait for a scrub read
+  task automatic wait_scrub(int row);
+    int n = 0;
+    do begin
+      env.step();
+      n++;
+    end while (!(u_dut.scrub_go && u_dut.scrub_row == row) && n < 8 * ROWS);
+    if (n >= 8 * ROWS) env.fail($sformatf("scrubber never read row %0d", row));
+  endtask
+
+  task automatic test_scrub();
+    spec_t ops[$];
+    int ce_before = env.ce_events;
+    int ue_before = env.ue_events;
+    int drops_before;
+
+    env.inject(5, 3, 1);
+    wait_scrub(5);
+    repeat (20) env.step();
+    if (!row_matches(5)) env.fail("scrubber left the flipped bit in row 5");
+    if (env.ce_events == ce_before) env.fail("no corrected-error event from the scrubber");
+    env.flips[5][3] = 0;
+    $display("[%0d] scrubber rewrites a corrected row done: %0d passed, %0d failed", env.cycle,
+             env.passed, env.failed);
+
+    env.inject(6, 6, 2);
+    wait_scrub(6);
+    repeat (40) env.step();
+    if (env.ue_events == ue_before) env.fail("no uncorrectable-error event from the scrubber");
+    if (env.last_rt_row != 6 || env.retires_any == 0) env.fail("no scrubber retire of row 6");
+    $display("[%0d] scrubber retires an uncorrectable row done: %0d passed, %0d failed", env.cycle,
+             env.passed, env.failed);
+
+    // Write the row right behind the scrub read
+    drops_before = scrub_drops;
+    env.inject(7, 0, 1);
+    wait_scrub(7);
+    env.op_q.push_back(make_spec(WRITE, 7, 3, 3));
+    env.drain("write queued behind a scrub read");
+    ops.push_back(make_spec(READ, 7));
+    env.run_ops("scrub rewrite dropped behind a queued write", ops);
+    if (scrub_drops == drops_before) env.fail("scrub rewrite of row 7 not dropped");
+
+    // Land a write under a scrub read
+    // The write must commit right after the scrub read of the row before, so an owed bubble can
+    // spoil an attempt. The flip goes in only then, so the scrubber cannot fix it a pass early.
+    drops_before = scrub_drops;
+    for (int attempt = 1; attempt <= 8 && scrub_drops == drops_before; attempt++) begin
+      wait_scrub(8);
+      env.inject(9, 1, 1);
+      env.op_q.push_back(make_spec(WRITE, 9, 1, 0));
+      env.drain($sformatf("write landing under a scrub read, attempt %0d", attempt));
+      ops.delete();
+      ops.push_back(make_spec(READ, 9));
+      env.run_ops("read after the landed write", ops);
+    end
+    if (scrub_drops == drops_before) env.fail("scrub rewrite of row 9 not dropped");
+  endtask
+
   initial begin
     int init_cycles;
     int errors;
@@ -142,7 +237,7 @@ module tb_data;
     repeat (5) @(posedge clk);
     #1 vif.rst_n = 1;
 
-    // Initialization walk
+    // Check the initialization walk
     init_cycles = 0;
     while (!vif.dt_init_done) begin
       @(posedge clk);
@@ -162,6 +257,11 @@ module tb_data;
     env.test_starvation();
     env.test_errors();
     env.test_fill();
+    force u_dut.u_scrub.enable = 1'b0;
+    env.test_retire();
+    release u_dut.u_scrub.enable;
+    env.test_buffer_errors();
+    test_scrub();
     env.test_random(60000);
 
     errors = check_array("after random traffic");
@@ -169,6 +269,8 @@ module tb_data;
     if (errors == 0) env.passed++;
     $display("%0d CE events, %0d UE events, worst write completion %0d cycles", env.ce_events,
              env.ue_events, env.worst_write);
+    $display("%0d retires (%0d from the scrubber, %0d clean, %0d retried), %0d write-backs dropped",
+             env.retires, env.retires_any, env.retires_clean, env.retries, env.drops);
     $display("%0d passed, %0d failed", env.passed, env.failed);
     if (env.failed != 0) $fatal(1, "tb_data failed");
     $finish;
