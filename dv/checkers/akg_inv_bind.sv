@@ -63,6 +63,7 @@ bind akg_slc akg_inv_chk #(
     .wb_ms_r_last(wb_ms_r_last),
     .dt_wb_valid(dt_wb_valid),
     .dt_wb_idx(dt_wb_idx),
+    .dt_wb_drop(dt_wb_drop),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid(m_axi_awid),

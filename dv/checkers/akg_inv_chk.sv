@@ -77,6 +77,7 @@ module akg_inv_chk #(
     input wire wb_ms_r_last,
     input wire dt_wb_valid,
     input wire [WBUF_W-1:0] dt_wb_idx,
+    input wire dt_wb_drop,
     input wire m_axi_awvalid,
     input wire m_axi_awready,
     input wire [`AKG_MID_W-1:0] m_axi_awid,
@@ -494,7 +495,7 @@ module akg_inv_chk #(
         if (!rst_n) begin
           waiting <= 1'b0;
           others  <= '0;
-        end else if (dt_wb_valid && dt_wb_idx == e) begin
+        end else if (dt_wb_valid && dt_wb_idx == e && !dt_wb_drop) begin
           waiting <= 1'b1;
           others  <= '0;
         end else if (waiting && aw_take) begin

@@ -807,26 +807,58 @@ class akg_test_flip_buffers extends akg_error_test;
     end
   endtask
 
-  // A full-line write-through waits for AW in the write-back buffer. An uncorrectable word in its
-  // data or strobes keeps it from memory and answers SLVERR.
+  // Return the number of writes of the line with any strobe set since the given count
+  function int unsigned strobed_writes(bit [39:0] addr, int unsigned since);
+    strobed_writes = 0;
+    for (int unsigned i = since; i < env.mem.writes.size(); i++)
+      if (env.mem.writes[i].line == addr[39:6] && env.mem.writes[i].strb != 0) strobed_writes++;
+    for (int unsigned i = 0; i < env.mem.write_errors.size(); i++)
+      if (env.mem.write_errors[i].line == addr[39:6] && env.mem.write_errors[i].strb != 0) strobed_writes++;
+  endfunction
+
+  // A full-line write-through waits in the write-back buffer behind an eviction whose first W beat
+  // memory refuses, so neither its data row nor its strobe row has been read yet. An
+  // uncorrectable word keeps it from memory and answers SLVERR.
   task write_back_through(int unsigned count);
     akg_axi_burst b;
+    bit [39:0] victim;
     bit [39:0] addr;
     bit [511:0] old_line;
     bit [63:0] words[$];
     bit slverr;
     bit strobes;
+    int unsigned set;
+    int unsigned reads;
     int unsigned writes;
-    int unsigned waited;
+    int unsigned errors;
     int row;
+    int found;
+
+    // Hold an eviction ahead of the write-through
+    set = fresh_set();
+    victim = fresh_line(set);
+    write_line(victim);
+    idle(100);
+    env.mem.aw_ready_pct = 0;
+    env.mem.w_ready_pct = 0;
+    line_words(expected_line(victim), words);
+    reads = 0;
+    search_row("u_wbuf.u_data_ram", words, 0, row);
+    while (row < 0 && reads < 4 * env.ways) begin
+      read_line(fresh_line(set));
+      idle(20);
+      reads++;
+      search_row("u_wbuf.u_data_ram", words, 0, row);
+    end
+    if (row < 0) akg_report::fail($sformatf("%s: eviction of %010h not found in the write-back buffer", name, victim));
+
     addr = fresh_line(fresh_set());
     old_line = env.mem.peek(addr[39:6]);
     env.apb.write(AKG_SLC_GMASK_OFFSET(0), 0, slverr);
-    env.mem.aw_ready_pct = 0;
-    env.mem.w_ready_pct = 0;
     b = line_op(1, addr, -1, 0);
     if (count == 2) env.scoreboard.expect_write_refused(b);
-    writes = env.mem.writes_done;
+    writes = env.mem.writes.size();
+    errors = env.mem.write_errors.size();
     send(b);
     idle(60);
     line_words({b.wdata[1], b.wdata[0]}, words);
@@ -839,16 +871,19 @@ class akg_test_flip_buffers extends akg_error_test;
       flip_word("u_wbuf.u_data_ram", row, $urandom_range(7), count, $sformatf("data of write-through %010h", addr));
     release_memory();
     env.axi.wait_done(b, 50000);
+    check_write_back(victim, $sformatf("%s eviction ahead of a write-through", name));
     if (count == 1) begin
       note_write(b);
       expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: write-through %010h answered %0d", name, addr, b.bresp));
-      expect_true(env.mem.writes_done == writes + 1 && env.mem.peek(addr[39:6]) == expected_line(addr),
+      expect_true(env.mem.peek(addr[39:6]) == expected_line(addr),
                   $sformatf("%s: memory does not hold write-through %010h", name, addr));
     end else begin
       expect_true(b.done && b.bresp == RESP_SLVERR,
                   $sformatf("%s: write-through %010h answered %0d, expected SLVERR", name, addr, b.bresp));
       idle(100);
-      expect_true(env.mem.writes_done == writes && env.mem.peek(addr[39:6]) == old_line,
+
+      // A blank write with every strobe clear may reach memory, but no byte may change
+      expect_true(strobed_writes(addr, writes) == 0 && env.mem.peek(addr[39:6]) == old_line,
                   $sformatf("%s: uncorrectable write-through %010h reached memory", name, addr));
     end
     env.apb.write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4), slverr);
