@@ -347,7 +347,7 @@ class akg_error_log_test extends akg_test_flip_buffers;
       // The forward and the write-back each read the flipped half, and the poisoned line is
       // then fetched with an error
       write_back_data(count);
-      expect_log(count == 1 ? BUF_CE : WBUF_UE, buffer_field(last_row, 3), 1, 2, "write-back data",
+      expect_log(count == 1 ? BUF_CE : WBUF_UE, buffer_field(last_row, 3), 1, 5, "write-back data",
                  count == 2 ? 16'h1 << FILL : 16'h0);
       write_back_strobes(count);
       expect_strobe_log(count);
@@ -449,8 +449,10 @@ class akg_test_failed_lines extends akg_error_log_test;
     expect_refused(1, lines[2], "line in the table");
     expect_quiet("accesses to lines in the table");
 
-    // The fifth is dropped and sets the overflow
+    // The fifth is dropped and sets the overflow. The misses that evict it are refused from then on.
+    env.scoreboard.any_read_error = 1;
     fail_write_back(lines[4]);
+    env.scoreboard.any_read_error = 0;
     expect_flt(4'hF, 1, "fifth line failed twice");
     expect_flt_line(FLT_DROP_LO, line_of(lines[4]), "FLT_DROP");
     read_counts(counts);
