@@ -14,8 +14,14 @@ class akg_scoreboard extends akg_axi_listener;
   akg_mem_model mem;
   int unsigned parts;
 
-  // Cycles a request may stay open once accepted
-  longint unsigned bound = 20000;
+  virtual akg_s_axi_if s_vif;
+
+  // Cycles the oldest open request may stay open while memory owes nothing, from the progress
+  // bound of the Specification chapter (2528 large, 2421 small)
+  longint unsigned bound;
+  local int unsigned oldest_serial;
+  local bit oldest_seen;
+  local longint unsigned oldest_age;
 
   // Past this many images of a line, the bytes on which they differ become unknown
   int unsigned max_images = 32;
@@ -33,8 +39,22 @@ class akg_scoreboard extends akg_axi_listener;
   // Half-lines holding uncorrectable data, one bit per half, set by the error tests
   bit [1:0] uncorrectable[bit [33:0]];
 
+  // Half-lines whose beats may be SLVERR without a fetch error, by line
+  bit [1:0] may_fail[bit [33:0]];
+
+  // Reads with half-lines that must be answered SLVERR, and writes that must be refused and never
+  // take effect, each registered by an error test before the burst is sent
+  bit [1:0] failing_halves[string];
+  bit refused_keys[string];
+  akg_axi_burst refused_writes[$];
+
+  // Accept SLVERR on any read beat or write, for error storms
+  bit any_read_error = 0;
+  bit any_write_error = 0;
+
   // Lines whose last write-back memory refused once, so a second refusal loses the data
   bit evict_refused[bit [33:0]];
+  int unsigned lines_lost = 0;
   int unsigned reads_checked = 0;
   int unsigned writes_checked = 0;
   int unsigned beats_checked = 0;
@@ -43,6 +63,43 @@ class akg_scoreboard extends akg_axi_listener;
   function new(akg_mem_model mem, int unsigned parts);
     this.mem = mem;
     this.parts = parts;
+  endfunction
+
+  // Set the progress bound for the build's MSHR count
+  function void set_bound(int unsigned mshrs);
+    bound = (5 * (14 * 64 + 4 * (mshrs + 64)) + 2) / 3 + 394;
+  endfunction
+
+  // The monitor rebuilds its own bursts from the pins, so an expectation names the burst by its
+  // direction, ID and address and is used up by the first burst that matches
+  local function string key(akg_axi_burst b);
+    return $sformatf("%s %02h %010h", b.write ? "W" : "R", b.id, b.addr);
+  endfunction
+
+  // Expect SLVERR on every beat of the read that falls in the given half-lines of a line
+  function void expect_read_error(akg_axi_burst b, bit [33:0] line, bit [1:0] halves);
+    failing_halves[$sformatf("%s:%09h", key(b), line)] = halves;
+  endfunction
+
+  // Expect the write to be answered SLVERR and never to take effect
+  function void expect_write_refused(akg_axi_burst b);
+    refused_keys[key(b)] = 1;
+  endfunction
+
+  function bit refused(akg_axi_burst b);
+    foreach (refused_writes[i]) if (refused_writes[i] == b) return 1;
+    return 0;
+  endfunction
+
+  local function bit [1:0] failing(akg_axi_burst b, bit [33:0] line);
+    string name;
+    name = $sformatf("%s:%09h", key(b), line);
+    return failing_halves.exists(name) ? failing_halves[name] : 2'b00;
+  endfunction
+
+  local function void forget_failing(akg_axi_burst b);
+    for (int unsigned i = 0; i < b.rdata.size(); i++)
+      failing_halves.delete($sformatf("%s:%09h", key(b), b.beat_addr(i) >> 6));
   endfunction
 
   function int unsigned outstanding();
@@ -121,6 +178,17 @@ class akg_scoreboard extends akg_axi_listener;
       return;
     end
 
+    // A write whose buffered data was uncorrectable is refused and changes nothing
+    if (refused_keys.exists(key(b))) begin
+      refused_keys.delete(key(b));
+      refused_writes.push_back(b);
+      b.applied = 0;
+      if (b.bresp == RESP_SLVERR) akg_report::pass();
+      else akg_report::fail($sformatf("BRESP %0d, expected SLVERR for %s with uncorrectable buffered data", b.bresp,
+                                      b.describe()));
+      return;
+    end
+
     // Take the highest code among the lines, and offer every code a line of unknown code may add
     known = RESP_OKAY;
     others = 4'b0001;
@@ -132,6 +200,7 @@ class akg_scoreboard extends akg_axi_listener;
     for (int c = 0; c < 4; c++) if (others[c]) allowed[c > known ? c : known] = 1;
     if (b.bresp != RESP_OKAY) b.uncertain = 1;
     else b.applied = 1;
+    if (any_write_error) allowed[RESP_SLVERR] = 1;
     if (allowed[b.bresp]) begin
       akg_report::pass();
       return;
@@ -403,6 +472,7 @@ class akg_scoreboard extends akg_axi_listener;
   endfunction
 
   local function void lose_line(akg_mem_event_t event_);
+    lines_lost++;
     akg_report::info($sformatf("scoreboard: write-back of line %09h refused twice, its bytes are unknown", event_.line));
     if (!image.exists(event_.line)) begin
       image[event_.line] = new();
@@ -453,6 +523,7 @@ class akg_scoreboard extends akg_axi_listener;
         first = i;
       end
     end
+    forget_failing(r);
   endfunction
 
   // Check the beats of one line operation against one allowed image of its line
@@ -467,18 +538,27 @@ class akg_scoreboard extends akg_axi_listener;
     bit match;
     int unsigned first_bad;
     int unsigned matched;
+    bit [1:0] must_fail;
 
     // Check responses, since a beat with an error carries undefined data. A beat of an
     // uncorrectable half-line must be SLVERR.
     for (int unsigned i = first; i <= last; i++) begin
       a = r.beat_addr(i);
-      if (i < r.uncorrectable.size() && r.uncorrectable[i]) begin
+      must_fail = failing(r, line);
+      if (must_fail[a[5]]) begin
+        if (r.rresp[i] == RESP_SLVERR) akg_report::pass();
+        else
+          akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected SLVERR for uncorrectable buffered data, %s",
+                                     r.rresp[i], i, a, r.describe()));
+      end else if (i < r.uncorrectable.size() && r.uncorrectable[i]) begin
         if (r.rresp[i] == RESP_SLVERR) akg_report::pass();
         else
           akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected SLVERR for uncorrectable data, %s",
                                      r.rresp[i], i, a, r.describe()));
       end else if (r.rresp[i] == RESP_OKAY) beats.push_back(i);
       else if (fetch_error(line, r.addr_cycle, r.beat_cycle[i], r.rresp[i])) akg_report::pass();
+      else if (r.rresp[i] == RESP_SLVERR && (any_read_error || (may_fail.exists(line) && may_fail[line][a[5]])))
+        akg_report::pass();
       else akg_report::fail($sformatf("RRESP %0d on beat %0d (addr %010h), expected OKAY for %s", r.rresp[i], i, a,
                                       r.describe()));
     end
@@ -488,7 +568,7 @@ class akg_scoreboard extends akg_axi_listener;
     foreach (write_log[j]) begin
       w = write_log[j];
       if (w.addr_cycle > r.done_cycle) break;
-      if (w.bad != BAD_NONE || !touches(w, line)) continue;
+      if (w.bad != BAD_NONE || refused(w) || !touches(w, line)) continue;
       if (w.resolved && w.done_cycle < r.addr_cycle && w.applied && !w.uncertain) definite.push_back(w);
       else optional.push_back(w);
     end
@@ -576,7 +656,7 @@ class akg_scoreboard extends akg_axi_listener;
       w = write_log[0];
       if (!w.resolved || w.done_cycle >= oldest) break;
       void'(write_log.pop_front());
-      if (w.bad != BAD_NONE) continue;
+      if (w.bad != BAD_NONE || refused(w)) continue;
       partners = folded;
       foreach (w.line_list[i]) begin
         base_images(w.line_list[i], images);
@@ -593,18 +673,43 @@ class akg_scoreboard extends akg_axi_listener;
     while (folded.size() != 0 && folded[0].done_cycle < oldest) void'(folded.pop_front());
   endfunction
 
+  // Age the oldest open request (reads from AR, writes from WLAST) in the cycles in which memory
+  // owes nothing and neither side holds off a handshake
   local function void check_age();
+    akg_axi_burst oldest;
+    longint unsigned key;
+    longint unsigned best;
+    bit stalled;
+    oldest = null;
+    best = '1;
     foreach (reads_open[i]) begin
-      if (!reads_open[i].done && !reads_open[i].late && now - reads_open[i].addr_cycle > bound) begin
-        reads_open[i].late = 1;
-        akg_report::fail($sformatf("read open for more than %0d cycles: %s", bound, reads_open[i].describe()));
-      end
+      if (reads_open[i].done || reads_open[i].addr_cycle >= best) continue;
+      best = reads_open[i].addr_cycle;
+      oldest = reads_open[i];
     end
     foreach (writes_open[i]) begin
-      if (!writes_open[i].late && now - writes_open[i].addr_cycle > bound) begin
-        writes_open[i].late = 1;
-        akg_report::fail($sformatf("write open for more than %0d cycles: %s", bound, writes_open[i].describe()));
+      if (!writes_open[i].data_complete) continue;
+      key = writes_open[i].data_cycle;
+      if (key < best) begin
+        best = key;
+        oldest = writes_open[i];
       end
+    end
+    if (oldest == null || !oldest_seen || oldest.serial != oldest_serial) begin
+      oldest_seen = oldest != null;
+      if (oldest != null) oldest_serial = oldest.serial;
+      oldest_age = 0;
+      return;
+    end
+    stalled = !mem.idle() || (mem.vif.arvalid && !mem.vif.arready) || (mem.vif.awvalid && !mem.vif.awready) ||
+              (mem.vif.wvalid && !mem.vif.wready);
+    if (s_vif != null) stalled |= (s_vif.rvalid && !s_vif.rready) || (s_vif.bvalid && !s_vif.bready);
+    if (stalled || bound == 0) return;
+    oldest_age++;
+    if (oldest_age == bound + 1 && !oldest.late) begin
+      oldest.late = 1;
+      akg_report::fail($sformatf("%s open for more than %0d cycles while memory owed nothing: %s",
+                                 oldest.write ? "write" : "read", bound, oldest.describe()));
     end
   endfunction
 endclass
