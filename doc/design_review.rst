@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan,
 and who reported only faults they could show with a failing case. A second review of the plan
 added cases 15 to 20, a review of the changes made for them added rows 21 to 27, and the Murphi
-models added rows 28 and 29. The
-table keeps each finding, its fix and the test or run that covers it. A row whose test does not
+models added rows 28 and 29. A review of the check bits in the buffer RAMs, the error log, the
+counters, maintenance, retires and the failed-line table added rows 30 to 39. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
 .. list-table::
@@ -30,7 +30,7 @@ exist yet says so.
        DECERR, the reservation drops and the victim's old tag and data come back.
      - data corruption
      - An error fill writes an invalid entry into the reserved way.
-     - ``mem_errors`` answers fills with SLVERR and DECERR; the exact sequence with a clean victim rewritten elsewhere is not written yet
+     - ``error_fill_clean_victim``; ``mem_errors`` answers fills with SLVERR and DECERR
    * - 3
      - A write hits the tag of a reserved way, whose data the fill then overwrites.
      - data corruption
@@ -62,39 +62,39 @@ exist yet says so.
      - data corruption
      - A write-through returns memory's B code. A failed eviction is retried once and then enters a
        four-entry failed-line table whose lines answer SLVERR.
-     - ``write_through_error``; retries in the miss-path unit testbench; the failed-line table is not built yet
+     - ``write_through_error``; ``failed_lines``; retries in the miss-path unit testbench
    * - 8
      - A double-bit error in the tag of a dirty line loses its address, and a later read returns
        stale memory data.
      - data corruption
      - Two SECDED copies per tag entry; only an operation that misses in every healthy way gets
        SLVERR when both copies are bad.
-     - ``flip_tag_one_copy`` (one copy); both copies bad is covered by the tag pipe unit testbench only
+     - ``flip_tag_one_copy`` (one copy); ``error_log`` and ``error_storm`` (both copies); the tag pipe unit testbench
    * - 9
      - A per-set clean step with sixteen dirty ways needs every write-back entry at once, and a step
        waiting on a reserved way is starved by misses to its set.
      - hang
      - One way per step, first claim on the next free write-back entry, reserved ways skipped, a
        step that meets an MSHR waits for it.
-     - maintenance is not built yet
+     - ``maint_bound``
    * - 10
      - Flipping one position bit and the counter bit keeps parity and leaves a group with two
        bottoms.
      - state inconsistent
      - T2 also checks that every group's positions form a permutation and resets the set.
-     - the replacement unit testbench (double flips that keep parity)
+     - ``state_double_flip``; the replacement unit testbench (double flips that keep parity)
    * - 11
      - Under pipelined traffic a working-set line's second touch merges into its MSHR, so the line
        stays at the bottom and is evicted every pass.
      - target missed
      - A fill whose entry merged a read promotes the new line once.
-     - the tag pipe unit testbench (promotion at fill); the scan-resistance measurement is not written yet
+     - ``scan_resist_pipelined``, which misses the target (see the README known issues); the tag pipe unit testbench (promotion at fill)
    * - 12
      - A fixed visit order of the working set settles near 50 % (pairs) or 0 % (sweeps) hits.
      - target definition
      - None in the policy. The measured pattern draws the working-set order afresh every pass, and
        the tests report the fixed orders beside it.
-     - the scan-resistance measurement is not written yet
+     - ``scan_fixed_orders`` (pairs 50 %, sweeps 0 %), reported beside ``scan_resist``
    * - 13
      - Blind replays while the MSHR file is full cost about 1.2 cycles per miss in the small build,
        which leaves it below 45 %.
@@ -114,21 +114,21 @@ exist yet says so.
      - data corruption
      - While the overflow flag is set, every operation that misses is answered SLVERR and allocates
        nothing, until software clears the flag. Written into the specification for the error log.
-     - the failed-line table is not built yet
+     - ``failed_lines``
    * - 16
      - The write-back data, MSHR line buffer, read data buffer and write data buffer RAMs hold data
        without check bits, so one flipped bit under backpressure returns or writes back wrong data.
      - data corruption
-     - Open. Check bits in all four RAMs, with the strobes protected too, are listed as a known
-       issue.
-     - ``flip_buffers``, which fails and is listed in the README known issues
+     - (72,64) check bits in all four RAMs, the strobes included. A single-bit error is corrected;
+       an uncorrectable word gives SLVERR to a reader, poison to memory or a refused write.
+     - ``flip_buffers``; ``error_log``; the front and miss-path unit testbenches
    * - 17
      - A partial write to a clean line meets a double-bit error; the tag was already marked dirty,
        so the retire writes back the bad line with poison over the good copy in memory.
      - data corruption
      - A retire request from a failed read-modify-write says that the line was clean before, and
        the retire invalidates it without a write-back unless a later write has committed.
-     - retire operations are not built yet
+     - ``retire_lines`` (a failed read-modify-write on a clean line, with and without a later write)
    * - 18
      - A write-through completion waits for the return port while read hits use it every cycle.
      - hang
@@ -140,7 +140,7 @@ exist yet says so.
      - data corruption
      - A set, partition or set-and-way step also waits for an MSHR that has reserved a way in its
        set if the command covers that MSHR's line or way. Written into the specification.
-     - maintenance is not built yet
+     - ``maint_reserved``
    * - 20
      - A streaming miss took three T0 cycles (lookup, fill, and the fill's tag write at T4), which
        caps the large build at 67 % of 32 bytes per cycle.
@@ -176,28 +176,28 @@ exist yet says so.
      - hang
      - At its first wait the step records the covered MSHRs of its set and waits only for those;
        ways reserved later are skipped. Written into the specification for maintenance.
-     - maintenance is not built yet
+     - ``maint_reserved``
    * - 25
      - A write to the other half of a clean line commits between a failed read-modify-write and
        its retire, and the retire invalidates the line without writing that data back.
      - data corruption
      - Any write to the line behind the failed one, or committed before the retire, clears the
        clean-before flag; a write merged into the failed read-modify-write also gets SLVERR.
-     - retire operations are not built yet
+     - ``retire_lines``; the data unit testbench
    * - 26
      - The line of a failed read-modify-write is evicted as a dirty victim before its retire
        commits, and is written back with poison over memory's good copy.
      - data corruption
      - The data array keeps the failed line and its flag until the retire commits, and an
        eviction of that line in the window drops the write-back.
-     - retire operations are not built yet
+     - the data unit testbench (an eviction dropped in the window); not reached at the top level
    * - 27
      - A line dropped while the failed-line table is full has no recorded address, so after
        software clears the overflow flag its stale copy is read with OKAY.
      - data corruption
      - The error log keeps the first dropped line's address and counts the rest; the specification
        of the error log must say what those lines return after the clear.
-     - the failed-line table is not built yet
+     - ``failed_lines`` (FLT_DROP, the overflow flag, misses refused until the clear)
    * - 28
      - A read of a line written whole through a write-through entry is forwarded the new data,
        memory then refuses the write, and later reads return the old data.
@@ -213,3 +213,73 @@ exist yet says so.
        once. Found by the pipeline model.
      - ``park_behind_fills`` (the hang needs three MSHRs or fewer, so the shipped builds check
        only the bound)
+   * - 30
+     - A full-line write allocates without a fetch and its write data buffer row is uncorrectable;
+       the write is dropped but the fill still installs the stale line buffer contents as the line.
+     - data corruption
+     - Open. The planned fix writes every word that no applied write covers as an uncorrectable
+       codeword, answers readers SLVERR on those halves and retires the line as clean.
+     - none at the top level; the fix is not built and the case is in the README known issues
+   * - 31
+     - A retire from a failed read-modify-write waits while its way is invalidated and refilled with
+       the same line by a full-line write; the retire then finds a dirty line with the clean flag
+       still set and drops the new data.
+     - data corruption
+     - Every data op other than a read to the retire's set and way clears the clean flag.
+     - the data unit testbench (a fill voids a waiting retire of its row)
+   * - 32
+     - A maintenance clean leaves the line valid and clean while its write-back entry is in flight;
+       a write hits it, the line is evicted dirty into a second entry, and memory may complete the
+       two write-backs in either order.
+     - data corruption
+     - While a write-back entry holds a line every operation on it replays except a read, which
+       hits the array. The invariant allows a clean way beside its own clean's entry.
+     - the tag pipe unit testbench (a cleaned line read beside its write-back entry); ``a_write_not_held`` in the invariant checker
+   * - 33
+     - A clean's write-back fails twice and the line enters the failed-line table while the array
+       keeps a clean copy; after software clears the entry the copy is later dropped and memory's
+       stale data is read.
+     - data corruption
+     - None in the design. The specification says that a line's contents are undefined after
+       software clears its failed-line entry until the line is written again.
+     - specification only
+   * - 34
+     - A set step of a partition clean finds all ways dirty; writes re-dirty each cleaned way
+       before the step reaches the last one, so the step never ends.
+     - hang
+     - The tag pipe reports the way a step acted on, and the engine drops it from the step's ways
+       before issuing the step again.
+     - the register unit testbench (a responder that always reports more); ``a_way_once`` in the register checker; ``maint_bound``
+   * - 35
+     - A set step records an MSHR whose fill committed while the step was in T1 to T4, and waits
+       for a free pulse that has already passed.
+     - hang
+     - The MSHR mask lists only entries still active after every older commit, and the engine
+       drops an entry whose fill commits in the report cycle.
+     - the register and tag pipe unit testbenches; ``maint_reserved``
+   * - 36
+     - A command's completion waits on busy levels of write-back entries; an entry freed and
+       reallocated in one cycle under a write-back stream never shows idle.
+     - hang
+     - The write-back buffer reports each entry's free as a pulse, and completion waits for those
+       pulses.
+     - the register unit testbench (an entry freed and reallocated in one cycle)
+   * - 37
+     - A retire of a dirty line that finds no free write-back entry retries behind front misses
+       that take every freed entry.
+     - hang
+     - A retire that retried claims the next free write-back entry, as a waiting step does.
+     - the tag pipe unit testbench (``a_retry_claims``)
+   * - 38
+     - Two ways of one set with single-bit tag errors, or data and scrub errors together, raise
+       more events in a cycle than one source can carry, and one is lost.
+     - lost event
+     - One tag event per lookup with its worst class. The scrubber reads only in bank cycles that
+       no operation uses, so the data array's source never carries two events in a cycle.
+     - the tag pipe unit testbench (one event for a lookup with three bad ways); ``error_storm``
+   * - 39
+     - A front miss's write-back count and a maintenance step's write-back arrive in one cycle and
+       the counter adds one.
+     - lost event
+     - The write-back counter adds up to two per cycle.
+     - the register unit testbench (two write-backs in one cycle); ``counters``

@@ -384,6 +384,11 @@ entry that held the line frees in that same cycle, so an operation always finds 
 of the two. The overflow flag is read at T3. A clear and an insertion in the same cycle are
 applied in that order, so the new line can take an entry that is being cleared.
 
+Clearing an entry tells the slice that you have handled the loss. The line's contents are then
+undefined until it is written again. This includes a line whose failed write-back came from a
+maintenance clean: the array can still hold a clean copy of it, which reads return until a later
+eviction drops it without a write-back.
+
 Retired lines
 ~~~~~~~~~~~~~
 
@@ -428,7 +433,8 @@ Error log
 ---------
 
 Every error event is logged by akg_regs. The units raise events on twelve sources that the log
-takes in parallel, and each source raises at most one event per cycle. An event is one RAM read
+takes in parallel, and each source raises at most one event per cycle. The scrubber reads only in
+bank cycles that no operation uses, so it shares the data array's source. An event is one RAM read
 (an operation's read or a scrub read) or one memory response. A read whose words show both a
 corrected and an uncorrectable error is logged with the uncorrectable class only. A tag lookup
 raises at most one event, with the worst class found over its ways and, in the address field,
@@ -479,12 +485,12 @@ source  unit                                          classes
 3       tag pipe, tag entries                         TAG_CE, TAG_UE
 4       tag pipe, replacement state                   STATE
 5       tag pipe, failed-line table                   FLT_OVF
-6       data array, reads of operations               DATA_CE, DATA_UE
+6       data array, reads of operations and scrubber  DATA_CE, DATA_UE
 7       write-back buffer, fetch responses            FILL
 8       write-back buffer, write responses            WBACK, WTHRU
 9       write-back buffer, data and strobe RAMs       WBUF_UE, BUF_CE
 10      MSHR line buffer                              MLB_UE, BUF_CE
-11      patrol scrubber                               DATA_CE, DATA_UE
+11      unused, raises no event                       none
 ======  ============================================  =============================
 
 The log shows an event in the capture, the counts and IRQ_STATUS within three cycles of the unit
