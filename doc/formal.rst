@@ -126,11 +126,14 @@ the rules allow.
    * - No allocation or write-through is made for a line that one of the three previous commits
        evicted.
      - ``akg_inv_chk.a_tp_victim_hazard``
-   * - The reserved way of an allocation is outside the T2 reservation mask and was not reserved
-       by the three previous commits in the same set.
+   * - The reserved way of an allocation is held by no active MSHR of its set and was not
+       reserved by the three previous commits in the same set. A way whose fill committed while
+       the op was in T1 to T4 is free again.
      - ``akg_inv_chk.a_tp_way_free``
    * - An eviction takes a line of the allocation's set, other than the allocated line, that no
-       MSHR or write-back entry holds.
+       MSHR or write-back entry holds. The assertion also accepts an eviction by a maintenance
+       step or a retire, which comes with no allocation; the harness makes no such eviction, so
+       the proof does not cover it.
      - ``akg_inv_chk.a_tp_evict_free``
    * - Memory returns two beats, the second with RLAST, only for an accepted fetch.
      - ``akg_mshr_chk.a_beat_entry``

@@ -39,7 +39,16 @@ replacement policy. The RTL is Verilog-2005; the testbench is class-based System
   stash writes allocating into the named partition.
 - 16-entry write-back buffer that forwards whole lines to later reads and holds the AXI4 manager.
 - Two data banks of 256-bit half-lines with (72,64) SECDED and read-modify-write under byte
-  strobes.
+  strobes, a patrol scrubber in idle bank cycles, and retire operations that evict lines with
+  uncorrectable data.
+- (72,64) SECDED in the read data, write data, write-back and MSHR line buffers, so a flipped bit
+  anywhere in the slice is corrected, answered SLVERR or written to memory with poison.
+- A four-entry failed-line table for write-backs that fail twice, with an overflow flag that
+  refuses every miss until software clears it.
+- Maintenance commands (clean, invalidate, clean and invalidate) by address range, by set and way
+  and by partition; an error log with a first-error capture and a count per class; per-partition
+  hit, miss, eviction and write-back counters; an interrupt. The register header for software is
+  `include/akg_slc_regs.h`.
 - Two builds from one RTL: large (2 MiB, 16 ways, 32 MSHRs, 16 write-back entries, four
   partitions) and small (512 KiB, 8 ways, 16 MSHRs, 8 write-back entries, two partitions).
 
@@ -96,45 +105,54 @@ runs during the timing work, so one run is an estimate, not sign-off.
 Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
 review, with its reason.
 
-- **Buffer RAMs without check bits.** The read data buffer, the write data buffer, the write-back
-  data RAM and the MSHR line buffer store data without check bits, so one flipped bit there is
-  returned or written back with OKAY. The test `flip_buffers` shows it and fails in both builds
-  (listed in `dv/tests/known_failures.txt`); the fix is (72,64) check bits in all four RAMs.
-- **Failed-line table not built.** A dirty line whose write-back fails twice is dropped, and a
-  later read returns memory's older copy with OKAY. The rules the table will follow, including
-  SLVERR on every miss while its overflow flag is set, are in the specification.
-- **Retire operations and the patrol scrubber not built.** Uncorrectable data is answered SLVERR
-  and logged, but the line is not retired, and rows are not scrubbed in idle cycles.
-- **Maintenance, error log registers, counters and the interrupt not built.** The register map
-  reserves their ranges, the tag pipe already sends counter and error events, and `irq` is held
-  low.
-- **Timing not closed everywhere.** `make synth BUILD=large` at the slow corner misses 600 MHz
-  by up to 95.5 ps in eight stages, mostly the front's read return (see Measured results).
-- **One ID streaming single-beat reads gets about half the R rate.** The front registers its
-  read-return pick to meet 600 MHz, so a slot drains two cycles after the previous slot of the
-  same ID. Lines of two beats, or several IDs, still give back-to-back R beats, and the read-hit
-  bandwidth target (random IDs) is met.
+- **Scan resistance with many requests outstanding misses its target.** `scan_resist_pipelined`
+  measures 89.29 % (large) and 87.90 % (small) of working-set accesses hitting, against 95 %.
+  With many misses in flight in one set, every permitted bottom way often awaits a fill, so the
+  policy serves the miss without allocation and that line is not kept. With one request
+  outstanding the target is met (`scan_resist`).
+- **A full-line write whose write data buffer row is uncorrectable, allocated without a fetch,
+  fills the line from the MSHR line buffer's stale contents** (review row 30). The write is
+  answered SLVERR, but the line is installed with whatever the line buffer held. The planned fix
+  (uncovered words written as uncorrectable codewords and the line retired) is not built. It
+  needs a double-bit error in that row in the few cycles between the write and its fill.
+- **Timing not closed everywhere.** `make synth BUILD=large` misses 600 MHz at the slow corner in
+  eight stages (see Measured results).
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
   against the plan's 68. The streaming targets are met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
-  of it allocated, merged or wrote through replays instead of taking a bypass, which costs
-  throughput under heavy same-line traffic.
+  of it allocated, merged or wrote through replays instead of taking a bypass. `narrow_stream`
+  (32-byte single-beat reads to consecutive addresses, 60-cycle memory) measures 9.14 bytes per
+  cycle with 1,024 replays for 2,048 reads, in both builds, with one ID or random IDs.
 - **Poisoned evictions are not forwarded.** A read of such a line waits for its write-back and then
   misses, because the forward path carries no error code.
-- **Error events can be lost.** The write-back buffer's four-entry error queue drops an event when
-  it is full; an assertion reports it. The error log that would read them is not built.
-- **Not measured or not run yet.** The scan-resistance measurement, the single-outstanding
-  prediction of hits, misses and victims, `make pnr` and equivalence checking.
-- **Pending tests for parts not built.** A fifth line failing its write-back twice while the
-  failed-line table is full, a failed read-modify-write on a clean line followed by its retire,
-  and an invalidate walked by sets over a fill in flight each need the part they test; the rules
-  are in the specification and the cases in `doc/design_review.rst` (rows 15, 17, 19, 24 to 27).
-- **Review findings without their own test.** Finding 2 (an error fill whose clean victim was
-  rewritten elsewhere) and finding 21 (a sweep of merges around a fill's grant) are covered only by
-  broader tests, as `doc/design_review.rst` says.
-- **Same-row read and write in the two-port RAM.** The behavioral model returns the old row; the
-  platform's macros do not say, so no unit may rely on it after synthesis. Only the replacement
-  unit's designer checked that it does not.
+- **An uncorrectable word in the write-back data RAM costs an extra write.** The address goes out
+  before the row is read, so the line is first written with every strobe clear (memory keeps its
+  copy) and then written again with poison. The first AW of such a line carries no poison.
+- **Flops between a buffer RAM and its consumer hold data without check bits** (the write data
+  hold rows, the line queue, the assembly and beat registers).
+- **A bad buffer row is logged on every read of it,** so a poisoned eviction or a forward logs it
+  more than once, and `error_log` checks those counts as ranges.
+- **A clean line whose maintenance write-back failed twice can later read stale data** once
+  software clears its failed-line entry (review row 33). The specification defines the line's
+  contents as undefined after the clear.
+- **The retire queue relies on merging and bubbles.** Retires of one row share an entry and four
+  waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
+  failing rows could still fill the queue; an assertion reports it. A retire that retried for a
+  write-back entry keeps its claim until akg_data offers it again.
+- **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
+  cycles.
+- **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
+  the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
+  still walks every set.
+- **Counters are checked only for one request outstanding.** `counters` does not check merges,
+  forwards or SLVERR answers against a model.
+- **One ID streaming single-beat reads got about half the R rate** when last measured, because
+  the front registers its read-return pick. The read return was reworked this release and this
+  figure has not been measured again.
 - **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
-  akg_wbuf with the tag pipe's rules as assumptions; the write landing bound of akg_data is not
-  proved.
+  akg_wbuf with the tag pipe's rules as assumptions; the write landing bound of akg_data and the
+  maintenance engine are not proved.
+- **Not run yet.** `make pnr` and equivalence checking.
+- **Review findings without their own test.** Finding 21 (a sweep of merges around a fill's grant)
+  is covered only by broader tests, and finding 26 (an eviction dropped while a retire waits)
+  only by the data unit testbench, as `doc/design_review.rst` says.
