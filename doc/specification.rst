@@ -205,6 +205,39 @@ operations take effect in the order the front issued them.
 #. The front issues a line operation only with its RDB slot or its write data in hand. Read data
    drains in per-ID order and slots are taken in issue order, so the oldest slot can always drain.
 
+Progress
+--------
+
+Once memory has answered every fetch and write that the slice has sent, the oldest open request
+completes within 2528 cycles in the large build and 2421 cycles in the small one. A read is open
+from its AR handshake and a write from its WLAST, and the oldest is the one that became open first.
+Cycles in which memory owes an answer, holds off AR, AW or W, or in which the agent holds off R or
+B are not counted.
+
+The figure is 5/3 × (14 × 64 + 4 × (``MSHRS`` + 64)) + 394, rounded up. The oldest request has at
+most 64 line operations. Each of them needs at most 14 cycles of T0: five for its own pass, five
+for one replay against the three commits ahead of it, one empty cycle for a tag write or a write
+hit ahead of it, one for a hold request of akg_data, and two while the write-back buffer presents a
+write that memory then owes. Fills take T0 first and hold it for at most four cycles each, its own
+and one empty cycle for each further target. At most ``MSHRS`` fills wait when memory falls quiet,
+and each line operation allocates at most one more. System operations (maintenance steps and
+retires) are offered one at a time and the next is offered only after the last has reached T4,
+where T0 is left empty, so they take at most two T0 cycles in five, which scales the sum by 5/3.
+The figure holds while fewer than four retires wait, because a longer retire queue asks for an
+empty T0 cycle in every other cycle until it drains. Last, the request's 256 R beats can wait
+behind the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles
+take the last commit to the B or to the first R beat.
+
+While read hits arrive at every cycle, a write still completes within a fixed time:
+
+- The B of a write hit is valid at most 9 cycles after the write commits at T4 (cycle c). T0 is
+  empty in cycle c+1, that empty cycle reaches D3 in cycle c+8 and carries the completion, and the
+  front presents B in the next cycle.
+- The B of a write-through is valid at most 11 cycles after memory's B handshake (cycle m). The
+  write-back buffer offers the completion in cycle m+1, akg_data asks for an empty T0 cycle in
+  cycle m+2, that cycle enters T0 in cycle m+3 and reaches D3 seven cycles later, and the front
+  presents B in the next cycle.
+
 Replacement
 -----------
 
@@ -351,6 +384,11 @@ entry that held the line frees in that same cycle, so an operation always finds 
 of the two. The overflow flag is read at T3. A clear and an insertion in the same cycle are
 applied in that order, so the new line can take an entry that is being cleared.
 
+Clearing an entry tells the slice that you have handled the loss. The line's contents are then
+undefined until it is written again. This includes a line whose failed write-back came from a
+maintenance clean: the array can still hold a clean copy of it, which reads return until a later
+eviction drops it without a write-back.
+
 Retired lines
 ~~~~~~~~~~~~~
 
@@ -395,7 +433,8 @@ Error log
 ---------
 
 Every error event is logged by akg_regs. The units raise events on twelve sources that the log
-takes in parallel, and each source raises at most one event per cycle. An event is one RAM read
+takes in parallel, and each source raises at most one event per cycle. The scrubber reads only in
+bank cycles that no operation uses, so it shares the data array's source. An event is one RAM read
 (an operation's read or a scrub read) or one memory response. A read whose words show both a
 corrected and an uncorrectable error is logged with the uncorrectable class only. A tag lookup
 raises at most one event, with the worst class found over its ways and, in the address field,
@@ -446,12 +485,12 @@ source  unit                                          classes
 3       tag pipe, tag entries                         TAG_CE, TAG_UE
 4       tag pipe, replacement state                   STATE
 5       tag pipe, failed-line table                   FLT_OVF
-6       data array, reads of operations               DATA_CE, DATA_UE
+6       data array, reads of operations and scrubber  DATA_CE, DATA_UE
 7       write-back buffer, fetch responses            FILL
 8       write-back buffer, write responses            WBACK, WTHRU
 9       write-back buffer, data and strobe RAMs       WBUF_UE, BUF_CE
 10      MSHR line buffer                              MLB_UE, BUF_CE
-11      patrol scrubber                               DATA_CE, DATA_UE
+11      unused, raises no event                       none
 ======  ============================================  =============================
 
 The log shows an event in the capture, the counts and IRQ_STATUS within three cycles of the unit

@@ -229,7 +229,6 @@ class akg_test_backpressure extends akg_test_random;
     env.axi.rready_pct = 25;
     env.axi.bready_pct = 25;
     env.axi.w_gap_pct = 30;
-    env.scoreboard.bound = 60000;
     traffic(bursts);
     env.drain(400000);
   endtask
