@@ -207,7 +207,7 @@ module akg_wbuf_formal #(
   reg aw_pending_reg;
   reg w_pending_reg;
   reg [5:0] age_reg;
-  wire start = (dt_wb_valid && dt_wb_idx == watch_reg) || (u_wbuf.b_retry && b_idx == watch_reg);
+  wire start = (dt_wb_valid && dt_wb_idx == watch_reg) || (u_wbuf.b_retry && u_wbuf.b_idx == watch_reg);
 
   always @(posedge clk) watch_reg <= watch_wbuf;
 

@@ -473,6 +473,8 @@ module tb_miss;
   b_t b_q[$];
   bit b_busy;
   b_t b_cur;
+  b_t b_prev;
+  bit b_prev_valid;
   longint wr_open[longint];
 
   // Report a check
@@ -633,6 +635,7 @@ module tb_miss;
     wr_open.delete();
     r_busy = 0;
     b_busy = 0;
+    b_prev_valid = 0;
     t2_due = 0;
     foreach (mem[line]) ref_mem[line] = mem[line];
     m_axi_rvalid = 1'b0;
@@ -1204,25 +1207,27 @@ module tb_miss;
 
     // Write response
     if (m_axi_bvalid && m_axi_bready) begin
-      i = b_cur.id;
       b_busy = 0;
-      // Flag the line in the cycle a second failure frees the entry
-      check(wb_fail_valid == (!w_wthru[i] && b_cur.resp[1] && w_errs[i] != 0) &&
-            (!wb_fail_valid || wb_fail_line == w_line[i]), "failed write-back flag");
       wr_open.delete(b_cur.line);
       if (!b_cur.resp[1])
-        ref_mem[b_cur.line] = merge_bytes(ref_read(b_cur.line), w_data[i], w_strb[i]);
+        ref_mem[b_cur.line] = merge_bytes(ref_read(b_cur.line), w_data[b_cur.id], w_strb[b_cur.id]);
+    end
+    if (b_prev_valid) begin
+      i = b_prev.id;
+      // Flag the line in the cycle a second failure frees the entry
+      check(wb_fail_valid == (!w_wthru[i] && b_prev.resp[1] && w_errs[i] != 0) &&
+            (!wb_fail_valid || wb_fail_line == w_line[i]), "failed write-back flag");
       if (w_wthru[i]) begin
         w_done[i]  = 1;
-        w_bresp[i] = w_blank[i] ? `AKG_RESP_SLVERR : b_cur.resp;
+        w_bresp[i] = w_blank[i] ? `AKG_RESP_SLVERR : b_prev.resp;
         check(w_aws[i] == 1, "write-through sent more than once");
-        if (b_cur.resp[1] && !w_blank[i]) begin
+        if (b_prev.resp[1] && !w_blank[i]) begin
           err_exp_t e;
           e.code = `AKG_ERR_WTHRU;
           e.addr = {w_line[i], 6'b000000};
           err_exp.push_back(e);
         end
-      end else if (!b_cur.resp[1]) begin
+      end else if (!b_prev.resp[1]) begin
         check(w_aws[i] == w_errs[i] + 1, "eviction AW count");
         w_valid[i] = 0;
       end else if (w_errs[i] == 0) begin
@@ -1238,6 +1243,9 @@ module tb_miss;
         w_valid[i] = 0;
       end
     end
+
+    b_prev_valid = m_axi_bvalid && m_axi_bready;
+    b_prev = b_cur;
 
     // Write-through completion
     if (wb_dt_cmp_valid && dt_wb_cmp_ready) begin
