@@ -289,7 +289,7 @@ module akg_slc #(
   wire tp_flt_ovf;
   wire [`AKG_LINE_W-1:0] tp_flt_drop_line;
 
-  // Buffer RAM checks and error sources
+  // Buffer RAM errors
   wire [1:0] fe_wdb_rd_ue;
   wire fe_rdb_err_valid;
   wire [`AKG_ERR_W-1:0] fe_rdb_err_code;
@@ -369,6 +369,7 @@ module akg_slc #(
     fe_err_addr
   };
 
+  // Split bursts and order responses
   akg_front #(
       .PARTS(PARTS)
   ) u_front (
@@ -452,8 +453,7 @@ module akg_slc #(
       .fe_wdb_err_addr(fe_wdb_err_addr)
   );
 
-  // Tag pipe outputs that no unit takes yet are left open
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Look up tags and commit line ops
   akg_tagpipe #(
       .WAYS(WAYS),
       .SETS(SETS),
@@ -602,8 +602,8 @@ module akg_slc #(
       .tp_flt_err_code(tp_flt_err_code),
       .tp_flt_err_addr(tp_flt_err_addr)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
+  // Keep the replacement state
   akg_repl #(
       .WAYS(WAYS),
       .SETS(SETS)
@@ -624,6 +624,7 @@ module akg_slc #(
       .rp_init_done(rp_init_done)
   );
 
+  // Track misses and fills
   akg_mshr #(
       .WAYS(WAYS),
       .SETS(SETS),
@@ -687,6 +688,7 @@ module akg_slc #(
       .ms_err_addr(ms_err_addr)
   );
 
+  // Hold write-backs and drive the manager port
   akg_wbuf #(
       .MSHRS(MSHRS),
       .WBUFS(WBUFS)
@@ -781,6 +783,7 @@ module akg_slc #(
       .wb_ram_err_addr(wb_ram_err_addr)
   );
 
+  // Read and write the data array
   akg_data #(
       .WAYS(WAYS),
       .SETS(SETS),
@@ -850,6 +853,7 @@ module akg_slc #(
       .tp_rt_done_retry(tp_rt_done_retry)
   );
 
+  // Serve the registers and maintenance
   akg_regs #(
       .WAYS(WAYS),
       .SETS(SETS),
