@@ -745,9 +745,117 @@ class akg_test_error_storm extends akg_error_log_test;
     end
   endtask
 
+  // Count the line operations of a burst, one for each run of beats in one line, or none when
+  // the burst is malformed
+  function int unsigned line_ops(akg_axi_burst b);
+    int unsigned ops;
+    bit [33:0] line;
+    if (b.check_addr(env.parts) != BAD_NONE) return 0;
+    if (b.write && b.check_wlast() != BAD_NONE) return 0;
+    if (b.burst == BURST_FIXED) return 1;
+    ops = 1;
+    line = b.beat_addr(0) >> 6;
+    for (int unsigned i = 1; i < b.beats(); i++) begin
+      if (b.beat_addr(i) >> 6 != line) ops++;
+      line = b.beat_addr(i) >> 6;
+    end
+    return ops;
+  endfunction
+
+  // Tell whether a full-line write at the memory port may be a write's own write-through, which
+  // needs every byte of the line from the write and memory's answer within the write's lifetime
+  function bit through_of(akg_axi_burst b, akg_mem_event_t event_);
+    bit [63:0] mask;
+    bit [511:0] data;
+    bit [39:0] a;
+    int unsigned low;
+    int unsigned high;
+    int unsigned index;
+    if (!b.write || !b.done || event_.cycle + 2 < b.addr_cycle || event_.cycle > b.done_cycle + 2) return 0;
+    mask = 0;
+    for (int unsigned i = 0; i < b.beats(); i++) begin
+      a = b.beat_addr(i);
+      if (a[39:6] != event_.line) continue;
+      b.lanes(i, low, high);
+      for (int unsigned k = low; k <= high; k++) begin
+        if (!b.wstrb[i][k]) continue;
+        index = 32 * int'(a[5]) + k;
+        mask[index] = 1;
+        data[index*8+:8] = b.wdata[i][k*8+:8];
+      end
+    end
+    return mask == '1 && data == event_.data;
+  endfunction
+
+  task clear_counters();
+    for (int unsigned p = 0; p < env.parts; p++) begin
+      reg_write(AKG_SLC_CNT_HIT_OFFSET(p), 0);
+      reg_write(AKG_SLC_CNT_MISS_OFFSET(p), 0);
+      reg_write(AKG_SLC_CNT_EVICT_OFFSET(p), 0);
+      reg_write(AKG_SLC_CNT_WBACK_OFFSET(p), 0);
+    end
+  endtask
+
+  // Check every partition's counters against the line operations sent and the write-backs that
+  // memory took. Only the sum of HIT and MISS is exact, because the split depends on timing.
+  task check_counters(akg_axi_burst sent[$], int unsigned writes, int unsigned writes_end, int unsigned uncorrectable);
+    bit [31:0] hit;
+    bit [31:0] miss;
+    bit [31:0] evict;
+    bit [31:0] wback;
+    longint unsigned ops[AKG_SLC_CNT_MAX_PARTS];
+    longint unsigned wback_total;
+    int unsigned evictions;
+    int unsigned throughs;
+    int unsigned floor;
+    bit through;
+
+    // Sum the expected line operations per requester
+    foreach (ops[p]) ops[p] = 0;
+    foreach (sent[i]) ops[sent[i].user[1:0]] += line_ops(sent[i]);
+
+    // Check each partition
+    wback_total = 0;
+    for (int unsigned p = 0; p < env.parts; p++) begin
+      reg_read(AKG_SLC_CNT_HIT_OFFSET(p), hit);
+      reg_read(AKG_SLC_CNT_MISS_OFFSET(p), miss);
+      reg_read(AKG_SLC_CNT_EVICT_OFFSET(p), evict);
+      reg_read(AKG_SLC_CNT_WBACK_OFFSET(p), wback);
+      akg_report::info($sformatf("%s: partition %0d counted HIT %0d MISS %0d EVICT %0d WBACK %0d, %0d line operations sent",
+                                 name, p, hit, miss, evict, wback, ops[p]));
+      expect_true(longint'(hit) + longint'(miss) == ops[p],
+                  $sformatf("%s: partition %0d HIT %0d + MISS %0d = %0d, expected %0d line operations", name, p, hit,
+                            miss, longint'(hit) + longint'(miss), ops[p]));
+      expect_true(evict <= miss, $sformatf("%s: partition %0d EVICT %0d exceeds MISS %0d", name, p, evict, miss));
+      expect_true(wback <= evict, $sformatf("%s: partition %0d WBACK %0d exceeds EVICT %0d", name, p, wback, evict));
+      wback_total += wback;
+    end
+
+    // Bound the write-backs from below by the full-line writes that memory took. A write-through
+    // of a whole line looks the same, so every write that may be one is left out. Each eviction
+    // lands at most once, and a retire's write-back, which counts nothing, follows an
+    // uncorrectable read.
+    evictions = 0;
+    throughs = 0;
+    for (int unsigned i = writes; i < writes_end; i++) begin
+      if (env.mem.writes[i].strb != '1) continue;
+      through = 0;
+      foreach (sent[k]) if (through_of(sent[k], env.mem.writes[i])) through = 1;
+      if (through) throughs++;
+      else evictions++;
+    end
+    floor = evictions > uncorrectable ? evictions - uncorrectable : 0;
+    akg_report::info($sformatf("%s: WBACK %0d over all partitions, %0d full-line writes taken (%0d may be write-throughs), %0d uncorrectable reads",
+                               name, wback_total, evictions + throughs, throughs, uncorrectable));
+    expect_true(wback_total >= floor,
+                $sformatf("%s: WBACK %0d over all partitions, expected at least %0d for %0d full-line writes that are not write-throughs and %0d uncorrectable reads",
+                          name, wback_total, floor, evictions, uncorrectable));
+  endtask
+
   virtual task body();
     bit present;
     akg_axi_burst b;
+    akg_axi_burst sent[$];
     bit [39:0] base;
     bit [31:0] status;
     int unsigned counts[16];
@@ -757,6 +865,8 @@ class akg_test_error_storm extends akg_error_log_test;
     int unsigned full;
     int unsigned lost;
     int unsigned window = 8;
+    int unsigned writes;
+    int unsigned writes_end;
     bit [31:0] flt;
     log_present(present);
     if (!present) return;
@@ -769,6 +879,8 @@ class akg_test_error_storm extends akg_error_log_test;
     env.scoreboard.any_write_error = 1;
     env.mem.r_error_pct = 20;
     env.mem.b_error_pct = 25;
+    writes = env.mem.writes.size();
+    clear_counters();
 
     // Random traffic on eight sets, with three times as many tags as ways so that dirty lines are
     // evicted, and flips between the bursts
@@ -776,6 +888,7 @@ class akg_test_error_storm extends akg_error_log_test;
       b = random_burst($urandom_range(1), base + 40'($urandom_range(3 * env.ways - 1)) * 40'(64 * env.sets), window,
                        4);
       send(b);
+      sent.push_back(b);
       if (i % 10 == 0) flip_some(base, window);
       if (i % 50 == 49) begin
         akg_report::info($sformatf("%s: %0d bursts sent", name, i + 1));
@@ -790,6 +903,7 @@ class akg_test_error_storm extends akg_error_log_test;
 
     // Compare the counts with what memory answered. A refused full-line write may be a
     // write-through or an eviction, so WBACK and WTHRU are bounded rather than exact.
+    writes_end = env.mem.writes.size();
     read_counts(counts);
     reg_read(ERR_STATUS, status);
     reg_read(FLT_STATUS, flt);
@@ -814,6 +928,7 @@ class akg_test_error_storm extends akg_error_log_test;
                 $sformatf("%s: FLT_OVF counted %0d with WBACK %0d", name, counts[FLT_OVF], counts[WBACK]));
     expect_true(flt[3:0] == 4'((1 << (counts[WBACK] > 4 ? 4 : counts[WBACK])) - 1) && flt[8] == (counts[WBACK] > 4),
                 $sformatf("%s: FLT_STATUS %08h with WBACK %0d", name, flt, counts[WBACK]));
+    check_counters(sent, writes, writes_end, counts[DATA_UE]);
     reg_write(FLT_CLEAR, 32'h10F);
     clear_log();
     env.scoreboard.any_read_error = 0;
