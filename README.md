@@ -79,26 +79,38 @@ outside CI.
 | read-hit latency, AR handshake to first R beat | at most 10 cycles | 9 cycles | 9 cycles | `make test` (`read_hit_latency`) |
 | read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
-| MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.2 cycles | 69.0 cycles | `make test` (`stream_turnaround`) |
-| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 98.0 %, branches 99.5 %, 35 of 35 cover points | | `make coverage` |
+| scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 97.72 % | 97.32 % | `make test` (`scan_resist`) |
+| scan resistance, many requests outstanding | at least 95 % | 89.29 %, missed | 87.90 %, missed | `make test` (`scan_resist_pipelined`) |
+| MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
+| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | COVERAGE_FIGURES | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 
-Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run): 198,148
-cells, 345 SRAM macros, about 1.0 mm2 of cell and macro area. Worst setup slack per unit against
+Figures reported without a target: the fixed visit orders of the scan pattern settle at 50.00 %
+(pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`), and 32-byte single-beat reads to
+consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
+(`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
+2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
+(9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
+`write_among_hits`.
+
+Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run): 252,447
+cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Worst setup slack per unit against
 the 1,667 ps clock:
 
 | unit | worst slack | worst stage |
 | --- | --- | --- |
-| akg_front | -95.5 ps | read return (`u_rdata`), from the data unit's return slot |
-| akg_tagpipe | -2.9 ps | T4 victim dirty bit |
-| akg_repl | -0.5 ps | state RAM write data |
-| akg_mshr | +25.0 ps | fill queue store |
-| akg_data | +114.0 ps | work queue data |
-| akg_wbuf | +121.8 ps | completion |
-| akg_regs | +681.6 ps | read data |
+| akg_front | -201.2 ps | write release (`u_write`, pending-zero flags) |
+| akg_mshr | +16.6 ps | fetch line |
+| akg_tagpipe | +52.3 ps | T4 victim dirty bit |
+| akg_wbuf | +60.9 ps | strobe RAM |
+| akg_data | +69.3 ps | bank read row |
+| akg_repl | +106.1 ps | T1 set |
+| akg_regs | +212.7 ps | error log address |
 
-Eight of 249 stages miss, six of them in akg_front. The same logic moved by about 100 ps between
-runs during the timing work, so one run is an estimate, not sign-off.
+Six of 361 stages miss, all in akg_front (write release, its op skid buffer and the read
+buffer's beat and offset registers, by -201.2 to -1.6 ps). These paths did not change in this
+release and moved by 100 to 200 ps between runs on unchanged logic, so one run is an estimate,
+not sign-off.
 
 ## Known issues
 
@@ -116,7 +128,7 @@ review, with its reason.
   (uncovered words written as uncorrectable codewords and the line retired) is not built. It
   needs a double-bit error in that row in the few cycles between the write and its fill.
 - **Timing not closed everywhere.** `make synth BUILD=large` misses 600 MHz at the slow corner in
-  eight stages (see Measured results).
+  six stages of akg_front, by up to 201.2 ps (see Measured results).
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
   against the plan's 68. The streaming targets are met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
