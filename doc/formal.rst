@@ -44,7 +44,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 1 s
+     - 2 s
      - ``make formal-repl_perm``
    * - No two MSHRs or write-back entries hold one line, no line is in both units, no two MSHRs
        reserve one way
@@ -52,7 +52,7 @@ Results
      - BMC
      - 32
      - pass
-     - 121 s
+     - 211 s
      - ``make formal-miss_unique``
    * - An answered MSHR requests its fill within 12 cycles, commits it within 20 and frees only
        at that commit
@@ -60,7 +60,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 1 s
+     - 3 s
      - ``make formal-mshr_live``
    * - A write-back entry sends its address within 7 cycles and its last data beat within 18 of
        its data arriving
@@ -68,11 +68,11 @@ Results
      - BMC
      - 40
      - pass
-     - 28 s
+     - 36 s
      - ``make formal-wbuf_live``
 
-The run times were measured with two proofs running at a time, and the whole target took two
-minutes. The two inductive proofs close at induction depths of 6 and 4 cycles.
+The run times were measured with two proofs running at a time, and the whole target took three
+and a half minutes. The harnesses include the buffer RAMs' check-bit encoders and decoders. The two inductive proofs close at induction depths of 6 and 4 cycles.
 
 Replacement unit
 ----------------
