@@ -200,7 +200,11 @@ class akg_scoreboard extends akg_axi_listener;
     for (int c = 0; c < 4; c++) if (others[c]) allowed[c > known ? c : known] = 1;
     if (b.bresp != RESP_OKAY) b.uncertain = 1;
     else b.applied = 1;
-    if (any_write_error) allowed[RESP_SLVERR] = 1;
+    // Memory refuses a write-through with either code, and B carries memory's code
+    if (any_write_error) begin
+      allowed[RESP_SLVERR] = 1;
+      allowed[RESP_DECERR] = 1;
+    end
     if (allowed[b.bresp]) begin
       akg_report::pass();
       return;
