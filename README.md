@@ -82,7 +82,7 @@ outside CI.
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 97.72 % | 97.32 % | `make test` (`scan_resist`) |
 | scan resistance, many requests outstanding | at least 95 % | 89.29 %, missed | 87.90 %, missed | `make test` (`scan_resist_pipelined`) |
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
-| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | COVERAGE_FIGURES | | `make coverage` |
+| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.0 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 
 Figures reported without a target: the fixed visit orders of the scan pattern settle at 50.00 %
