@@ -270,7 +270,11 @@ are found in every way, whatever its group.
 
 Scan resistance is measured on this pattern: every working-set line is touched twice, each touch
 followed by one access of a never-reused scan in the same partition, three working-set lines per
-group, and the working-set order drawn afresh on every pass. A fixed visit order does not settle
+group, and the working-set order drawn afresh on every pass. The tests run 48 passes and count
+the last 24, so the first half of the run is the warm-up. With many requests outstanding in one
+set the policy settles more slowly, because a working-set line that misses while every permitted
+bottom way awaits a fill is served without allocation and stays out until a later miss finds a
+bottom way free. A fixed visit order does not settle
 near the target, because a hit at the bottom pushes the older line of its pair down: pairs settle
 near 50 % and sweeps near 0 %. That is a property of the policy, so the tests report fixed orders
 beside the measured pattern.

@@ -464,8 +464,8 @@ typedef enum int {
 
 class akg_scan_test extends akg_repl_test;
   int unsigned sets_used = 6;
-  int unsigned passes = 32;
-  int unsigned warm_passes = 4;
+  int unsigned passes = 48;
+  int unsigned settle_pass;
 
   function new(akg_env env);
     super.new(env);
@@ -490,7 +490,10 @@ class akg_scan_test extends akg_repl_test;
     end
   endfunction
 
-  // Run the pattern and return the share of working-set accesses after warm-up that hit, in percent
+  // Run the pattern and return the share of working-set accesses after warm-up that hit, in percent.
+  // The first half of the passes is the warm-up. With many misses in flight in one set, a
+  // working-set line that misses while every bottom way awaits a fill is not allocated, so the
+  // policy takes far longer to settle than with one request outstanding.
   task measure_pattern(akg_visit_e visit, bit pipelined, output real share);
     bit [39:0] working[int unsigned][$];
     bit [39:0] order[int unsigned][$];
@@ -503,7 +506,11 @@ class akg_scan_test extends akg_repl_test;
     int unsigned accesses;
     int unsigned hit_count;
     int unsigned merged;
+    int unsigned warm_passes;
+    int unsigned pass_start[];
     model.strict = !pipelined;
+    warm_passes = passes / 2;
+    pass_start = new[passes + 1];
 
     // Memory latency changes nothing one request at a time, so keep it short
     if (!pipelined) begin
@@ -523,6 +530,7 @@ class akg_scan_test extends akg_repl_test;
     model.keep_log = 1;
     first_log = 0;
     for (int unsigned n = 0; n < passes; n++) begin
+      pass_start[n] = model.log.size();
       if (n == warm_passes) first_log = model.log.size();
       sent.delete();
       foreach (sets[i]) begin
@@ -539,6 +547,24 @@ class akg_scan_test extends akg_repl_test;
     end
     wait_quiet();
     model.keep_log = 0;
+    pass_start[passes] = model.log.size();
+
+    // Report each pass and find the first one at the target
+    settle_pass = passes;
+    for (int unsigned n = 0; n < passes; n++) begin
+      int unsigned pass_hits;
+      int unsigned pass_accesses;
+      pass_hits = 0;
+      pass_accesses = 0;
+      for (int unsigned i = pass_start[n]; i < pass_start[n + 1]; i++) begin
+        if (!in_working.exists(model.log[i].line)) continue;
+        pass_accesses++;
+        if (model.log[i].outcome == OUT_HIT) pass_hits++;
+      end
+      akg_report::info($sformatf("%s: %s, pass %0d, %0d of %0d working-set accesses hit", name, visit.name(), n,
+                                 pass_hits, pass_accesses));
+      if (settle_pass == passes && pass_hits * 100 >= pass_accesses * 95) settle_pass = n;
+    end
 
     // Count the working-set accesses after warm-up
     accesses = 0;
@@ -573,6 +599,8 @@ class akg_test_scan_resist extends akg_scan_test;
     measure_pattern(VISIT_RANDOM_PAIRS, 0, share);
     measure($sformatf("scan resistance, one outstanding, %s build, working-set hits", build_name()), share, 95.0, 1,
             "%");
+    report_figure($sformatf("scan resistance, one outstanding, %s build, first pass with 95 %% hits", build_name()),
+                  real'(settle_pass), "pass");
     summary();
   endtask
 endclass
@@ -589,6 +617,8 @@ class akg_test_scan_resist_pipelined extends akg_scan_test;
     measure_pattern(VISIT_RANDOM_PAIRS, 1, share);
     measure($sformatf("scan resistance, many outstanding, %s build, working-set hits", build_name()), share, 95.0, 1,
             "%");
+    report_figure($sformatf("scan resistance, many outstanding, %s build, first pass with 95 %% hits", build_name()),
+                  real'(settle_pass), "pass");
     summary();
   endtask
 endclass
