@@ -105,6 +105,9 @@ typedef struct {
   bit write;
   akg_outcome_e outcome;
   int unsigned way;
+  int unsigned part;
+  bit victim_valid;
+  bit victim_written;
 } akg_outcome_rec;
 
 class akg_repl_set;
@@ -180,6 +183,7 @@ class akg_repl_model;
   bit flt_overflow = 0;
   bit [33:0] flt_drop_line = 0;
   int unsigned eviction_refusals[bit [33:0]];
+  longint unsigned eviction_freed[bit [33:0]];
   int unsigned writes_seen = 0;
   int unsigned write_errors_seen = 0;
   akg_refused_op refused[$];
@@ -238,6 +242,7 @@ class akg_repl_model;
     flt_overflow = 0;
     flt_drop_line = 0;
     eviction_refusals.delete();
+    eviction_freed.delete();
     refused.delete();
     if (mem != null) begin
       writes_seen = mem.writes.size();
@@ -385,6 +390,14 @@ class akg_repl_model;
     return 0;
   endfunction
 
+  // An op whose write-back CAM lookup at T1 still found the entry may forward from it, although
+  // memory's B freed the entry before the op reached T4. The entry may still match in the cycle
+  // after the B handshake.
+  function bit evicted_at_t1(bit [33:0] line, longint unsigned cycle);
+    if (evicted_line(line)) return 1;
+    return eviction_freed.exists(line) && cycle - eviction_freed[line] <= 4;
+  endfunction
+
   local function void fail(akg_commit_rec r, string text);
     akg_report::fail($sformatf("replacement model, cycle %0d: %s", r.cycle, text));
   endfunction
@@ -429,8 +442,10 @@ class akg_repl_model;
 
     // Free write-back entries on memory's answers
     if (r.m_b_valid && r.m_b_id < wbuf.size() && wbuf[r.m_b_id].active) begin
-      if (wbuf[r.m_b_id].wthru || r.m_b_resp == 2'b00 || wbuf[r.m_b_id].errors != 0) wbuf[r.m_b_id].active = 0;
-      else wbuf[r.m_b_id].errors++;
+      if (wbuf[r.m_b_id].wthru || r.m_b_resp == 2'b00 || wbuf[r.m_b_id].errors != 0) begin
+        wbuf[r.m_b_id].active = 0;
+        if (!wbuf[r.m_b_id].wthru) eviction_freed[wbuf[r.m_b_id].line] = r.cycle;
+      end else wbuf[r.m_b_id].errors++;
     end
 
     follow_write_backs();
@@ -472,7 +487,11 @@ class akg_repl_model;
     int hit_way;
     int victim_way;
     int entry;
+    bit victim_valid;
+    bit victim_written;
     string what;
+    victim_valid = 0;
+    victim_written = 0;
     if (!op.valid || op.fill || op.cancelled || op.qid != r.cmt_qid) begin
       fail(r, $sformatf("commit report for issue entry %0d does not match the op that entered T0 four cycles earlier",
                         r.cmt_qid));
@@ -557,7 +576,7 @@ class akg_repl_model;
       end
       OUT_FORWARD: begin
         misses++;
-        check(!op.write && evicted_line(op.line) && entry < 0 && !r.ms_alloc && !r.wb_alloc, r,
+        check(!op.write && evicted_at_t1(op.line, r.cycle) && entry < 0 && !r.ms_alloc && !r.wb_alloc, r,
               $sformatf("%s forwarded, but the model has no eviction of it in the write-back buffer", what));
       end
       OUT_ALLOC: begin
@@ -598,6 +617,8 @@ class akg_repl_model;
             check(!r.wb_alloc && !r.dop_valid, r,
                   $sformatf("%s evicted the clean or empty way %0d (write-back %0d, data op %0d kind %0d)", what, v,
                             r.wb_alloc, r.dop_valid, r.dop_kind));
+          victim_valid = s.valid[v];
+          victim_written = r.wb_alloc && !r.wb_alloc_wthru;
           if (r.wb_alloc && r.wb_alloc_idx < wbuf.size()) begin
             wbuf[r.wb_alloc_idx] = '{active: 1, line: r.wb_alloc_line, wthru: 0, errors: 0};
             eviction_refusals[r.wb_alloc_line] = 0;
@@ -643,7 +664,10 @@ class akg_repl_model;
         check(!strict, r, $sformatf("%s committed with no outcome", what));
       end
     endcase
-    if (keep_log) log.push_back('{r.cycle, op.line, op.write, outcome, hit_way >= 0 ? hit_way : victim_way});
+    if (keep_log)
+      log.push_back('{cycle: r.cycle, line: op.line, write: op.write, outcome: outcome,
+                      way: hit_way >= 0 ? hit_way : victim_way, part: op.part, victim_valid: victim_valid,
+                      victim_written: victim_written});
   endfunction
 
   local function void refuse(akg_commit_rec r, akg_pipe_op op, string what, int entry);
@@ -655,7 +679,9 @@ class akg_repl_model;
                     r.dop_valid, r.dop_kind, r.dop_resp, r.ms_alloc, r.ms_merge, r.wb_alloc, r.upd_valid,
                     r.upd_promote, r.upd_alloc));
     refused.push_back('{op.line, op.write});
-    if (keep_log) log.push_back('{r.cycle, op.line, op.write, OUT_REFUSED, 0});
+    if (keep_log)
+      log.push_back('{cycle: r.cycle, line: op.line, write: op.write, outcome: OUT_REFUSED, way: 0, part: op.part,
+                      victim_valid: 0, victim_written: 0});
   endfunction
 
   local function void fill_commit(akg_commit_rec r, akg_pipe_op op);
