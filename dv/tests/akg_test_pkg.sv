@@ -12,5 +12,9 @@ package akg_test_pkg;
   // Replacement and miss-handling tests
   `include "repl/akg_repl_tests.svh"
 
+  // Counters under pipelined traffic and data rate figures
+  `include "maint/akg_counter_tests.svh"
+  `include "directed/akg_rate_tests.svh"
+
   `include "akg_tests.svh"
 endpackage
