@@ -12,7 +12,10 @@ module akg_axi_port_chk #(
     // is given 24 cycles, which covers a replay (five cycles), the bubbles after a write hit and a
     // four-target fill, and the data array's hold requests, so 64 * 24 + 256 rounds up to 2048.
     // Cycles in which memory owes an answer or an agent holds off R or B are not counted.
-    parameter OLDEST_BOUND = 2048
+    parameter OLDEST_BOUND = 2048,
+    // The Progress figure, 5/3 of the T0 cycles of 64 line ops and the fills ahead of them plus
+    // 394, rounded up: 2528 cycles large and 2421 small
+    parameter PROGRESS_BOUND = (5 * (14 * 64 + 4 * (MSHRS + 64)) + 2) / 3 + 394
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -90,6 +93,7 @@ module akg_axi_port_chk #(
   localparam TABLE = 128;
   localparam SLOT_W = 7;
   localparam INIT_CYCLES = SETS * WAYS;
+  localparam AGE_LIMIT = OLDEST_BOUND > PROGRESS_BOUND ? OLDEST_BOUND : PROGRESS_BOUND;
 
   // Handshakes
   wire s_ar_hs = s_axi_arvalid && s_axi_arready;
@@ -358,11 +362,11 @@ module akg_axi_port_chk #(
       end
       next_seq_reg <= next_seq_reg + {31'd0, s_ar_hs} + {31'd0, s_wlast_hs};
 
-      // Restart the age whenever another request becomes the oldest
+      // Restart the age whenever another request becomes the oldest, and stop it past both bounds
       oldest_seq_reg <= oldest_seq;
       oldest_any_reg <= oldest_any;
       if (!oldest_any || !oldest_any_reg || oldest_seq != oldest_seq_reg) oldest_age_reg <= 32'd0;
-      else if (slice_time && oldest_age_reg <= OLDEST_BOUND) oldest_age_reg <= oldest_age_reg + 32'd1;
+      else if (slice_time && oldest_age_reg <= AGE_LIMIT) oldest_age_reg <= oldest_age_reg + 32'd1;
     end
   end
 
@@ -505,10 +509,14 @@ module akg_axi_port_chk #(
   assert property (@(posedge clk) rst_n ##1 rst_n |-> m_axi_rready && m_axi_bready);
 
   // Progress: the oldest request completes within the bound once memory has answered
-  // The age saturates past the bound so that a hang is reported once
+  // The age saturates past the bounds so that a hang is reported once by each
   a_progress :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) oldest_age_reg != OLDEST_BOUND)
   else $error("request %0d open for %0d cycles with memory idle", oldest_seq_reg, OLDEST_BOUND);
+
+  a_progress_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) oldest_age_reg != PROGRESS_BOUND)
+  else $error("request %0d open for %0d cycles once memory had answered", oldest_seq_reg, PROGRESS_BOUND);
 
   a_table_room :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

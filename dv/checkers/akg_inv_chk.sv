@@ -12,9 +12,7 @@ module akg_inv_chk #(
     parameter WBUF_W = $clog2(WBUFS),
     parameter GROUPS = WAYS / 4,
     parameter GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    parameter LOGIC_W = 2 * WAYS + GROUP_W,
-    // Progress bound of the Specification chapter: 2528 cycles large, 2421 small
-    parameter PROGRESS_BOUND = (5 * (14 * 64 + 4 * (MSHRS + 64)) + 2) / 3 + 394
+    parameter LOGIC_W = 2 * WAYS + GROUP_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -80,36 +78,7 @@ module akg_inv_chk #(
     input wire dt_wb_drop,
     input wire m_axi_awvalid,
     input wire m_axi_awready,
-    input wire [`AKG_MID_W-1:0] m_axi_awid,
-
-    input wire [`AKG_SID_W-1:0] s_axi_arid,
-    input wire s_axi_arvalid,
-    input wire s_axi_arready,
-    input wire [`AKG_SID_W-1:0] s_axi_awid,
-    input wire s_axi_awvalid,
-    input wire s_axi_awready,
-    input wire s_axi_wlast,
-    input wire s_axi_wvalid,
-    input wire s_axi_wready,
-    input wire [`AKG_SID_W-1:0] s_axi_rid,
-    input wire s_axi_rlast,
-    input wire s_axi_rvalid,
-    input wire s_axi_rready,
-    input wire [`AKG_SID_W-1:0] s_axi_bid,
-    input wire s_axi_bvalid,
-    input wire s_axi_bready,
-    input wire [`AKG_MID_W-1:0] m_axi_arid,
-    input wire m_axi_arvalid,
-    input wire m_axi_arready,
-    input wire [`AKG_MID_W-1:0] m_axi_rid,
-    input wire m_axi_rlast,
-    input wire m_axi_rvalid,
-    input wire m_axi_rready,
-    input wire m_axi_wvalid,
-    input wire m_axi_wready,
-    input wire [`AKG_MID_W-1:0] m_axi_bid,
-    input wire m_axi_bvalid,
-    input wire m_axi_bready
+    input wire [`AKG_MID_W-1:0] m_axi_awid
 );
 
   localparam LINE_W = `AKG_LINE_W;
@@ -301,155 +270,6 @@ module akg_inv_chk #(
        tp_wb_alloc_line[SET_W-1:0] == tp_ms_alloc_line[SET_W-1:0])));
   a_write_not_held :
   assert property (tp_dop_valid && tp_dop_kind == `AKG_DOP_WRITE |-> !write_held);
-
-  // Track requests in issue order: reads at AR, writes at WLAST
-  localparam TABLE = 128;
-  localparam SLOT_W = 7;
-  localparam MIDS = 1 << `AKG_MID_W;
-
-  wire s_ar_hs = s_axi_arvalid && s_axi_arready;
-  wire s_aw_hs = s_axi_awvalid && s_axi_awready;
-  wire s_wlast_hs = s_axi_wvalid && s_axi_wready && s_axi_wlast;
-  wire s_rlast_hs = s_axi_rvalid && s_axi_rready && s_axi_rlast;
-  wire s_b_hs = s_axi_bvalid && s_axi_bready;
-  wire m_ar_hs = m_axi_arvalid && m_axi_arready;
-  wire m_aw_hs = m_axi_awvalid && m_axi_awready;
-  wire m_rlast_hs = m_axi_rvalid && m_axi_rready && m_axi_rlast;
-  wire m_b_hs = m_axi_bvalid && m_axi_bready;
-
-  // Write IDs in AW order, so each WLAST finds its burst
-  reg [`AKG_SID_W-1:0] aw_id_mem[0:63];
-  reg [5:0] aw_head_reg;
-  reg [5:0] aw_tail_reg;
-  reg [6:0] aw_count_reg;
-  wire [`AKG_SID_W-1:0] wlast_id = aw_count_reg != 0 ? aw_id_mem[aw_head_reg] : s_axi_awid;
-
-  reg [MIDS-1:0] m_rd_busy_reg;
-  reg [MIDS-1:0] m_wr_busy_reg;
-  reg [TABLE-1:0] req_valid_reg;
-  reg [TABLE-1:0] req_write_reg;
-  reg [`AKG_SID_W-1:0] req_id_reg[0:TABLE-1];
-  reg [31:0] req_seq_reg[0:TABLE-1];
-  reg [31:0] next_seq_reg;
-  reg [31:0] oldest_seq_reg;
-  reg oldest_any_reg;
-  reg [31:0] oldest_age_reg;
-
-  // Count only cycles in which memory owes nothing and nobody holds off a handshake
-  wire memory_owes = (m_rd_busy_reg != 0) || (m_wr_busy_reg != 0);
-  wire memory_stalls = (m_axi_arvalid && !m_axi_arready) || (m_axi_awvalid && !m_axi_awready) ||
-      (m_axi_wvalid && !m_axi_wready);
-  wire agent_stalls = (s_axi_rvalid && !s_axi_rready) || (s_axi_bvalid && !s_axi_bready);
-  wire slice_time = !memory_owes && !memory_stalls && !agent_stalls;
-
-  reg [31:0] oldest_seq;
-  reg oldest_any;
-  reg [SLOT_W-1:0] free_slot;
-  reg [SLOT_W-1:0] second_slot;
-  reg free_any;
-  reg second_any;
-  reg [SLOT_W-1:0] r_slot;
-  reg [SLOT_W-1:0] b_slot;
-  reg r_slot_any;
-  reg b_slot_any;
-
-  always_comb begin
-    oldest_seq = 32'd0;
-    oldest_any = 1'b0;
-    free_slot = '0;
-    free_any = 1'b0;
-    second_slot = '0;
-    second_any = 1'b0;
-    r_slot = '0;
-    b_slot = '0;
-    r_slot_any = 1'b0;
-    b_slot_any = 1'b0;
-    for (int i = TABLE - 1; i >= 0; i--) begin
-      if (!req_valid_reg[i]) begin
-        second_slot = free_slot;
-        second_any = free_any;
-        free_slot = SLOT_W'(i);
-        free_any = 1'b1;
-      end
-    end
-    for (int i = 0; i < TABLE; i++) begin
-      if (req_valid_reg[i]) begin
-        if (!oldest_any || req_seq_reg[i] < oldest_seq) oldest_seq = req_seq_reg[i];
-        oldest_any = 1'b1;
-        if (!req_write_reg[i] && req_id_reg[i] == s_axi_rid &&
-            (!r_slot_any || req_seq_reg[i] < req_seq_reg[r_slot])) begin
-          r_slot = SLOT_W'(i);
-          r_slot_any = 1'b1;
-        end
-        if (req_write_reg[i] && req_id_reg[i] == s_axi_bid &&
-            (!b_slot_any || req_seq_reg[i] < req_seq_reg[b_slot])) begin
-          b_slot = SLOT_W'(i);
-          b_slot_any = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_head_reg <= '0;
-      aw_tail_reg <= '0;
-      aw_count_reg <= '0;
-      m_rd_busy_reg <= '0;
-      m_wr_busy_reg <= '0;
-      req_valid_reg <= '0;
-      next_seq_reg <= '0;
-      oldest_seq_reg <= '0;
-      oldest_any_reg <= 1'b0;
-      oldest_age_reg <= '0;
-    end else begin
-      // Pair WLAST with its AW, which may come in the same cycle
-      if (s_aw_hs) begin
-        aw_id_mem[aw_tail_reg] <= s_axi_awid;
-        aw_tail_reg <= aw_tail_reg + 6'd1;
-      end
-      if (s_wlast_hs) aw_head_reg <= aw_head_reg + 6'd1;
-      aw_count_reg <= aw_count_reg + {6'd0, s_aw_hs} - {6'd0, s_wlast_hs};
-
-      // Follow memory's open reads and writes
-      for (int i = 0; i < MIDS; i++) begin
-        if (m_rlast_hs && m_axi_rid == `AKG_MID_W'(i)) m_rd_busy_reg[i] <= 1'b0;
-        if (m_b_hs && m_axi_bid == `AKG_MID_W'(i)) m_wr_busy_reg[i] <= 1'b0;
-      end
-      if (m_ar_hs) m_rd_busy_reg[m_axi_arid] <= 1'b1;
-      if (m_aw_hs) m_wr_busy_reg[m_axi_awid] <= 1'b1;
-
-      // Retire completed requests and enter new ones
-      if (s_rlast_hs && r_slot_any) req_valid_reg[r_slot] <= 1'b0;
-      if (s_b_hs && b_slot_any) req_valid_reg[b_slot] <= 1'b0;
-      if (free_any && (s_ar_hs || s_wlast_hs)) begin
-        req_valid_reg[free_slot] <= 1'b1;
-        req_write_reg[free_slot] <= !s_ar_hs;
-        req_id_reg[free_slot] <= s_ar_hs ? s_axi_arid : wlast_id;
-        req_seq_reg[free_slot] <= next_seq_reg;
-      end
-      if (s_ar_hs && s_wlast_hs && second_any) begin
-        req_valid_reg[second_slot] <= 1'b1;
-        req_write_reg[second_slot] <= 1'b1;
-        req_id_reg[second_slot] <= wlast_id;
-        req_seq_reg[second_slot] <= next_seq_reg + 32'd1;
-      end
-      next_seq_reg <= next_seq_reg + {31'd0, s_ar_hs} + {31'd0, s_wlast_hs};
-
-      // Restart the age whenever another request becomes the oldest, and saturate past the bound
-      oldest_seq_reg <= oldest_seq;
-      oldest_any_reg <= oldest_any;
-      if (!oldest_any || !oldest_any_reg || oldest_seq != oldest_seq_reg) oldest_age_reg <= '0;
-      else if (slice_time && oldest_age_reg <= PROGRESS_BOUND) oldest_age_reg <= oldest_age_reg + 32'd1;
-    end
-  end
-
-  a_progress_bound :
-  assert property (oldest_age_reg != PROGRESS_BOUND)
-  else $error("request %0d open for %0d cycles once memory had answered", oldest_seq_reg, PROGRESS_BOUND);
-
-  a_progress_table :
-  assert property ((s_ar_hs || s_wlast_hs) |-> free_any && (!(s_ar_hs && s_wlast_hs) || second_any));
 
   // Bound the wait of answered MSHRs and of written-back entries
   genvar e;
