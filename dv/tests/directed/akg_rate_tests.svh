@@ -64,7 +64,25 @@ class akg_test_read_hit_one_id extends akg_repl_test;
     high = reads - reads / 8;
     rate = real'(high - low) * 32.0 / real'(list[high].done_cycle - list[low].done_cycle);
     report_figure($sformatf("read hits, one ID, %s build, 32-byte reads", build_name()), rate, "bytes per cycle");
+    akg_report::info($sformatf("%s: AR taken every %0.2f cycles and R beats every %0.2f cycles over the same reads", name,
+                               real'(list[high].addr_cycle - list[low].addr_cycle) / real'(high - low),
+                               real'(list[high].done_cycle - list[low].done_cycle) / real'(high - low)));
     akg_report::info($sformatf("%s: %0d reads, %0d replays", name, reads, model.replays - replays_before));
+    wait_quiet();
+
+    // Stream the same reads on random IDs for comparison
+    list.delete();
+    for (int unsigned i = 0; i < reads; i++) begin
+      b = make(0, base + 40'(32 * i), 0, 5, BURST_INCR, -1, 0);
+      list.push_back(b);
+      send(b);
+    end
+    foreach (list[i]) env.axi.wait_done(list[i], 100000);
+    foreach (list[i])
+      expect_true(list[i].done && list[i].rresp[0] == RESP_OKAY, $sformatf("%s: %s failed", name, list[i].describe()));
+    akg_report::info($sformatf("%s: on random IDs AR is taken every %0.2f cycles, %0.2f bytes per cycle", name,
+                               real'(list[high].addr_cycle - list[low].addr_cycle) / real'(high - low),
+                               real'(high - low) * 32.0 / real'(list[high].done_cycle - list[low].done_cycle)));
     wait_quiet();
     summary();
   endtask
