@@ -193,7 +193,8 @@ operations take effect in the order the front issued them.
 #. A read of a line held in the write-back buffer by an eviction is forwarded once the data has
    arrived and is not poisoned. A write-through entry is never forwarded from, even when it holds
    a whole line, because memory may still refuse the write. Every other operation on that line
-   replays until the entry frees on its B response. No MSHR is
+   replays until the entry frees on its B response. The write-back buffer registers memory's B,
+   so a lookup at T1 still finds the entry in the cycle of the B handshake and the cycle after. No MSHR is
    allocated for such a line, so a refetch can never pass its own write-back. The manager also
    holds back an AR whose line matches an outstanding AW. A line that a maintenance clean wrote
    back stays valid and clean in its way while its write-back entry is busy. A read of it hits
@@ -601,7 +602,10 @@ The requester's partition is the one in AxUSER[1:0], also for a stash write that
 another partition. Every front line operation that commits therefore counts exactly once as a HIT
 or a MISS. A hit counts as a HIT even if its data later proves uncorrectable. A front operation
 and a maintenance step can each add to the same WBACK counter in one cycle, and both are counted.
-A counter shows an operation at most four cycles after its commit at T4.
+A counter shows an operation at most four cycles after its commit at T4. EVICT and WBACK are
+taken from the victim's tag at commit, so an eviction that akg_data later drops without a
+write-back (a line that failed a read-modify-write while clean) still counts WBACK, and a victim
+way whose tag has both copies bad holds no valid line and counts neither.
 
 System operations
 ~~~~~~~~~~~~~~~~~
