@@ -9,6 +9,25 @@ the MSHRs, the write-back buffer and a memory that answers in any order and with
 pipeline model (``model/slc_pipe.m``) runs T0 to T4 cycle by cycle over the tag, replacement, MSHR
 and write-back tables. It adds the fill operation, replay, the T0 holds and the ECC repair of tags.
 
+The two models share one description of the tables and of everything that acts on them outside
+the tag pipe, which is kept in two files:
+
+=========================  ================================================================
+file                       contents
+=========================  ================================================================
+``model/slc_tables.m``     types, state, table look-ups, the outcome of an operation,
+                           the table updates, the answers to a fill's targets and the
+                           final line check
+``model/slc_rules.m``      the commit of a front operation, the reset of the tables, the
+                           requesters, memory and the invariants of both models
+=========================  ================================================================
+
+A model's own file holds its sizes and switches, its MSHR states, its start state and the
+rules that move operations through the tag pipe. Murphi needs every name declared before its
+use, so the own file includes the shared files part way through. The shared commit calls back
+into the model at a write hit (``write_hit``), because the pipeline model writes the tag and
+holds T0 there.
+
 Each model starts from every mix of two ways (invalid, clean or dirty, holding any lines) and lets
 every requester issue reads, partial writes and full-line writes to any line in any cycle. Memory
 answers reads and writes in any order, with OKAY or SLVERR, and may answer in the same cycle as
@@ -41,14 +60,18 @@ there a state with no enabled rule is the same failure, and rumur reports it as 
 Running the models
 ------------------
 
-You run both models with ``make model``. The target needs the Debian package rumur and a C
-compiler, and stops with a message when rumur is missing. Each model is translated into C,
-compiled with ``-O2 -mcx16`` and run in ``build/model/``, where its log is kept. The target fails
-when a model reports an error or does not finish within ten minutes.
+You run both models with ``make model``, or one of them with ``make model-slc_msg`` or
+``make model-slc_pipe``. The target needs the Debian package rumur and a C compiler, and stops
+with a message when rumur is missing. Each model is first composed by the C preprocessor into
+``build/model/slc_msg.m`` or ``build/model/slc_pipe.m``, which is the file rumur reads and the one
+its messages refer to. It is then translated into C, compiled with ``-O2 -mcx16`` and run in
+``build/model/``, where its log is kept. The target fails when a model reports an error or does
+not finish within ten minutes.
 
 Three constants switch a rule back to the reading that failed. ``make model`` runs the models as
-shipped. To reproduce a finding, you set its constant in the model and run the commands of
-``model/model.mk`` by hand.
+shipped. To reproduce a finding, you set its constant in the model's own file and run that
+model's target. The target then fails and prints the end of the log, which holds the
+counterexample.
 
 ==========================  ============  ====================================================
 constant                    model         effect when changed
