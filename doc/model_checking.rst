@@ -109,6 +109,10 @@ variant                        model     states      time    result
                                                              entry at once
 =============================  ========  ==========  ======  ===================================
 
+A run that finds an error stops there, so its state count depends on how the threads share the
+work and changes from run to run. The liveness check runs after the whole state space is
+explored, so the ``PARK_FIX`` run always reports the same count.
+
 A pipeline model with three lines passed 29 million states without finishing in five minutes.
 The pipeline model therefore has one MSHR, and the message model covers two MSHRs with three
 lines. With as many lines as MSHRs a miss always finds its own line's entry, so the full MSHR file
