@@ -12,5 +12,9 @@ package akg_test_pkg;
   // Replacement and miss-handling tests
   `include "repl/akg_repl_tests.svh"
 
+  // Tests of design review findings
+  `include "errors/akg_full_write_tests.svh"
+  `include "directed/akg_review_tests.svh"
+
   `include "akg_tests.svh"
 endpackage
