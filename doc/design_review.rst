@@ -155,7 +155,8 @@ exist yet says so.
      - data corruption
      - The fill's cycle count and its target list are taken when the fill commits, after every
        older merge. Operations behind the fill that match its line replay.
-     - ``merge_four``; a sweep of merges around the grant cycle is not written yet
+     - ``merge_four``; ``merge_sweep`` (reads and writes sent at every cycle from 12 cycles before
+       the fetch's last beat to 15 after it)
    * - 22
      - A fill with write targets reads them from the write data buffer after its commit, so the
        merged line is not ready in the fill's own bank cycle.
@@ -190,7 +191,9 @@ exist yet says so.
      - data corruption
      - The data array keeps the failed line and its flag until the retire commits, and an
        eviction of that line in the window drops the write-back.
-     - the data unit testbench (an eviction dropped in the window); not reached at the top level
+     - the data unit testbench (an eviction dropped in the window); ``failed_rmw_evict``, which
+       fails: an eviction that commits one cycle before the retire still writes the line back with
+       poison (see the README known issues)
    * - 27
      - A line dropped while the failed-line table is full has no recorded address, so after
        software clears the overflow flag its stale copy is read with OKAY.
@@ -219,7 +222,7 @@ exist yet says so.
      - data corruption
      - Open. The planned fix writes every word that no applied write covers as an uncorrectable
        codeword, answers readers SLVERR on those halves and retires the line as clean.
-     - none at the top level; the fix is not built and the case is in the README known issues
+     - ``full_write_flip``, which fails until the fix is built (see the README known issues)
    * - 31
      - A retire from a failed read-modify-write waits while its way is invalidated and refilled with
        the same line by a full-line write; the retire then finds a dirty line with the clean flag
