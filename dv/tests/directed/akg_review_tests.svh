@@ -39,11 +39,9 @@ class akg_test_merge_sweep extends akg_directed_test;
     longint unsigned beat;
     int unsigned words[$];
     int unsigned waited;
-    int unsigned fetches;
     int measured;
     words = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
     words.shuffle();
-    fetches = fetch_line.size();
 
     // Send the miss and wait for its fetch
     if (pattern[0] == "W") b = word_write(line, words.pop_front(), 8'h10);
