@@ -6,6 +6,9 @@ class akg_test_merge_sweep extends akg_directed_test;
   int unsigned latency = 40;
   longint unsigned last_beat[$];
 
+  // Cycles from the fetch's last beat at which the second op of a pattern was taken
+  int seen[int];
+
   function new(akg_env env);
     super.new(env);
     name = "merge_sweep";
@@ -31,7 +34,7 @@ class akg_test_merge_sweep extends akg_directed_test;
   endfunction
 
   // Send the miss, then the pattern's other ops at the given offset from the fetch's data
-  task round(string pattern, bit [39:0] line, int offset, ref int seen[int]);
+  task round(string pattern, bit [39:0] line, int offset);
     akg_axi_burst ops[$];
     akg_axi_burst b;
     longint unsigned fetch_at;
@@ -99,7 +102,6 @@ class akg_test_merge_sweep extends akg_directed_test;
     string patterns[6] = '{"RR", "WW", "WR", "RW", "WWR", "RRW"};
     bit [39:0] base = 40'h00_2100_0000;
     int unsigned count;
-    int seen[int];
     string text;
     env.mem.fixed_latency = latency;
     watch_memory();
@@ -108,7 +110,7 @@ class akg_test_merge_sweep extends akg_directed_test;
     foreach (patterns[p]) begin
       seen.delete();
       for (int offset = -10; offset <= 16; offset++) begin
-        round(patterns[p], base + 40'(count * 64 * 3), offset, seen);
+        round(patterns[p], base + 40'(count * 64 * 3), offset);
         count++;
       end
       text = "";
@@ -122,6 +124,8 @@ endclass
 
 // A failed read-modify-write on a clean line whose line is evicted before its retire commits
 class akg_test_failed_rmw_evict extends akg_error_log_test;
+  // Rounds whose eviction read the failed line before the retire
+  int unsigned reached = 0;
   function new(akg_env env);
     super.new(env);
     name = "failed_rmw_evict";
@@ -145,7 +149,7 @@ class akg_test_failed_rmw_evict extends akg_error_log_test;
     cycle_groups(set);
   endtask
 
-  task round(int unsigned delay, int unsigned half, ref int unsigned reached);
+  task round(int unsigned delay, int unsigned half);
     akg_axi_burst failing;
     akg_axi_burst lift;
     akg_axi_burst miss;
@@ -211,14 +215,12 @@ class akg_test_failed_rmw_evict extends akg_error_log_test;
 
   virtual task body();
     bit present;
-    int unsigned reached;
     log_present(present);
     if (!present) return;
     clear_log();
     watch_memory();
-    reached = 0;
     for (int unsigned delay = 0; delay <= 6; delay++)
-      for (int unsigned half = 0; half < 2; half++) round(delay, half, reached);
+      for (int unsigned half = 0; half < 2; half++) round(delay, half);
     akg_report::info($sformatf("%s: the eviction read the failed line in %0d of 14 rounds", name, reached));
     expect_true(reached != 0, $sformatf("%s: no eviction read the failed line before its retire", name));
     akg_report::info($sformatf("%s: done", name));
