@@ -9,6 +9,9 @@ class akg_test_merge_sweep extends akg_directed_test;
   // Cycles from the fetch's last beat at which the second op of a pattern was taken
   int seen[int];
 
+  // Op patterns, the miss first
+  string patterns[6] = '{"RR", "WW", "WR", "RW", "WWR", "RRW"};
+
   function new(akg_env env);
     super.new(env);
     name = "merge_sweep";
@@ -34,7 +37,8 @@ class akg_test_merge_sweep extends akg_directed_test;
   endfunction
 
   // Send the miss, then the pattern's other ops at the given offset from the fetch's data
-  task round(string pattern, bit [39:0] line, int offset);
+  task round(int unsigned kind, bit [39:0] line, int offset);
+    string pattern;
     akg_axi_burst ops[$];
     akg_axi_burst b;
     longint unsigned fetch_at;
@@ -43,6 +47,7 @@ class akg_test_merge_sweep extends akg_directed_test;
     int unsigned words[$];
     int unsigned waited;
     int measured;
+    pattern = patterns[kind];
     words = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
     words.shuffle();
 
@@ -99,7 +104,6 @@ class akg_test_merge_sweep extends akg_directed_test;
   endtask
 
   virtual task body();
-    string patterns[6] = '{"RR", "WW", "WR", "RW", "WWR", "RRW"};
     bit [39:0] base = 40'h00_2100_0000;
     int unsigned count;
     string text;
@@ -110,7 +114,7 @@ class akg_test_merge_sweep extends akg_directed_test;
     foreach (patterns[p]) begin
       seen.delete();
       for (int offset = -10; offset <= 16; offset++) begin
-        round(patterns[p], base + 40'(count * 64 * 3), offset);
+        round(p, base + 40'(count * 64 * 3), offset);
         count++;
       end
       text = "";
