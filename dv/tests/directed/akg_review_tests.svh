@@ -118,7 +118,7 @@ class akg_test_merge_sweep extends akg_directed_test;
         count++;
       end
       text = "";
-      foreach (seen[m]) text = {text, $sformatf(" %0d", m)};
+      for (int m = -30; m <= 30; m++) if (seen.exists(m)) text = {text, $sformatf(" %0d", m)};
       akg_report::info($sformatf("%s: %s done, second op taken at%s cycles from the last fetch beat", name,
                                  patterns[p], text));
     end

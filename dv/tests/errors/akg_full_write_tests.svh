@@ -129,8 +129,12 @@ class akg_test_full_write_flip extends akg_error_log_test;
     addr = fresh_line(fresh_set());
     old_line = env.mem.peek(addr[39:6]);
     half = $urandom_range(1);
-    what = $sformatf("%s %s%s", name, kind == 0 ? "control" : kind == 1 ? "flipped write" : "flipped write and half write",
-                     with_read ? " with a read" : "");
+    case (kind)
+      0: what = {name, " control"};
+      1: what = {name, " flipped write"};
+      default: what = {name, " flipped write and half write"};
+    endcase
+    if (with_read) what = {what, " with a read"};
     akg_report::info($sformatf("%s: line %010h", what, addr));
     since_aw = aw_line.size();
     since_write = env.mem.writes.size();
@@ -165,7 +169,7 @@ class akg_test_full_write_flip extends akg_error_log_test;
     // Break one data or strobe word of the buffered row
     if (kind != 0) begin
       word = $urandom_range(8);
-      flip_word(WDB, row, word, 2, $sformatf("%s of full-line write %010h", word == 8 ? "strobes" : "data", addr));
+      flip_word(WDB, row, word, 2, $sformatf("word %0d of full-line write %010h", word, addr));
     end
     env.mem.hold_reads = 0;
     env.axi.wait_done(full, 50000);
