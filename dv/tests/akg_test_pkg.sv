@@ -16,5 +16,9 @@ package akg_test_pkg;
   `include "maint/akg_counter_tests.svh"
   `include "directed/akg_rate_tests.svh"
 
+  // Tests of design review findings
+  `include "errors/akg_full_write_tests.svh"
+  `include "directed/akg_review_tests.svh"
+
   `include "akg_tests.svh"
 endpackage
