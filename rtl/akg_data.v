@@ -31,6 +31,7 @@ module akg_data #(
     input wire [1:0] ms_dt_fill_resp,
     input wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
     input wire [7:0] ms_dt_fill_ue,
+    input wire ms_dt_fill_nofetch,
     input wire tp_dop_valid,
     input wire [`AKG_DOP_W-1:0] tp_dop_kind,
     input wire [SET_W-1:0] tp_dop_set,
@@ -148,6 +149,11 @@ module akg_data #(
   wire [3:0] fill_ret_resp;
   wire [`AKG_LINE_BITS-1:0] fill_ret_data;
   wire [FILL_W:0] fill_count;
+  wire fill_rt_req;
+  wire [ROW_W-1:0] fill_rt_row;
+  wire [TAG_W-1:0] fill_rt_tag;
+  wire fill_rt_clean;
+  wire fill_rt_grant;
 
   // Decode the op at D0
   wire ext_valid;
@@ -327,11 +333,16 @@ module akg_data #(
   reg d2_land_reg;
   reg d2_scrub_reg;
   reg d2_clean_reg;
+  reg d2_unwritten_reg;
   reg [TAG_W-1:0] d2_tag_reg;
   reg d2_reissue_reg;
   wire d0_row_write;
+  wire d1_row_written;
+  wire d2_row_written;
 
   assign d0_row_write = ext_valid && (ext_write || ext_fill);
+  assign d1_row_written = d0_row_write && (ext_row == d1_row_reg);
+  assign d2_row_written = d0_row_write && (ext_row == d2_row_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -350,7 +361,8 @@ module akg_data #(
   // Carry the clean flag and tag
   always @(posedge clk) begin
     d1_clean_reg <= iss_clean;
-    d2_clean_reg <= d1_clean_reg && !(d0_row_write && (ext_row == d1_row_reg));
+    d2_clean_reg <= d1_clean_reg && !d1_row_written;
+    d2_unwritten_reg <= !d1_row_written;
     d1_tag_reg   <= iss_tag;
     d2_tag_reg   <= d1_tag_reg;
   end
@@ -435,7 +447,13 @@ module akg_data #(
   wire fill_bypass;
   wire grant_fill;
 
+  wire [7:0] fill_ue;
+
   assign fill_cap = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL) && ms_dt_fill_valid;
+
+  // Treat every word of a line filled without a fetch as bad
+  // The line buffer holds no data for it, so only the words that merged writes cover are kept.
+  assign fill_ue = ms_dt_fill_ue | {8{ms_dt_fill_nofetch}};
 
   akg_data_ret u_ret (
       .clk(clk),
@@ -459,7 +477,7 @@ module akg_data #(
       .fill_first_slot(ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0]),
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
-      .ms_dt_fill_ue(ms_dt_fill_ue),
+      .ms_dt_fill_ue(fill_ue),
       .bypass(fill_bypass),
       .fill_ret_req(fill_ret_req),
       .fill_ret_write(fill_ret_write),
@@ -647,7 +665,9 @@ module akg_data #(
 
   akg_data_fill #(
       .DEPTH(FILL_DEPTH),
-      .WQ_W (WQ_W)
+      .WQ_W (WQ_W),
+      .ROW_W(ROW_W),
+      .TAG_W(TAG_W)
   ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
@@ -659,8 +679,14 @@ module akg_data #(
       .cap_tgt_slot(ms_dt_fill_tgt_slot),
       .cap_resp(ms_dt_fill_resp),
       .cap_data(ms_dt_fill_data),
-      .cap_ue(ms_dt_fill_ue),
+      .cap_ue(fill_ue),
       .cap_ret_skip(fill_bypass),
+      .cap_nofetch(ms_dt_fill_nofetch),
+      .cap_row(d2_row_reg),
+      .cap_tag(d2_tag_reg),
+      .cap_clean(d2_unwritten_reg && !d2_row_written),
+      .write_valid(d0_row_write),
+      .write_row(ext_row),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),
       .wdb_grant(!d0_wdb),
@@ -676,12 +702,25 @@ module akg_data #(
       .ret_resp(fill_ret_resp),
       .ret_data(fill_ret_data),
       .ret_grant(grant_fill),
+      .rt_req(fill_rt_req),
+      .rt_row(fill_rt_row),
+      .rt_tag(fill_rt_tag),
+      .rt_clean(fill_rt_clean),
+      .rt_grant(fill_rt_grant),
       .count(fill_count)
   );
 
   // Queue retires
+  // A fill's retire takes the raise port in a cycle whose D2 op cannot fail, which is known from
+  // registers, so the array's read data never reaches the fill queue's pop.
   wire rt_throttle;
   wire [ROW_W-1:0] rt_row;
+  wire d2_may_fail;
+  wire fill_raise;
+
+  assign d2_may_fail = d2_read || d2_write || d2_scrub_reg;
+  assign fill_rt_grant = !d2_may_fail;
+  assign fill_raise = fill_rt_req && fill_rt_grant;
 
   akg_data_retire #(
       .DEPTH(RT_DEPTH),
@@ -692,12 +731,12 @@ module akg_data #(
   ) u_retire (
       .clk(clk),
       .rst_n(rst_n),
-      .fail_valid(ue_any && (d2_read || d2_write || d2_scrub_reg)),
-      .fail_row(d2_row_reg),
-      .fail_tag(d2_scrub_reg ? {TAG_W{1'b0}} : d2_tag_reg),
+      .fail_valid((ue_any && d2_may_fail) || fill_raise),
+      .fail_row(fill_raise ? fill_rt_row : d2_row_reg),
+      .fail_tag(fill_raise ? fill_rt_tag : (d2_scrub_reg ? {TAG_W{1'b0}} : d2_tag_reg)),
       .fail_scrub(d2_scrub_reg),
-      .fail_rmw(d2_write),
-      .fail_clean(d2_clean_reg),
+      .fail_rmw(d2_write || fill_raise),
+      .fail_clean(fill_raise ? fill_rt_clean : d2_clean_reg),
       .scrub_stale(scrub_written),
       .write_valid(d0_row_write),
       .write_fill(ext_fill),
@@ -734,7 +773,8 @@ module akg_data #(
 
   assign free_d0 = init_done_reg && !tp_dop_valid;
   assign blocked = (wq_head_ready && !land_go) || (fill_wdb_req && d0_wdb) ||
-      (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready);
+      (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready) ||
+      (fill_rt_req && !fill_rt_grant);
   assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_valid && ext_fill} +
       {{FILL_W{1'b0}}, d1_valid_reg && (d1_kind_reg == `AKG_DOP_FILL)} +
       {{FILL_W{1'b0}}, d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)};

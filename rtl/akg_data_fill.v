@@ -4,6 +4,8 @@
 module akg_data_fill #(
     parameter DEPTH = 4,
     parameter WQ_W = 4,
+    parameter ROW_W = 15,
+    parameter TAG_W = 23,
     parameter DEPTH_W = $clog2(DEPTH)
 ) (
     input wire clk,
@@ -19,6 +21,13 @@ module akg_data_fill #(
     input wire [`AKG_LINE_BITS-1:0] cap_data,
     input wire [               7:0] cap_ue,
     input wire                      cap_ret_skip,
+    input wire                      cap_nofetch,
+    input wire [         ROW_W-1:0] cap_row,
+    input wire [         TAG_W-1:0] cap_tag,
+    input wire                      cap_clean,
+
+    input wire             write_valid,
+    input wire [ROW_W-1:0] write_row,
 
     output wire                      wdb_req,
     output wire [   `AKG_SLOT_W-1:0] wdb_slot,
@@ -38,6 +47,12 @@ module akg_data_fill #(
     output wire [`AKG_LINE_BITS-1:0] ret_data,
     input  wire                      ret_grant,
 
+    output wire             rt_req,
+    output wire [ROW_W-1:0] rt_row,
+    output wire [TAG_W-1:0] rt_tag,
+    output wire             rt_clean,
+    input  wire             rt_grant,
+
     output wire [DEPTH_W:0] count
 );
 
@@ -53,6 +68,11 @@ module akg_data_fill #(
   reg [4*`AKG_SLOT_W-1:0] tgt_slot_reg[0:DEPTH-1];
   reg [1:0] resp_reg[0:DEPTH-1];
   reg [7:0] bad_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] nofetch_reg;
+  reg [DEPTH-1:0] clean_reg;
+  reg [ROW_W-1:0] row_reg[0:DEPTH-1];
+  reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
+  reg raised_reg;
 
   reg [DEPTH-1:0] head_sel_reg;
   reg [DEPTH-1:0] line_sel_reg;
@@ -112,6 +132,10 @@ module akg_data_fill #(
   reg [WQ_W-1:0] head_land_idx_sel;
   reg [4*`AKG_SLOT_W-1:0] head_tgt_slot_sel;
   reg [7:0] head_bad_sel;
+  reg head_nofetch_sel;
+  reg head_clean_sel;
+  reg [ROW_W-1:0] head_row_sel;
+  reg [TAG_W-1:0] head_tag_sel;
   integer i;
 
   always @* begin
@@ -120,7 +144,15 @@ module akg_data_fill #(
     head_land_idx_sel = {WQ_W{1'b0}};
     head_tgt_slot_sel = {(4 * `AKG_SLOT_W) {1'b0}};
     head_bad_sel = 8'h00;
+    head_nofetch_sel = 1'b0;
+    head_clean_sel = 1'b0;
+    head_row_sel = {ROW_W{1'b0}};
+    head_tag_sel = {TAG_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
+      head_nofetch_sel = head_nofetch_sel | (nofetch_reg[i] & head_sel_reg[i]);
+      head_clean_sel = head_clean_sel | (clean_reg[i] & head_sel_reg[i]);
+      head_row_sel = head_row_sel | (row_reg[i] & {ROW_W{head_sel_reg[i]}});
+      head_tag_sel = head_tag_sel | (tag_reg[i] & {TAG_W{head_sel_reg[i]}});
       head_line_sel = head_line_sel | (entry_line[i] & {`AKG_LINE_BITS{line_sel_reg[i]}});
       head_bad_sel = head_bad_sel | (bad_reg[i] & {8{head_sel_reg[i]}});
       head_land_sel = head_land_sel | (land_reg[i] & head_sel_reg[i]);
@@ -304,7 +336,19 @@ module akg_data_fill #(
         bad_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY});
   assign ret_data = head_line;
   assign last_return = ret_req && ret_grant && (ret_index + 1'b1 >= head_ntgt);
-  assign pop = returning && ((ret_index >= head_ntgt) || last_return);
+  assign pop = returning && ((ret_index >= head_ntgt) || last_return) && !(rt_req && !rt_grant);
+
+  // Retire a line filled without a fetch that kept uncorrectable words
+  // Such a line never held memory's data, so it is retired at once as a failed read-modify-write.
+  // It stays clean, and is dropped without a write-back, unless a write merged into the fill or
+  // committed to its row since the fill.
+  wire head_retire;
+
+  assign head_retire = head_land_sel && head_nofetch_sel && (head_bad_sel != 8'h00);
+  assign rt_req = returning && head_retire && !raised_reg;
+  assign rt_row = head_row_sel;
+  assign rt_tag = head_tag_sel;
+  assign rt_clean = head_clean_sel;
 
   // Advance the head context
   always @* begin
@@ -340,6 +384,7 @@ module akg_data_fill #(
       done_reg <= 1'b0;
       ret_ptr_reg <= {TGT_W{1'b0}};
       track_reg <= 3'b000;
+      raised_reg <= 1'b0;
     end else begin
       if (pop) begin
         head_sel_reg <= {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
@@ -353,6 +398,8 @@ module akg_data_fill #(
       done_reg <= done_next;
       ret_ptr_reg <= ret_ptr_next;
       track_reg <= {track_reg[1:0], issue};
+      if (pop) raised_reg <= 1'b0;
+      else if (rt_req && rt_grant) raised_reg <= 1'b1;
     end
   end
 
@@ -373,8 +420,20 @@ module akg_data_fill #(
       resp_reg[tail_reg] <= cap_resp;
       bad_reg[tail_reg] <= cap_ue;
       ret_skip_reg[tail_reg] <= cap_ret_skip;
+      nofetch_reg[tail_reg] <= cap_nofetch;
+      row_reg[tail_reg] <= cap_row;
+      tag_reg[tail_reg] <= cap_tag;
     end
     if (merge_apply) bad_reg[head_index] <= bad_merged;
+  end
+
+  // Clear the clean flag on an applied merge or a write to the row
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (cap_valid && (tail_reg == i[DEPTH_W-1:0])) clean_reg[i] <= cap_clean;
+      else if ((merge_apply && head_sel_reg[i]) || (write_valid && (write_row == row_reg[i])))
+        clean_reg[i] <= 1'b0;
+    end
   end
 
   // Capture and merge lines

@@ -52,6 +52,7 @@ module akg_mshr #(
     output wire [1:0] ms_dt_fill_resp,
     output wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
     output wire [7:0] ms_dt_fill_ue,
+    output wire ms_dt_fill_nofetch,
     output wire ms_fetch_valid,
     output wire [MSHR_W-1:0] ms_fetch_idx,
     output wire [`AKG_LINE_W-1:0] ms_fetch_line,
@@ -120,6 +121,7 @@ module akg_mshr #(
   reg     [            1:0] fill_d1_resp_reg;
   reg     [     MSHR_W-1:0] fill_d1_idx_reg;
   reg                       fill_d1_check_reg;
+  reg                       fill_d1_nofetch_reg;
   reg                       fill_d2_valid_reg;
   reg     [     NTGT_W-1:0] fill_d2_ntgt_reg;
   reg     [       TGTS-1:0] fill_d2_write_reg;
@@ -127,6 +129,7 @@ module akg_mshr #(
   reg     [            1:0] fill_d2_resp_reg;
   reg     [     MSHR_W-1:0] fill_d2_idx_reg;
   reg                       fill_d2_check_reg;
+  reg                       fill_d2_nofetch_reg;
 
   wire    [     MSHR_W-1:0] fetch_head_idx;
   wire                      fetch_head_valid;
@@ -525,12 +528,14 @@ module akg_mshr #(
     fill_d1_idx_reg   <= tp_fill_cmt_idx;
     fill_d1_check_reg <= fetched_reg[tp_fill_cmt_idx] &&
         resp_reg[tp_fill_cmt_idx] == `AKG_RESP_OKAY;
+    fill_d1_nofetch_reg <= !fetched_reg[tp_fill_cmt_idx];
     fill_d2_ntgt_reg  <= fill_d1_ntgt_reg;
     fill_d2_write_reg <= fill_d1_write_reg;
     fill_d2_slot_reg  <= fill_d1_slot_reg;
     fill_d2_resp_reg  <= fill_d1_resp_reg;
     fill_d2_idx_reg   <= fill_d1_idx_reg;
     fill_d2_check_reg <= fill_d1_check_reg;
+    fill_d2_nofetch_reg <= fill_d1_nofetch_reg;
   end
 
   // Check the line of a fetched fill
@@ -576,6 +581,7 @@ module akg_mshr #(
   assign ms_dt_fill_resp      = fill_d2_resp_reg;
   assign ms_dt_fill_data      = {buffer_high, buffer_low};
   assign ms_dt_fill_ue        = fill_ue;
+  assign ms_dt_fill_nofetch   = fill_d2_nofetch_reg;
   assign ms_err_valid         = err_valid_reg;
   assign ms_err_code          = err_code_reg;
   assign ms_err_addr          = {

@@ -298,6 +298,7 @@ module akg_slc #(
   wire [`AKG_ERR_W-1:0] fe_wdb_err_code;
   wire [`AKG_ADDR_W-1:0] fe_wdb_err_addr;
   wire [7:0] ms_dt_fill_ue;
+  wire ms_dt_fill_nofetch;
   wire ms_err_valid;
   wire [`AKG_ERR_W-1:0] ms_err_code;
   wire [`AKG_ADDR_W-1:0] ms_err_addr;
@@ -674,6 +675,7 @@ module akg_slc #(
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
       .ms_dt_fill_ue(ms_dt_fill_ue),
+      .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
       .ms_fetch_line(ms_fetch_line),
@@ -809,6 +811,7 @@ module akg_slc #(
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
       .ms_dt_fill_ue(ms_dt_fill_ue),
+      .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .tp_dop_valid(tp_dop_valid),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),

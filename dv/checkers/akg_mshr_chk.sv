@@ -24,6 +24,9 @@ module akg_mshr_chk #(
     input wire              tp_fill_cmt_valid,
     input wire [MSHR_W-1:0] tp_fill_cmt_idx,
     input wire              ms_dt_fill_valid,
+    input wire              ms_dt_fill_nofetch,
+    input wire [       3:0] ms_dt_fill_tgt_write,
+    input wire [       1:0] ms_dt_fill_resp,
     input wire              ms_fetch_valid,
     input wire [MSHR_W-1:0] ms_fetch_idx,
     input wire              wb_fetch_ready,
@@ -137,5 +140,12 @@ module akg_mshr_chk #(
   a_fill_event_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       ms_err_valid |-> $past(fill_check && (|{fill_ue, fill_ce})));
+
+  // Check fills allocated without a fetch
+  // The first target wrote the whole line, and no line buffer word is checked for them.
+  a_nofetch_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_dt_fill_valid && ms_dt_fill_nofetch |->
+      ms_dt_fill_tgt_write[0] && ms_dt_fill_resp == 2'b00 && fill_ue == 8'h00);
 
 endmodule

@@ -28,6 +28,7 @@ interface data_if #(
   logic [1:0] ms_dt_fill_resp;
   logic [`AKG_LINE_BITS-1:0] ms_dt_fill_data;
   logic [7:0] ms_dt_fill_ue;
+  logic ms_dt_fill_nofetch;
   logic tp_dop_valid;
   logic [`AKG_DOP_W-1:0] tp_dop_kind;
   logic [SET_W-1:0] tp_dop_set;

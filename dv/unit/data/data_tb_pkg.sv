@@ -42,6 +42,7 @@ package data_tb_pkg;
     bit [1:0] fwd_ue;
     bit [7:0] fill_ue;
     bit [3:0] tgt_wdb_ue;
+    bit nofetch;
     bit expect_drop;
   } spec_t;
 
@@ -53,6 +54,7 @@ package data_tb_pkg;
     bit [1:0] resp;
     line_t data;
     bit [7:0] ue;
+    bit nofetch;
   } fill_t;
 
   // Check bits computed from the code definition, independent of the RTL encoder
@@ -91,6 +93,7 @@ package data_tb_pkg;
     s.fwd_ue = 0;
     s.fill_ue = 0;
     s.tgt_wdb_ue = 0;
+    s.nofetch = 0;
     s.expect_drop = 0;
     return s;
   endfunction
@@ -261,6 +264,7 @@ package data_tb_pkg;
       vif.ms_dt_fill_resp = 0;
       vif.ms_dt_fill_data = '0;
       vif.ms_dt_fill_ue = 0;
+      vif.ms_dt_fill_nofetch = 0;
       vif.tp_dop_tag = 0;
       vif.tp_dop_dirty = 0;
       vif.fe_wdb_rd_data = '0;
@@ -472,6 +476,7 @@ package data_tb_pkg;
           bit [7:0] bad;
           bit [3:0] tgt_err;
           bit [1:0] bad_half;
+          bit applied;
           if (count_free_write() < s.nwr || count_free_read() < s.ntgt - s.nwr) return 0;
           line = random_line();
           f.due = cycle + 2;
@@ -480,9 +485,11 @@ package data_tb_pkg;
           f.tgt_slot = $urandom;
           f.resp = s.resp[1:0];
           f.data = line;
-          f.ue = (s.resp == 0) ? s.fill_ue : 8'h00;
-          bad = f.ue;
+          f.ue = (s.resp == 0 && !s.nofetch) ? s.fill_ue : 8'h00;
+          f.nofetch = s.nofetch;
+          bad = s.nofetch ? 8'hff : f.ue;
           tgt_err = 0;
+          applied = 0;
           for (int t = 0; t < s.ntgt; t++) begin
             if (t < s.nwr) begin
               bit [7:0] touched;
@@ -492,6 +499,7 @@ package data_tb_pkg;
               wdb_data[slots[t]] = random_line();
               wdb_strb[slots[t]] = {$urandom, $urandom};
               if ($urandom_range(3) == 0) wdb_strb[slots[t]][$urandom_range(7)*8+:8] = 8'hff;
+              if (s.nofetch && (t == 0 || s.full == 3)) wdb_strb[slots[t]] = '1;
               wdb_ue[slots[t]] = {1'b0, s.tgt_wdb_ue[t]};
               f.tgt_write[t]   = 1;
               for (int w = 0; w < 8; w++) begin
@@ -502,6 +510,7 @@ package data_tb_pkg;
               else if (s.resp == 0) begin
                 if ((touched & ~covered & bad) != 0) tgt_err[t] = 1;
                 bad &= ~covered;
+                applied = 1;
                 for (int b = 0; b < 64; b++)
                 if (wdb_strb[slots[t]][b]) line[b*8+:8] = wdb_data[slots[t]][b*8+:8];
               end
@@ -534,7 +543,8 @@ package data_tb_pkg;
             row_tag[s.row] = {$urandom, $urandom};
             tag_history[s.row][longint'(row_tag[s.row])] = 1;
             row_dirty[s.row] = (s.nwr > 0);
-            drop_ok[s.row] = 0;
+            drop_ok[s.row] = s.nofetch && bad != 0 && !applied;
+            vif.tp_dop_tag = row_tag[s.row];
           end
           last_touch[s.row] = cycle;
           if (s.ntgt > 1) owed += s.ntgt - 1;
@@ -572,6 +582,10 @@ package data_tb_pkg;
         s.nwr = $urandom_range(s.ntgt);
         s.resp = ($urandom_range(99) < 85) ? 0 : $urandom_range(2, 3);
         s.noalloc = ($urandom_range(99) < 10);
+        if (s.nwr > 0 && s.resp == 0 && $urandom_range(99) < 15) begin
+          s.nofetch = 1;
+          if (buffer_errors && $urandom_range(99) < 30) s.tgt_wdb_ue[0] = 1;
+        end
       end
       return s;
     endfunction
@@ -752,10 +766,12 @@ package data_tb_pkg;
         vif.ms_dt_fill_resp = f.resp;
         vif.ms_dt_fill_data = f.data;
         vif.ms_dt_fill_ue = f.ue;
+        vif.ms_dt_fill_nofetch = f.nofetch;
       end else begin
         vif.ms_dt_fill_valid = 0;
         vif.ms_dt_fill_data = random_line();
         vif.ms_dt_fill_ue = $urandom;
+        vif.ms_dt_fill_nofetch = $urandom;
       end
 
       // Tag pipe retire port
@@ -1081,6 +1097,128 @@ package data_tb_pkg;
       run_ops("failed read-modify-write of a dirty line", ops);
       expect_retire("dirty line retire is not clean", 4, 0);
       if (vif.dt_rt_valid) fail("retire queue not empty");
+      rt_auto = 1;
+    endtask
+
+    // Take every retire still offered
+    task flush_retires(int cycles = 100);
+      for (int n = 0; n < cycles; n++) begin
+        step();
+        if (vif.dt_rt_valid && !vif.tp_rt_ready) grant_retire();
+      end
+    endtask
+
+    // Wait for a retire to be offered without taking it
+    task wait_retire_offer(string name, int row);
+      int n = 0;
+      while (!(vif.dt_rt_valid && {vif.dt_rt_set, vif.dt_rt_way} == row) && n < 300) begin
+        step();
+        n++;
+      end
+      if (n >= 300) fail($sformatf("%s: no retire of row %0d offered", name, row));
+    endtask
+
+    // Wait and check that no retire is offered
+    task expect_no_retire(string name, int cycles);
+      for (int n = 0; n < cycles; n++) begin
+        step();
+        if (vif.dt_rt_valid) begin
+          fail($sformatf("%s: retire of row %0d offered", name, {vif.dt_rt_set, vif.dt_rt_way}));
+          grant_retire();
+        end
+      end
+      $display("[%0d] %s done: %0d passed, %0d failed", cycle, name, passed, failed);
+    endtask
+
+    // Test fills allocated without a fetch
+    // The line buffer is stale for them, so a word no applied write covers must be poisoned and
+    // the line retired. The testbench top holds the scrubber off.
+    task test_nofetch();
+      spec_t ops[$];
+      spec_t s;
+      rt_auto = 0;
+      flush_retires();
+
+      s = make_spec(FILL, 20);
+      s.nofetch = 1;
+      s.ntgt = 2;
+      s.nwr = 1;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 20));
+      run_ops("full-line write without a fetch, good row", ops);
+      expect_no_retire("good full-line write raises no retire", 100);
+
+      ops.delete();
+      s.row = 21;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 21));
+      run_ops("failed full-line write without a fetch", ops);
+      wait_retire_offer("failed full-line write raises a retire", 21);
+      ops.delete();
+      s = make_spec(EVICT, 21);
+      s.expect_drop = 1;
+      ops.push_back(s);
+      run_ops("eviction of the failed line before its retire", ops);
+      expect_retire("failed full-line write retires the line clean", 21, 1);
+      flush_retires();
+
+      ops.delete();
+      s = make_spec(FILL, 22);
+      s.nofetch = 1;
+      s.full = 0;
+      s.ntgt = 3;
+      s.nwr = 2;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 22));
+      ops.push_back(make_spec(EVICT, 22));
+      run_ops("failed full-line write with a good write merged behind it", ops);
+      expect_retire("merged write clears the clean flag", 22, 0);
+      flush_retires();
+
+      ops.delete();
+      s = make_spec(FILL, 23);
+      s.nofetch = 1;
+      s.ntgt = 2;
+      s.nwr = 1;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      ops.push_back(make_spec(WRITE, 23, 1, 1));
+      ops.push_back(make_spec(READ, 23));
+      ops.push_back(make_spec(EVICT, 23));
+      run_ops("failed full-line write, then a write to the line", ops);
+      expect_retire("later write clears the clean flag", 23, 0);
+      flush_retires();
+
+      ops.delete();
+      s = make_spec(FILL, 24);
+      s.nofetch = 1;
+      s.ntgt = 3;
+      s.nwr = 2;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      ops.push_back(make_spec(READ, 24));
+      run_ops("failed full-line write, then a full-line write merged behind it", ops);
+      expect_no_retire("a covering merged write raises no retire", 100);
+
+      ops.delete();
+      s = make_spec(FILL, 25);
+      s.nofetch = 1;
+      s.noalloc = 1;
+      s.ntgt = 2;
+      s.nwr = 1;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      run_ops("failed full-line write without a fetch or an allocation", ops);
+      expect_no_retire("a fill that allocates nothing raises no retire", 100);
+      if (vif.dt_rt_valid) fail("retire queue not empty");
+
+      // Rewrite the failed rows, so the scrubber finds none of them later
+      ops.delete();
+      for (int r = 20; r < 26; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      run_ops("rewrite the failed rows", ops);
+      flush_retires();
       rt_auto = 1;
     endtask
 

@@ -46,6 +46,7 @@ module tb_data;
       .ms_dt_fill_resp(vif.ms_dt_fill_resp),
       .ms_dt_fill_data(vif.ms_dt_fill_data),
       .ms_dt_fill_ue(vif.ms_dt_fill_ue),
+      .ms_dt_fill_nofetch(vif.ms_dt_fill_nofetch),
       .tp_dop_valid(vif.tp_dop_valid),
       .tp_dop_kind(vif.tp_dop_kind),
       .tp_dop_set(vif.tp_dop_set),
@@ -259,6 +260,7 @@ module tb_data;
     env.test_fill();
     force u_dut.u_scrub.enable = 1'b0;
     env.test_retire();
+    env.test_nofetch();
     release u_dut.u_scrub.enable;
     env.test_buffer_errors();
     test_scrub();

@@ -115,6 +115,7 @@ module tb_miss;
   logic [`AKG_ERR_W-1:0] wb_ram_err_code;
   logic [`AKG_ADDR_W-1:0] wb_ram_err_addr;
   logic [7:0] ms_dt_fill_ue;
+  logic ms_dt_fill_nofetch;
   logic ms_err_valid;
   logic [`AKG_ERR_W-1:0] ms_err_code;
   logic [`AKG_ADDR_W-1:0] ms_err_addr;
@@ -208,6 +209,7 @@ module tb_miss;
       .ms_dt_fill_resp(ms_dt_fill_resp),
       .ms_dt_fill_data(ms_dt_fill_data),
       .ms_dt_fill_ue(ms_dt_fill_ue),
+      .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
       .ms_fetch_line(ms_fetch_line),
@@ -708,6 +710,8 @@ module tb_miss;
         check(ms_dt_fill_data[64*w+:64] == e.data[64*w+:64], $sformatf("fill line data word %0d", w));
       check(ms_dt_fill_ue == e.ue, $sformatf("fill words marked uncorrectable %h, expected %h",
                                              ms_dt_fill_ue, e.ue));
+      check(ms_dt_fill_nofetch == !e.fetched, $sformatf("fill without a fetch flag %0b",
+                                                        ms_dt_fill_nofetch));
     end else begin
       check(!ms_dt_fill_valid, "ms_dt_fill_valid without a commit");
     end
