@@ -217,9 +217,13 @@ exist yet says so.
      - A full-line write allocates without a fetch and its write data buffer row is uncorrectable;
        the write is dropped but the fill still installs the stale line buffer contents as the line.
      - data corruption
-     - Open. The planned fix writes every word that no applied write covers as an uncorrectable
-       codeword, answers readers SLVERR on those halves and retires the line as clean.
-     - none at the top level; the fix is not built and the case is in the README known issues
+     - The MSHR flags a fill that was allocated without a fetch, and akg_data stores every word
+       that no applied write of that fill covers as an uncorrectable codeword, so readers get
+       SLVERR on those halves. The fill then raises a retire that is clean unless an applied write
+       merged into the fill or another write to the line committed before it.
+     - the data unit testbench (full-line writes without a fetch, with a good and a bad row, with
+       writes merged or committed behind them, and an eviction before the retire); the miss unit
+       testbench checks the flag; the MSHR checker asserts that such a fill starts with a write
    * - 31
      - A retire from a failed read-modify-write waits while its way is invalidated and refilled with
        the same line by a full-line write; the retire then finds a dirty line with the clean flag

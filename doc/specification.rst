@@ -330,7 +330,9 @@ Errors
      - logged
    * - uncorrectable word in the write data buffer (data or strobes)
      - write not applied, SLVERR on B; a write merged into a fill gets SLVERR and the fill goes on
-     - nothing written to the array or to memory; logged
+     - nothing written to the array or to memory; logged. A full-line write that allocated
+       without a fetch still installs its line, with uncorrectable words, and the line is retired
+       (see Retired lines)
    * - uncorrectable word in the write-back buffer, eviction
      - none
      - written back with ``m_axi_awuser[0]`` set; logged
@@ -406,6 +408,23 @@ hold data that memory lacks. A write merged into the failed read-modify-write is
 too. Until the retire commits, akg_data keeps the failed line and its flag, and an eviction of
 that line that commits while the flag holds writes nothing back. A retire that the tag pipe
 cannot carry out for want of a write-back entry is offered again.
+
+A full-line write to a line that is not in the cache allocates its MSHR without a fetch, so the
+MSHR line buffer holds nothing of that line. When the write data buffer row of such a write is
+uncorrectable, the write is not applied and gets SLVERR on B. The fill still installs the line,
+but it stores every 64-bit word that no applied write of the fill covers as an uncorrectable
+codeword. A read target of the fill, and any later read, therefore gets SLVERR on each R beat
+whose half-line holds such a word. A write merged into the fill is applied when its own row is
+good, and it gets SLVERR if it writes only part of such a word, because those bytes cannot be
+stored. Once the fill has merged its writes, akg_data raises a retire for the line as for a
+failed read-modify-write on a clean line. The line is invalidated without a write-back unless a
+write merged into the fill was applied or another write to the line committed before the retire,
+and in that case it is written back with ``m_axi_awuser[0]`` set. Memory therefore keeps its old
+copy unless an applied write needs the line written back. The event is logged once, as WDB_UE
+from the front write data buffer source, like any uncorrectable write data buffer row. A read
+of the line before the retire commits finds the uncorrectable words in the array and logs
+DATA_UE as any read does. Note that an eviction of the line that reaches akg_data before the
+retire is raised writes the line back with poison, because the clean flag is not known yet.
 
 Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
 A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble
