@@ -220,10 +220,12 @@ exist yet says so.
      - The MSHR flags a fill that was allocated without a fetch, and akg_data stores every word
        that no applied write of that fill covers as an uncorrectable codeword, so readers get
        SLVERR on those halves. The fill then raises a retire that is clean unless an applied write
-       merged into the fill or another write to the line committed before it.
+       merged into the fill or another write to the line committed before it. An eviction that
+       commits before the fill has decided waits for that decision.
      - the data unit testbench (full-line writes without a fetch, with a good and a bad row, with
-       writes merged or committed behind them, and an eviction before the retire); the miss unit
-       testbench checks the flag; the MSHR checker asserts that such a fill starts with a write
+       writes merged or committed behind them, and evictions right behind the fill or before the
+       retire); the miss unit testbench checks the flag; the MSHR checker asserts that such a fill
+       starts with a write
    * - 31
      - A retire from a failed read-modify-write waits while its way is invalidated and refilled with
        the same line by a full-line write; the retire then finds a dirty line with the clean flag

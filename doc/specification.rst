@@ -423,8 +423,8 @@ and in that case it is written back with ``m_axi_awuser[0]`` set. Memory therefo
 copy unless an applied write needs the line written back. The event is logged once, as WDB_UE
 from the front write data buffer source, like any uncorrectable write data buffer row. A read
 of the line before the retire commits finds the uncorrectable words in the array and logs
-DATA_UE as any read does. Note that an eviction of the line that reaches akg_data before the
-retire is raised writes the line back with poison, because the clean flag is not known yet.
+DATA_UE as any read does. An eviction of the line before the retire commits writes nothing back
+while the line counts as clean, even when it commits before the fill has merged its writes.
 
 Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
 A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble

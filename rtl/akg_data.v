@@ -153,7 +153,14 @@ module akg_data #(
   wire [ROW_W-1:0] fill_rt_row;
   wire [TAG_W-1:0] fill_rt_tag;
   wire fill_rt_clean;
+  wire [FILL_W-1:0] fill_rt_entry;
   wire fill_rt_grant;
+  wire [ROW_W-1:0] fill_find_row;
+  wire [TAG_W-1:0] fill_find_tag;
+  wire fill_find_hit;
+  wire [FILL_W-1:0] fill_find_entry;
+  wire fill_settle;
+  wire [FILL_W-1:0] fill_settle_entry;
 
   // Decode the op at D0
   wire ext_valid;
@@ -706,7 +713,14 @@ module akg_data #(
       .rt_row(fill_rt_row),
       .rt_tag(fill_rt_tag),
       .rt_clean(fill_rt_clean),
+      .rt_entry(fill_rt_entry),
       .rt_grant(fill_rt_grant),
+      .find_row(fill_find_row),
+      .find_tag(fill_find_tag),
+      .find_hit(fill_find_hit),
+      .find_entry(fill_find_entry),
+      .settle_valid(fill_settle),
+      .settle_entry(fill_settle_entry),
       .count(fill_count)
   );
 
@@ -727,7 +741,8 @@ module akg_data #(
       .THROTTLE(RT_THROTTLE),
       .WQ_DEPTH(WQ_DEPTH),
       .ROW_W(ROW_W),
-      .TAG_W(TAG_W)
+      .TAG_W(TAG_W),
+      .FILL_W(FILL_W)
   ) u_retire (
       .clk(clk),
       .rst_n(rst_n),
@@ -737,6 +752,8 @@ module akg_data #(
       .fail_scrub(d2_scrub_reg),
       .fail_rmw(d2_write || fill_raise),
       .fail_clean(fill_raise ? fill_rt_clean : d2_clean_reg),
+      .fail_fill(fill_raise),
+      .fail_fill_entry(fill_rt_entry),
       .scrub_stale(scrub_written),
       .write_valid(d0_row_write),
       .write_fill(ext_fill),
@@ -750,6 +767,12 @@ module akg_data #(
       .defer_tag(tp_dop_tag),
       .reissue_valid(d2_reissue_reg),
       .reissue_idx(d2_land_idx_reg),
+      .snap_row(fill_find_row),
+      .snap_tag(fill_find_tag),
+      .snap_fill_hit(fill_find_hit),
+      .snap_fill_entry(fill_find_entry),
+      .fill_settle(fill_settle),
+      .fill_settle_entry(fill_settle_entry),
       .rt_valid(dt_rt_valid),
       .rt_row(rt_row),
       .rt_tag(dt_rt_tag),

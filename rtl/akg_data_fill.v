@@ -51,7 +51,15 @@ module akg_data_fill #(
     output wire [ROW_W-1:0] rt_row,
     output wire [TAG_W-1:0] rt_tag,
     output wire             rt_clean,
+    output wire [DEPTH_W-1:0] rt_entry,
     input  wire             rt_grant,
+
+    input  wire [  ROW_W-1:0] find_row,
+    input  wire [  TAG_W-1:0] find_tag,
+    output wire               find_hit,
+    output wire [DEPTH_W-1:0] find_entry,
+    output wire               settle_valid,
+    output wire [DEPTH_W-1:0] settle_entry,
 
     output wire [DEPTH_W:0] count
 );
@@ -69,6 +77,7 @@ module akg_data_fill #(
   reg [1:0] resp_reg[0:DEPTH-1];
   reg [7:0] bad_reg[0:DEPTH-1];
   reg [DEPTH-1:0] nofetch_reg;
+  reg [DEPTH-1:0] live_reg;
   reg [DEPTH-1:0] clean_reg;
   reg [ROW_W-1:0] row_reg[0:DEPTH-1];
   reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
@@ -349,6 +358,28 @@ module akg_data_fill #(
   assign rt_row = head_row_sel;
   assign rt_tag = head_tag_sel;
   assign rt_clean = head_clean_sel;
+  assign rt_entry = head_index;
+  assign settle_valid = returning && !rt_req;
+  assign settle_entry = head_index;
+
+  // Find the fill that installed a line
+  // A deferred eviction asks for it, and waits for that fill's retire decision when exactly one
+  // entry matches.
+  reg [DEPTH-1:0] find_match;
+  reg [DEPTH_W-1:0] find_index;
+
+  always @* begin
+    find_index = {DEPTH_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      find_match[i] = live_reg[i] && land_reg[i] && nofetch_reg[i] && (row_reg[i] == find_row) &&
+          (tag_reg[i] == find_tag);
+      if (find_match[i]) find_index = find_index | i[DEPTH_W-1:0];
+    end
+  end
+
+  assign find_hit = (find_match != {DEPTH{1'b0}}) &&
+      ((find_match & (find_match - 1'b1)) == {DEPTH{1'b0}});
+  assign find_entry = find_index;
 
   // Advance the head context
   always @* begin
@@ -385,6 +416,7 @@ module akg_data_fill #(
       ret_ptr_reg <= {TGT_W{1'b0}};
       track_reg <= 3'b000;
       raised_reg <= 1'b0;
+      live_reg <= {DEPTH{1'b0}};
     end else begin
       if (pop) begin
         head_sel_reg <= {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
@@ -400,6 +432,8 @@ module akg_data_fill #(
       track_reg <= {track_reg[1:0], issue};
       if (pop) raised_reg <= 1'b0;
       else if (rt_req && rt_grant) raised_reg <= 1'b1;
+      if (pop) live_reg[head_index] <= 1'b0;
+      if (cap_valid) live_reg[tail_reg] <= 1'b1;
     end
   end
 

@@ -5,6 +5,7 @@ module akg_data_retire #(
     parameter WQ_DEPTH = 16,
     parameter ROW_W    = 15,
     parameter TAG_W    = 23,
+    parameter FILL_W   = 3,
     parameter DEPTH_W  = $clog2(DEPTH),
     parameter WQ_W     = $clog2(WQ_DEPTH)
 ) (
@@ -17,6 +18,8 @@ module akg_data_retire #(
     input wire             fail_scrub,
     input wire             fail_rmw,
     input wire             fail_clean,
+    input wire             fail_fill,
+    input wire [FILL_W-1:0] fail_fill_entry,
     input wire             scrub_stale,
 
     input wire             write_valid,
@@ -32,6 +35,12 @@ module akg_data_retire #(
     input  wire [TAG_W-1:0] defer_tag,
     input  wire             reissue_valid,
     input  wire [ WQ_W-1:0] reissue_idx,
+    output wire [ROW_W-1:0] snap_row,
+    output wire [TAG_W-1:0] snap_tag,
+    input  wire             snap_fill_hit,
+    input  wire [FILL_W-1:0] snap_fill_entry,
+    input  wire             fill_settle,
+    input  wire [FILL_W-1:0] fill_settle_entry,
 
     output wire             rt_valid,
     output wire [ROW_W-1:0] rt_row,
@@ -124,11 +133,30 @@ module akg_data_retire #(
   assign queued_drop = (|drop_match) || raise_drop;
   assign snap_drop = (|snap_match) || (raise_reg && raise_rmw_reg && raise_clean_reg &&
       (raise_row_reg == snap_row_reg[1]) && (raise_tag_reg == snap_tag_reg[1]));
-  assign evict_drop = reissue_valid ? defer_drop_reg[reissue_idx] : queued_drop;
+
+  // Drop an eviction of a line whose fill raises its clean retire now
+  wire fill_drop;
+
+  assign fill_drop = fail_fill && fail_clean && (fail_row == evict_row) && (fail_tag == evict_tag);
 
   // Decide deferred eviction drops
   // The decision is taken in the cycle the eviction would have reached D2, which keeps its commit
-  // order among failed writes of the row. A reissue reaches D2 later and reads it there.
+  // order among failed writes of the row. A reissue reaches D2 later and reads it there. When the
+  // line was installed by a fill that has not raised its retire yet, the decision waits for that
+  // fill. The fill lands before the eviction reissues, so it raises its retire by then or in the
+  // reissue's own D2 cycle, which holds no op that can fail.
+  reg [WQ_DEPTH-1:0] late_reg;
+  reg [FILL_W-1:0] late_entry_reg[0:WQ_DEPTH-1];
+  wire snap_fill_now;
+  wire reissue_drop;
+
+  assign snap_row = snap_row_reg[1];
+  assign snap_tag = snap_tag_reg[1];
+  assign snap_fill_now = snap_fill_hit && fail_fill && (fail_fill_entry == snap_fill_entry);
+  assign reissue_drop = defer_drop_reg[reissue_idx] || (late_reg[reissue_idx] && fail_fill &&
+      (late_entry_reg[reissue_idx] == fail_fill_entry) && fail_clean);
+  assign evict_drop = reissue_valid ? reissue_drop : (queued_drop || fill_drop);
+
   always @(posedge clk) begin
     if (!rst_n) snap_valid_reg <= 2'b00;
     else snap_valid_reg <= {snap_valid_reg[0], defer_valid};
@@ -141,7 +169,31 @@ module akg_data_retire #(
     snap_idx_reg[1] <= snap_idx_reg[0];
     snap_row_reg[1] <= snap_row_reg[0];
     snap_tag_reg[1] <= snap_tag_reg[0];
-    if (snap_valid_reg[1]) defer_drop_reg[snap_idx_reg[1]] <= snap_drop;
+  end
+
+  // Settle waiting decisions when their fill raises its retire or has none to raise
+  always @(posedge clk) begin
+    if (!rst_n) late_reg <= {WQ_DEPTH{1'b0}};
+    else begin
+      for (i = 0; i < WQ_DEPTH; i = i + 1) begin
+        if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0]))
+          late_reg[i] <= snap_fill_hit && !snap_fill_now &&
+              !(fill_settle && (fill_settle_entry == snap_fill_entry));
+        else if ((fail_fill && (late_entry_reg[i] == fail_fill_entry)) ||
+                 (fill_settle && (late_entry_reg[i] == fill_settle_entry)))
+          late_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < WQ_DEPTH; i = i + 1) begin
+      if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0])) begin
+        defer_drop_reg[i] <= snap_drop || (snap_fill_now && fail_clean);
+        late_entry_reg[i] <= snap_fill_entry;
+      end else if (late_reg[i] && fail_fill && (late_entry_reg[i] == fail_fill_entry) && fail_clean)
+        defer_drop_reg[i] <= 1'b1;
+    end
   end
 
   // Match the failed row a cycle ahead

@@ -56,7 +56,9 @@ module akg_data_chk #(
     input wire rt_push,
     input wire rt_pop,
     input wire [$clog2(RT_DEPTH):0] rt_count,
-    input wire rt_inflight
+    input wire rt_inflight,
+    input wire evict_reissue_late,
+    input wire fill_raise
 );
 
   default clocking cb @(posedge clk);
@@ -116,6 +118,11 @@ module akg_data_chk #(
   assert property (tp_rt_ready |=> !dt_rt_valid throughout tp_rt_done_valid [-> 1]);
   a_rt_done_in_flight :
   assert property (tp_rt_done_valid |-> rt_inflight);
+
+  // Check that a reissued eviction finds its fill's retire decision
+  // A decision still waiting must be settled by the fill's raise in the reissue's D2 cycle.
+  a_late_drop_settled :
+  assert property (evict_reissue_late |-> fill_raise);
 
   // Check retire queue overflow
   a_rt_no_overflow :

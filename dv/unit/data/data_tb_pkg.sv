@@ -1164,6 +1164,33 @@ package data_tb_pkg;
       flush_retires();
 
       ops.delete();
+      s = make_spec(FILL, 26);
+      s.nofetch = 1;
+      s.ntgt = 2;
+      s.nwr = 1;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      s = make_spec(EVICT, 26);
+      s.expect_drop = 1;
+      ops.push_back(s);
+      run_ops("failed full-line write without a fetch, evicted at once", ops);
+      expect_retire("eviction waits for the fill's clean retire", 26, 1);
+      flush_retires();
+
+      ops.delete();
+      s = make_spec(FILL, 27);
+      s.nofetch = 1;
+      s.ntgt = 3;
+      s.nwr = 2;
+      s.full = 0;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      ops.push_back(make_spec(EVICT, 27));
+      run_ops("failed full-line write with a merged write, evicted at once", ops);
+      expect_retire("eviction of a line with an applied merge is kept", 27, 0);
+      flush_retires();
+
+      ops.delete();
       s = make_spec(FILL, 22);
       s.nofetch = 1;
       s.full = 0;
@@ -1216,7 +1243,7 @@ package data_tb_pkg;
 
       // Rewrite the failed rows, so the scrubber finds none of them later
       ops.delete();
-      for (int r = 20; r < 26; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      for (int r = 20; r < 28; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
       run_ops("rewrite the failed rows", ops);
       flush_retires();
       rt_auto = 1;

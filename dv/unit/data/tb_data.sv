@@ -163,6 +163,13 @@ module tb_data;
       scrub_drops++;
   end
 
+  // Count evictions that wait for a fill's retire decision
+  int late_evictions = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_retire.snap_valid_reg[1] && u_dut.u_retire.snap_fill_hit) late_evictions++;
+  end
+
   function automatic bit row_matches(int row);
     for (int b = 0; b < 2; b++)
     for (int w = 0; w < 4; w++)
@@ -273,6 +280,8 @@ module tb_data;
              env.ue_events, env.worst_write);
     $display("%0d retires (%0d from the scrubber, %0d clean, %0d retried), %0d write-backs dropped",
              env.retires, env.retires_any, env.retires_clean, env.retries, env.drops);
+    $display("%0d evictions waited for the retire decision of a fill without a fetch",
+             late_evictions);
     $display("%0d passed, %0d failed", env.passed, env.failed);
     if (env.failed != 0) $fatal(1, "tb_data failed");
     $finish;
