@@ -81,7 +81,9 @@ module akg_data_fill #(
   reg [DEPTH-1:0] clean_reg;
   reg [ROW_W-1:0] row_reg[0:DEPTH-1];
   reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
-  reg raised_reg;
+  reg retire_reg;
+  reg [ROW_W-1:0] rt_row_reg;
+  reg [TAG_W-1:0] rt_tag_reg;
 
   reg [DEPTH-1:0] head_sel_reg;
   reg [DEPTH-1:0] line_sel_reg;
@@ -129,6 +131,7 @@ module akg_data_fill #(
   wire merge;
   wire finish;
   wire returning;
+  wire head_retire;
   wire last_return;
   wire pop;
   reg [`AKG_LINE_BITS-1:0] merged;
@@ -345,21 +348,36 @@ module akg_data_fill #(
         bad_half[0] ? `AKG_RESP_SLVERR : `AKG_RESP_OKAY});
   assign ret_data = head_line;
   assign last_return = ret_req && ret_grant && (ret_index + 1'b1 >= head_ntgt);
-  assign pop = returning && ((ret_index >= head_ntgt) || last_return) && !(rt_req && !rt_grant);
+  assign pop = returning && ((ret_index >= head_ntgt) || last_return) &&
+      !(retire_reg && !rt_grant) && !(finish && head_retire);
 
   // Retire a line filled without a fetch that kept uncorrectable words
   // Such a line never held memory's data, so it is retired at once as a failed read-modify-write.
   // It stays clean, and is dropped without a write-back, unless a write merged into the fill or
-  // committed to its row since the fill.
-  wire head_retire;
-
+  // committed to its row since the fill. The request is registered after the finish, which keeps
+  // the finish decision off the retire queue's row match.
   assign head_retire = head_land_sel && head_nofetch_sel && (head_bad_sel != 8'h00);
-  assign rt_req = returning && head_retire && !raised_reg;
-  assign rt_row = head_row_sel;
-  assign rt_tag = head_tag_sel;
+
+  always @(posedge clk) begin
+    if (!rst_n) retire_reg <= 1'b0;
+    else if (pop) retire_reg <= 1'b0;
+    else if (finish && head_retire) retire_reg <= 1'b1;
+    else if (rt_grant) retire_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (finish) begin
+      rt_row_reg <= head_row_sel;
+      rt_tag_reg <= head_tag_sel;
+    end
+  end
+
+  assign rt_req = retire_reg;
+  assign rt_row = rt_row_reg;
+  assign rt_tag = rt_tag_reg;
   assign rt_clean = head_clean_sel;
   assign rt_entry = head_index;
-  assign settle_valid = returning && !rt_req;
+  assign settle_valid = (done_reg && !retire_reg) || pop;
   assign settle_entry = head_index;
 
   // Find the fill that installed a line
@@ -415,7 +433,6 @@ module akg_data_fill #(
       done_reg <= 1'b0;
       ret_ptr_reg <= {TGT_W{1'b0}};
       track_reg <= 3'b000;
-      raised_reg <= 1'b0;
       live_reg <= {DEPTH{1'b0}};
     end else begin
       if (pop) begin
@@ -430,8 +447,6 @@ module akg_data_fill #(
       done_reg <= done_next;
       ret_ptr_reg <= ret_ptr_next;
       track_reg <= {track_reg[1:0], issue};
-      if (pop) raised_reg <= 1'b0;
-      else if (rt_req && rt_grant) raised_reg <= 1'b1;
       if (pop) live_reg[head_index] <= 1'b0;
       if (cap_valid) live_reg[tail_reg] <= 1'b1;
     end
