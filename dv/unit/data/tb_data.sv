@@ -46,6 +46,7 @@ module tb_data;
       .ms_dt_fill_resp(vif.ms_dt_fill_resp),
       .ms_dt_fill_data(vif.ms_dt_fill_data),
       .ms_dt_fill_ue(vif.ms_dt_fill_ue),
+      .ms_dt_fill_nofetch(vif.ms_dt_fill_nofetch),
       .tp_dop_valid(vif.tp_dop_valid),
       .tp_dop_kind(vif.tp_dop_kind),
       .tp_dop_set(vif.tp_dop_set),
@@ -162,6 +163,13 @@ module tb_data;
       scrub_drops++;
   end
 
+  // Count evictions that wait for a fill's retire decision
+  int late_evictions = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_retire.snap_valid_reg[1] && u_dut.u_retire.snap_fill_hit) late_evictions++;
+  end
+
   function automatic bit row_matches(int row);
     for (int b = 0; b < 2; b++)
     for (int w = 0; w < 4; w++)
@@ -259,6 +267,7 @@ module tb_data;
     env.test_fill();
     force u_dut.u_scrub.enable = 1'b0;
     env.test_retire();
+    env.test_nofetch();
     release u_dut.u_scrub.enable;
     env.test_buffer_errors();
     test_scrub();
@@ -271,6 +280,8 @@ module tb_data;
              env.ue_events, env.worst_write);
     $display("%0d retires (%0d from the scrubber, %0d clean, %0d retried), %0d write-backs dropped",
              env.retires, env.retires_any, env.retires_clean, env.retries, env.drops);
+    $display("%0d evictions waited for the retire decision of a fill without a fetch",
+             late_evictions);
     $display("%0d passed, %0d failed", env.passed, env.failed);
     if (env.failed != 0) $fatal(1, "tb_data failed");
     $finish;
