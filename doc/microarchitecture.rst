@@ -163,6 +163,9 @@ FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, appl
              as a double error, and a read target gets SLVERR on its half. A write target whose
              WDB read has ``fe_wdb_rd_ue`` is not applied, and one that writes part of a flagged
              word is answered SLVERR. A target that covers a flagged word whole makes it good.
+             With ``ms_dt_fill_nofetch`` every word is flagged, because the line buffer holds
+             nothing of the line, and a landing fill that keeps a flagged word after its merges
+             raises a retire.
 RESP         Return ``tp_dop_resp`` to the slot without touching the array (read or write by
              ``tp_dop_write``).
 RETIRE       Not sent. A retire that writes its line back reaches akg_data as an EVICT.
@@ -184,7 +187,12 @@ because that decision comes late from the fill descriptor.
 Retires and the scrubber
 ------------------------
 
-An uncorrectable READ, WRITE or scrub read raises a retire at D3. The retire queue holds 16
+An uncorrectable READ, WRITE or scrub read raises a retire at D3. A landing FILL with
+``ms_dt_fill_nofetch`` that keeps a flagged word raises one a cycle after it finishes merging,
+with the clean flag set unless a merge was applied or a WRITE or FILL to the row committed after
+it. It takes the raise port in a cycle whose D2 holds no READ, WRITE or scrub read, and the fill
+leaves its queue only after the raise. An EVICT deferred while such a fill of its row and tag has
+not raised waits for that fill's flag, which arrives by the EVICT's reissue. The retire queue holds 16
 entries, one per row, and a raise for a row that already waits merges into its entry (never into
 the head, which is offered or in flight). The head is offered on ``dt_rt_*`` and held until
 ``tp_rt_ready``. Only one retire is in the tag pipe at a time, so ``dt_rt_clean`` always belongs
@@ -479,6 +487,8 @@ Unit interface
 | ms_dt_fill_data      | LINE_BITS    | mshr    | data        | Line from the line buffer                                                                |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_dt_fill_ue        | 8            | mshr    | data        | Per 64-bit word, uncorrectable in the line buffer (fetched fills with OKAY only)         |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_dt_fill_nofetch   | 1            | mshr    | data        | The entry was allocated without a fetch                                                  |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_err_valid         | 1            | mshr    | regs        | Line buffer error event, one per fill read                                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
