@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
 and who reported only faults they could show with a failing case. A second review of the plan
 added cases 15 to 20, a review of the changes made for them added rows 21 to 27, and the Murphi
 models added rows 28 and 29. A review of the check bits in the buffer RAMs, the error log, the
-counters, maintenance, retires and the failed-line table added rows 30 to 39. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
+counters, maintenance, retires and the failed-line table added rows 30 to 39, and a review of the
+fix for row 30 added rows 40 to 45. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
 .. list-table::
@@ -292,3 +293,49 @@ exist yet says so.
      - lost event
      - The write-back counter adds up to two per cycle.
      - the register unit testbench (two write-backs in one cycle); ``counters``
+   * - 40
+     - A fill without a fetch whose first write failed lands, and an eviction of the line that was
+       deferred behind the fill decides before the fill has merged, finds no retire and writes the
+       line back with poison over memory's good copy.
+     - data corruption
+     - An eviction deferred behind such a fill of its row and tag waits for the fill's decision.
+     - the data unit testbench (evictions right behind the fill); the data checker asserts that
+       the drop decision waits
+   * - 41
+     - The line of a failed write waits for its retire with the clean flag set, and a later write
+       to the line that also fails clears the flag, so the retire writes the line back with poison
+       although no write was applied.
+     - data corruption
+     - Open. The flag should be cleared only by a write that is applied, and a failed
+       read-modify-write on a row whose retire waits should join that retire.
+     - none yet; listed in the README known issues
+   * - 42
+     - A full-line write merged behind the failed one covers every word, yet the line is retired
+       and written back with poison, so later reads of data answered OKAY get SLVERR.
+     - wrong response
+     - The fill raises a retire only if a flagged word is left after its merges.
+     - the data unit testbench (a full-line merge leaves no retire)
+   * - 43
+     - A write merged into such a fill writes part of a word that no applied write covers, and the
+       rest of the word would come from the line buffer's stale contents.
+     - data corruption
+     - A target that writes part of a flagged word gets SLVERR and is not applied, as for a word
+       that the line buffer holds uncorrectable.
+     - no test aims at a partial-word merge into a fill without a fetch; ``full_write_flip``
+       merges only whole words
+   * - 44
+     - A partial write merged into such a fill is applied and answered OKAY, and the retire then
+       writes the line back with poison, so that write's data and memory's good copy of the other
+       words both read SLVERR afterwards.
+     - wrong response
+     - Open. Either the retire writes back only the words that applied writes covered, as a
+       strobed write, or the MSHR fetches the line when the first write's row is uncorrectable.
+     - the data unit testbench checks the poisoned write-back that the specification now states;
+       listed in the README known issues
+   * - 45
+     - Reads of such a line before its retire, a scrub read of it and the retire's own eviction
+       each log DATA_UE, although the event was logged once as WDB_UE.
+     - log wrong
+     - The specification states these extra DATA_UE events.
+     - the data unit testbench; ``full_write_flip`` checks WDB_UE exactly once and does not bound
+       DATA_UE
