@@ -70,12 +70,23 @@ module akg_front_rdata (
   reg [2:0] size_reg[0:SLOTS-1];
   reg [5:0] mask_reg[0:SLOTS-1];
   reg [7:0] beats_reg[0:SLOTS-1];
+  reg [7:0] next_beats_reg[0:SLOTS-1];
   reg [SLOTS-1:0] last_reg;
   reg [SLOTS-1:0] err_reg;
   reg [3:0] resp_reg[0:SLOTS-1];
   reg [SLOTS-1:0] rr_mask_reg;
   reg [SLOTS-1:0] picked_reg;
   reg free_push_reg;
+
+  // Descriptor write
+  reg sd_valid_reg;
+  reg [SLOT_W-1:0] sd_slot_reg;
+  reg [SID_W-1:0] sd_id_reg;
+  reg [5:0] sd_off_reg;
+  reg [2:0] sd_size_reg;
+  reg [5:0] sd_mask_reg;
+  reg [7:0] sd_beats_reg;
+  reg sd_last_reg;
 
   // Read pipeline and line queue
   reg ram1_valid_reg;
@@ -226,11 +237,33 @@ module akg_front_rdata (
   wire pick = bypass || ram_pick;
   wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_pick}});
 
+  // Register descriptor writes
+  // A slot's descriptor is written one cycle after its grant, which keeps the burst splitter's
+  // arithmetic apart from the fan-out into the slot tables. Its line cannot come back or be
+  // killed that early. A fix of a malformed burst's first op lands in the same cycle and wins.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sd_valid_reg <= 1'b0;
+    end else begin
+      sd_valid_reg <= sd_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sd_slot_reg  <= sd_wr_slot;
+    sd_id_reg    <= sd_wr_id;
+    sd_off_reg   <= sd_wr_off;
+    sd_size_reg  <= sd_wr_size;
+    sd_mask_reg  <= sd_wr_mask;
+    sd_beats_reg <= sd_wr_beats;
+    sd_last_reg  <= sd_wr_last;
+  end
+
   // Link new slots per ID
   reg [SLOTS-1:0] link_match;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_wr_id);
+      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_id_reg);
     end
   end
   wire link_any = |link_match;
@@ -268,41 +301,45 @@ module akg_front_rdata (
       if (ram_read) rr_mask_reg <= rr_mask_next;
       if (ret_valid) ready_reg[ret_slot] <= 1'b1;
       if (killed_valid) ready_reg[killed_slot] <= 1'b1;
-      if (sd_wr_valid) begin
+      if (sd_valid_reg) begin
         for (i = 0; i < SLOTS; i = i + 1) begin
           if (link_match[i]) begin
             tail_reg[i] <= 1'b0;
             has_succ_reg[i] <= 1'b1;
           end
         end
-        valid_reg[sd_wr_slot] <= 1'b1;
-        ready_reg[sd_wr_slot] <= 1'b0;
-        head_reg[sd_wr_slot] <= !link_any;
-        tail_reg[sd_wr_slot] <= 1'b1;
-        has_succ_reg[sd_wr_slot] <= 1'b0;
+        valid_reg[sd_slot_reg] <= 1'b1;
+        ready_reg[sd_slot_reg] <= 1'b0;
+        head_reg[sd_slot_reg] <= !link_any;
+        tail_reg[sd_slot_reg] <= 1'b1;
+        has_succ_reg[sd_slot_reg] <= 1'b0;
       end
     end
   end
 
   // Store descriptors
+  // The second offset and the count after the first beat are stored too, so that a returning
+  // line is stepped without an adder behind the slot lookup.
   always @(posedge clk) begin
-    if (sd_wr_valid) begin
+    if (sd_valid_reg) begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (link_match[i]) succ_reg[i] <= sd_wr_slot;
+        if (link_match[i]) succ_reg[i] <= sd_slot_reg;
       end
-      id_reg[sd_wr_slot] <= sd_wr_id;
-      off_reg[sd_wr_slot] <= sd_wr_off;
-      next_off_reg[sd_wr_slot] <= step_off(sd_wr_off, sd_wr_size, sd_wr_mask);
-      size_reg[sd_wr_slot] <= sd_wr_size;
-      mask_reg[sd_wr_slot] <= sd_wr_mask;
-      beats_reg[sd_wr_slot] <= sd_wr_beats;
-      last_reg[sd_wr_slot] <= sd_wr_last;
-      err_reg[sd_wr_slot] <= 1'b0;
+      id_reg[sd_slot_reg] <= sd_id_reg;
+      off_reg[sd_slot_reg] <= sd_off_reg;
+      next_off_reg[sd_slot_reg] <= step_off(sd_off_reg, sd_size_reg, sd_mask_reg);
+      size_reg[sd_slot_reg] <= sd_size_reg;
+      mask_reg[sd_slot_reg] <= sd_mask_reg;
+      beats_reg[sd_slot_reg] <= sd_beats_reg;
+      next_beats_reg[sd_slot_reg] <= sd_beats_reg - 8'd1;
+      last_reg[sd_slot_reg] <= sd_last_reg;
+      err_reg[sd_slot_reg] <= 1'b0;
     end
     if (sd_fix_valid) begin
       beats_reg[sd_fix_slot] <= sd_fix_beats;
-      last_reg[sd_fix_slot]  <= 1'b1;
-      err_reg[sd_fix_slot]   <= 1'b1;
+      next_beats_reg[sd_fix_slot] <= sd_fix_beats - 8'd1;
+      last_reg[sd_fix_slot] <= 1'b1;
+      err_reg[sd_fix_slot] <= 1'b1;
     end
     if (ret_valid) resp_reg[ret_slot] <= ret_resp;
   end
@@ -428,12 +465,20 @@ module akg_front_rdata (
   wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc : lq_desc_reg[lq_rd_reg];
   wire [LINE_BITS-1:0] held_data = lq_empty ? ram_rd_data : lq_data_reg[lq_rd_reg];
 
-  // Step a returning line from its stored second offset, which keeps the adder off the slot
-  // lookup.
+  // Step a queued line with the adder, and a returning line from its stored offset and count
   wire [DESC_W-1:0] held_stepped = step_desc(
       held_desc, step_off(held_desc[P_OFF+:6], held_desc[P_SIZE+:3], held_desc[P_MASK+:6])
   );
-  wire [DESC_W-1:0] bypass_stepped = step_desc(bypass_desc, next_off_reg[ret_slot]);
+  wire [DESC_W-1:0] bypass_stepped = {
+    id_reg[ret_slot],
+    next_off_reg[ret_slot],
+    size_reg[ret_slot],
+    mask_reg[ret_slot],
+    next_beats_reg[ret_slot],
+    last_reg[ret_slot],
+    err_reg[ret_slot],
+    ret_resp
+  };
   wire [DESC_W-1:0] stepped_desc = src_bypass ? bypass_stepped : held_stepped;
   wire [DESC_W-1:0] src_desc = src_bypass ? bypass_desc : held_desc;
 

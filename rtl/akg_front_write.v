@@ -95,6 +95,8 @@ module akg_front_write #(
   reg [TRK_W:0] order_tail_reg;
   reg [TRK_W:0] order_w_reg;
   reg [TRK_W:0] order_rel_reg;
+  reg [TRK_W-1:0] rel_trk_reg;
+  reg [TRKS-1:0] rel_onehot_reg;
 
   // Burst being assembled
   reg w_busy_reg;
@@ -122,6 +124,7 @@ module akg_front_write #(
   reg [STG_W-1:0] stg_reg[0:SLOTS-1];
   reg [SLOT_W:0] stg_rd_reg;
   reg [SLOT_W:0] stg_wr_reg;
+  reg [STG_W-1:0] stg_head_reg;
   reg [TRK_W-1:0] slot_trk_reg[0:SLOTS-1];
 
   // B output and error event
@@ -311,20 +314,21 @@ module akg_front_write #(
   };
 
   // Release staged ops
+  // The tracker at the release pointer and the staged head are registers, so the release decision
+  // starts from flops instead of two table lookups.
   wire order_rel_avail = (order_rel_reg != order_w_reg);
-  wire [TRK_W-1:0] rel_trk = order_reg[order_rel_reg[TRK_W-1:0]];
-  wire rel_ready = order_rel_avail && wlast_reg[rel_trk] &&
+  wire [TRK_W-1:0] rel_trk = rel_trk_reg;
+  wire rel_ready = order_rel_avail && (|(wlast_reg & rel_onehot_reg)) &&
       !(asm_valid_reg && (asm_trk_reg == rel_trk));
   wire stg_any = (stg_rd_reg != stg_wr_reg);
-  wire [STG_W-1:0] stg_head = stg_reg[stg_rd_reg[SLOT_W-1:0]];
   wire [TRK_W-1:0] stg_trk;
   wire [SLOT_W-1:0] stg_slot;
   wire [LINE_W-1:0] stg_line;
   wire [1:0] stg_half;
   wire [1:0] stg_full;
-  assign {stg_trk, stg_slot, stg_line, stg_half, stg_full} = stg_head;
+  assign {stg_trk, stg_slot, stg_line, stg_half, stg_full} = stg_head_reg;
   wire stg_match = stg_any && (stg_trk == rel_trk);
-  wire rel_err = err_reg[rel_trk];
+  wire rel_err = |(err_reg & rel_onehot_reg);
 
   // A malformed burst returns its slots one per cycle, in cycles with no completion.
   wire op_ready;
@@ -423,15 +427,26 @@ module akg_front_write #(
   wire b_has_succ = b_free_valid_reg && has_succ_reg[b_free_idx_reg];
 
   // Count line ops and completions
+  // The zero flag follows from the old flag and a compare with one, which keeps the counter's
+  // adder off the flag and the B pick.
+  reg [TRKS-1:0] pend_clear;
+  reg [TRKS-1:0] pend_inc;
+  reg [TRKS-1:0] pend_dec;
+  reg [TRKS-1:0] pend_one;
   reg [6:0] pend_next[0:TRKS-1];
+  reg [TRKS-1:0] pend_zero_next;
   always @(*) begin
     for (i = 0; i < TRKS; i = i + 1) begin
-      if (aw_pop && (trk_idx == i[TRK_W-1:0])) pend_next[i] = 7'd0;
-      else if (rel_finish && rel_err && (rel_trk == i[TRK_W-1:0])) pend_next[i] = 7'd0;
-      else
-        pend_next[i] = pend_reg[i]
-            + {6'd0, (flush && (asm_trk_reg == i[TRK_W-1:0]))}
-            - {6'd0, (cmp_valid_reg && (cmp_trk_reg == i[TRK_W-1:0]))};
+      pend_clear[i] = (aw_pop && (trk_idx == i[TRK_W-1:0])) ||
+          (rel_finish && rel_err && rel_onehot_reg[i]);
+      pend_inc[i] = flush && (asm_trk_reg == i[TRK_W-1:0]);
+      pend_dec[i] = cmp_valid_reg && (cmp_trk_reg == i[TRK_W-1:0]);
+      pend_one[i] = (pend_reg[i] == 7'd1);
+      if (pend_clear[i]) pend_next[i] = 7'd0;
+      else pend_next[i] = pend_reg[i] + {6'd0, pend_inc[i]} - {6'd0, pend_dec[i]};
+      if (pend_clear[i]) pend_zero_next[i] = 1'b1;
+      else if (pend_inc[i] == pend_dec[i]) pend_zero_next[i] = pend_zero_reg[i];
+      else pend_zero_next[i] = pend_dec[i] && pend_one[i];
     end
   end
 
@@ -484,17 +499,17 @@ module akg_front_write #(
       if (w_done) wlast_reg[w_trk_reg] <= 1'b1;
 
       // Store the counts
-      for (i = 0; i < TRKS; i = i + 1) begin
-        pend_reg[i] <= pend_next[i];
-        pend_zero_reg[i] <= (pend_next[i] == 7'd0);
-      end
+      for (i = 0; i < TRKS; i = i + 1) pend_reg[i] <= pend_next[i];
+      pend_zero_reg <= pend_zero_next;
       if (cmp_valid_reg && (cmp_resp_reg > resp_reg[cmp_trk_reg]))
         resp_reg[cmp_trk_reg] <= cmp_resp_reg;
 
       // Finish release
-      if (rel_finish) begin
-        released_reg[rel_trk] <= 1'b1;
-        if (rel_err) resp_reg[rel_trk] <= `AKG_RESP_SLVERR;
+      for (i = 0; i < TRKS; i = i + 1) begin
+        if (rel_finish && rel_onehot_reg[i]) begin
+          released_reg[i] <= 1'b1;
+          if (rel_err) resp_reg[i] <= `AKG_RESP_SLVERR;
+        end
       end
     end
   end
@@ -516,16 +531,37 @@ module akg_front_write #(
     end
   end
 
+  // Read the next release tracker ahead
+  // Both candidates are looked up before the release decision, and a tracker allocated into
+  // either order entry in this cycle is taken from AW.
+  wire [TRK_W:0] order_rel_inc = order_rel_reg + 1'b1;
+  wire rel_fill_cur = aw_pop && (order_tail_reg == order_rel_reg);
+  wire rel_fill_inc = aw_pop && (order_tail_reg == order_rel_inc);
+  wire [TRK_W-1:0] rel_trk_cur = rel_fill_cur ? trk_idx : rel_trk_reg;
+  wire [TRK_W-1:0] rel_trk_inc = rel_fill_inc ? trk_idx : order_reg[order_rel_inc[TRK_W-1:0]];
+  reg [TRKS-1:0] rel_cur_onehot;
+  reg [TRKS-1:0] rel_inc_onehot;
+  always @(*) begin
+    for (i = 0; i < TRKS; i = i + 1) begin
+      rel_cur_onehot[i] = (rel_trk_cur == i[TRK_W-1:0]);
+      rel_inc_onehot[i] = (rel_trk_inc == i[TRK_W-1:0]);
+    end
+  end
+
   // Advance order pointers
   always @(posedge clk) begin
     if (!rst_n) begin
       order_tail_reg <= {(TRK_W + 1) {1'b0}};
       order_w_reg <= {(TRK_W + 1) {1'b0}};
       order_rel_reg <= {(TRK_W + 1) {1'b0}};
+      rel_trk_reg <= {TRK_W{1'b0}};
+      rel_onehot_reg <= {TRKS{1'b0}};
     end else begin
       if (aw_pop) order_tail_reg <= order_tail_reg + 1'b1;
       if (w_load) order_w_reg <= order_w_reg + 1'b1;
-      if (rel_finish) order_rel_reg <= order_rel_reg + 1'b1;
+      if (rel_finish) order_rel_reg <= order_rel_inc;
+      rel_trk_reg <= rel_finish ? rel_trk_inc : rel_trk_cur;
+      rel_onehot_reg <= rel_finish ? rel_inc_onehot : rel_cur_onehot;
     end
   end
 
@@ -588,21 +624,27 @@ module akg_front_write #(
   end
 
   // Stage flushed ops
+  // The head is a register loaded from the entry behind it, or from a flush into that entry.
+  wire [STG_W-1:0] stg_entry = {asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full};
+  wire [SLOT_W:0] stg_rd_inc = stg_rd_reg + 1'b1;
+  wire [STG_W-1:0] stg_head_cur = (flush && (stg_wr_reg == stg_rd_reg)) ? stg_entry : stg_head_reg;
+  wire [STG_W-1:0] stg_head_inc = (flush && (stg_wr_reg == stg_rd_inc)) ? stg_entry :
+      stg_reg[stg_rd_inc[SLOT_W-1:0]];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stg_rd_reg <= {(SLOT_W + 1) {1'b0}};
       stg_wr_reg <= {(SLOT_W + 1) {1'b0}};
     end else begin
       if (flush) stg_wr_reg <= stg_wr_reg + 1'b1;
-      if (stg_pop) stg_rd_reg <= stg_rd_reg + 1'b1;
+      if (stg_pop) stg_rd_reg <= stg_rd_inc;
     end
   end
 
   always @(posedge clk) begin
+    stg_head_reg <= stg_pop ? stg_head_inc : stg_head_cur;
     if (flush) begin
-      stg_reg[stg_wr_reg[SLOT_W-1:0]] <= {
-        asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full
-      };
+      stg_reg[stg_wr_reg[SLOT_W-1:0]] <= stg_entry;
       slot_trk_reg[asm_slot_reg] <= asm_trk_reg;
     end
   end
