@@ -47,6 +47,8 @@ bind akg_front akg_front_chk u_chk (
     .rdb_rd_addr(u_rdata.ram_idx),
     .rdb_wr_en(u_rdata.ret_valid),
     .rdb_wr_addr(u_rdata.ret_slot),
+    .rdb_kill_en(u_rdata.killed_valid),
+    .rdb_kill_addr(u_rdata.killed_slot),
     .rdb_check(u_rdata.ram2_valid_reg),
     .rdb_ue(u_rdata.ram2_ue),
     .rdb_ce(u_rdata.ram2_ce),

@@ -49,6 +49,8 @@ module akg_front_chk (
     input logic [`AKG_SLOT_W-1:0] rdb_rd_addr,
     input logic rdb_wr_en,
     input logic [`AKG_SLOT_W-1:0] rdb_wr_addr,
+    input logic rdb_kill_en,
+    input logic [`AKG_SLOT_W-1:0] rdb_kill_addr,
     input logic rdb_check,
     input logic rdb_ue,
     input logic rdb_ce,
@@ -162,6 +164,10 @@ module akg_front_chk (
   a_ret_slot :
   assert property (dt_ret_valid && !dt_ret_write |->
       rdb_valid[dt_ret_slot] && !rdb_ready[dt_ret_slot]);
+
+  // Kill only a slot whose descriptor is written
+  a_kill_slot :
+  assert property (rdb_kill_en |-> rdb_valid[rdb_kill_addr] && !rdb_ready[rdb_kill_addr]);
 
   // Never overfill the free lists or the line queue
   a_rdb_free :
