@@ -134,6 +134,20 @@ when no MSHR is free, and pulses ``tp_unpark`` when it grants a fill, which free
 T4, so the parked op commits right behind that fill. An op whose ``fe_kill`` bit is set when it is
 at T3 has failed a protocol check: it changes nothing and is reported as committed.
 
+The read splitter's descriptor for an RDB slot (ID, offset, size, step mask, beat count, last
+flag) is registered once and written into the slot tables in the cycle after the issue queue takes
+the op. A read op reaches T4 four cycles after that grant at the earliest, so its line or its
+killed commit always finds the descriptor written. The tables also hold the offset and the beat
+count after the first beat, which lets a line that bypasses the RDB leave its first beat and enter
+the line queue already stepped, with no adder behind the lookup by ``dt_ret_slot``. The extra cycle
+is hidden behind the tag pipeline and does not change the read-hit latency.
+
+On the write side the tracker at the release pointer, in binary and one-hot form, and the oldest
+staged line op are kept in registers and loaded ahead of the release decision. The zero flag of
+each tracker's pending count is derived from the previous flag and the count's increment and
+decrement, not from the new count. These registers hold the same values as the lookups they
+replace, and no write takes an extra cycle.
+
 Data ops
 --------
 
