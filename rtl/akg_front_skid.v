@@ -13,9 +13,9 @@ module akg_front_skid #(
     input  wire             out_ready
 );
 
-  reg [WIDTH-1:0] entry_reg[0:1];
-  reg rd_ptr_reg;
-  reg wr_ptr_reg;
+  // The oldest entry always sits in the head register, so the output has no read mux.
+  reg [WIDTH-1:0] head_reg;
+  reg [WIDTH-1:0] spare_reg;
   reg [1:0] count_reg;
   reg ready_reg;
 
@@ -23,30 +23,30 @@ module akg_front_skid #(
   wire push = in_valid && ready_reg;
   wire pop = out_valid && out_ready;
   wire [1:0] count_next = count_reg + {1'b0, push} - {1'b0, pop};
+  wire head_free = (count_reg == 2'd0) || ((count_reg == 2'd1) && pop);
 
   // Drive the ports
   assign in_ready  = ready_reg;
   assign out_valid = (count_reg != 2'd0);
-  assign out_data  = entry_reg[rd_ptr_reg];
+  assign out_data  = head_reg;
 
   // Track occupancy and READY
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_reg <= 1'b0;
-      wr_ptr_reg <= 1'b0;
-      count_reg  <= 2'd0;
-      ready_reg  <= 1'b0;
+      count_reg <= 2'd0;
+      ready_reg <= 1'b0;
     end else begin
-      if (push) wr_ptr_reg <= !wr_ptr_reg;
-      if (pop) rd_ptr_reg <= !rd_ptr_reg;
       count_reg <= count_next;
       ready_reg <= in_enable && (count_next != 2'd2);
     end
   end
 
   // Store entries
+  // READY is low while both entries are full, so a push never meets a full buffer.
   always @(posedge clk) begin
-    if (push) entry_reg[wr_ptr_reg] <= in_data;
+    if (push && head_free) head_reg <= in_data;
+    else if (pop && (count_reg == 2'd2)) head_reg <= spare_reg;
+    if (push && !head_free) spare_reg <= in_data;
   end
 
 endmodule
