@@ -146,7 +146,9 @@ On the write side the tracker at the release pointer, in binary and one-hot form
 staged line op are kept in registers and loaded ahead of the release decision. The zero flag of
 each tracker's pending count is derived from the previous flag and the count's increment and
 decrement, not from the new count. These registers hold the same values as the lookups they
-replace, and no write takes an extra cycle.
+replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the released write
+ops keep their oldest entry in a register of its own, so the line of a write op reaches the issue
+queue and the tag pipeline without a read mux.
 
 Data ops
 --------
