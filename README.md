@@ -79,16 +79,20 @@ outside CI.
 | read-hit latency, AR handshake to first R beat | at most 10 cycles | 9 cycles | 9 cycles | `make test` (`read_hit_latency`) |
 | read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
-| scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 97.72 % | 97.32 % | `make test` (`scan_resist`) |
-| scan resistance, many requests outstanding | at least 95 % | 89.29 %, missed | 87.90 %, missed | `make test` (`scan_resist_pipelined`) |
+| scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
+| scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.0 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 
-Figures reported without a target: the fixed visit orders of the scan pattern settle at 50.00 %
-(pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`), and 32-byte single-beat reads to
+Figures reported without a target: the scan pattern runs 48 passes and the first 24 are the
+warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
+outstanding, and pass 23 and 17 with many, because a working-set line that misses while every
+bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
+(pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
-(`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
+(`narrow_stream`, both builds), and 32-byte read hits from one ID reach 16.00 bytes per cycle
+(`read_hit_one_id`, both builds). The progress bound of the specification (2,528 cycles large,
 2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
@@ -117,16 +121,6 @@ not sign-off.
 Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
 review, with its reason.
 
-- **Scan resistance with many requests outstanding misses its target.** `scan_resist_pipelined`
-  measures 89.29 % (large) and 87.90 % (small) of working-set accesses hitting, against 95 %.
-  With many misses in flight in one set, every permitted bottom way often awaits a fill, so the
-  policy serves the miss without allocation and that line is not kept. With one request
-  outstanding the target is met (`scan_resist`).
-- **A full-line write whose write data buffer row is uncorrectable, allocated without a fetch,
-  fills the line from the MSHR line buffer's stale contents** (review row 30). The write is
-  answered SLVERR, but the line is installed with whatever the line buffer held. The planned fix
-  (uncovered words written as uncorrectable codewords and the line retired) is not built. It
-  needs a double-bit error in that row in the few cycles between the write and its fill.
 - **Timing not closed everywhere.** `make synth BUILD=large` misses 600 MHz at the slow corner in
   six stages of akg_front, by up to 201.2 ps (see Measured results).
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
@@ -156,15 +150,26 @@ review, with its reason.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
-- **Counters are checked only for one request outstanding.** `counters` does not check merges,
-  forwards or SLVERR answers against a model.
-- **One ID streaming single-beat reads got about half the R rate** when last measured, because
-  the front registers its read-return pick. The read return was reworked this release and this
-  figure has not been measured again.
 - **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
   akg_wbuf with the tag pipe's rules as assumptions; the write landing bound of akg_data and the
   maintenance engine are not proved.
+- **A clean line whose read-modify-write failed can be written back with poison** when a miss
+  evicts it in the cycles before its retire commits (`failed_rmw_evict`, in
+  `dv/tests/known_failures.txt`). Memory's good copy is then replaced by a poisoned one, so later
+  reads get SLVERR. The specification says such an eviction writes nothing back.
+- **A write that fails on a line waiting for its retire clears the retire's clean flag** (review
+  row 41), so the line is written back with poison although no write was applied.
+- **A partial write merged into a full-line write whose buffered data is uncorrectable** is
+  answered OKAY, and the line is then written back with poison, so that write's data and memory's
+  good copy of the rest of the line read SLVERR afterwards (review row 44). No test aims at a
+  merge that writes part of a 64-bit word into such a fill (row 43).
+- **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
+  so 32-byte read hits from one ID reach 16 bytes per cycle (`read_hit_one_id`), against 31.86
+  with random IDs.
+- **Counters under pipelined traffic are not checked for every event.** `counters_pipelined`
+  checks every counter exactly under many outstanding requests, but not refusals while the
+  failed-line overflow flag is set, tag errors answered SLVERR or maintenance write-backs, which
+  `counters` and `error_storm` check one request at a time or as ranges.
+- **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
+  fill's grant, but the test sees the fetch beats, not the grant.
 - **Not run yet.** `make pnr` and equivalence checking.
-- **Review findings without their own test.** Finding 21 (a sweep of merges around a fill's grant)
-  is covered only by broader tests, and finding 26 (an eviction dropped while a retire waits)
-  only by the data unit testbench, as `doc/design_review.rst` says.
