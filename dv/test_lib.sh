@@ -49,31 +49,98 @@ test_outcome() {
   fi
 }
 
-# Count and print the outcome of one run in the totals RUNS_PASSED, RUNS_FAILED, RUNS_KNOWN and
-# RUNS_UNKNOWN
-record_outcome() {
+# Print the outcome of one run and set TEST_OUTCOME
+report_outcome() {
   local rc=$1 took=$2 log=$3
   test_outcome "$rc" "$log" "$TEST_KIND" "$TEST_NAME" "$TEST_BUILD"
   case $TEST_OUTCOME in
     pass)
-      RUNS_PASSED=$((RUNS_PASSED + 1))
       echo "  pass ($took s) $TEST_SUMMARY"
       ;;
     known)
-      RUNS_FAILED=$((RUNS_FAILED + 1))
-      RUNS_KNOWN=$((RUNS_KNOWN + 1))
       echo "  FAIL, known issue ($took s, exit $rc) ${TEST_SUMMARY:-no summary line}"
       ;;
     *)
-      RUNS_FAILED=$((RUNS_FAILED + 1))
-      RUNS_UNKNOWN=$((RUNS_UNKNOWN + 1))
       echo "  FAIL ($took s, exit $rc) ${TEST_SUMMARY:-no summary line}; log $log"
       grep -m 5 -iE 'error|fatal|mismatch|assert' "$log" | sed 's/^/    /'
       ;;
   esac
 }
 
+# Add one outcome to the totals RUNS_PASSED, RUNS_FAILED, RUNS_KNOWN and RUNS_UNKNOWN
+count_outcome() {
+  case $1 in
+    pass)
+      RUNS_PASSED=$((RUNS_PASSED + 1))
+      ;;
+    known)
+      RUNS_FAILED=$((RUNS_FAILED + 1))
+      RUNS_KNOWN=$((RUNS_KNOWN + 1))
+      ;;
+    *)
+      RUNS_FAILED=$((RUNS_FAILED + 1))
+      RUNS_UNKNOWN=$((RUNS_UNKNOWN + 1))
+      ;;
+  esac
+}
+
+# Print and count the outcome of one run
+record_outcome() {
+  report_outcome "$@"
+  count_outcome "$TEST_OUTCOME"
+}
+
+# Stop a process and everything it started, leaving the caller itself running
+stop_tree() {
+  local child
+  for child in $(ps -o pid= --ppid "$1"); do stop_tree "$child"; done
+  [[ $1 == "$$" ]] || kill "$1" 2>/dev/null
+}
+
 RUNS_PASSED=0
 RUNS_FAILED=0
 RUNS_KNOWN=0
 RUNS_UNKNOWN=0
+
+# Verilator testbenches, shared by the Verilator test run and the coverage run
+# Both runs use the one coverage build, so that a test run under make test is the same run that
+# make coverage would make. Toggle coverage stays off, because it swamps the data and the target
+# covers lines and branches.
+BENCH_DIR=${BENCH_DIR:-build/bench}
+BENCH_FLAGS=(--cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl --build-jobs 1 -O2
+  -CFLAGS "-O1" --x-assign unique --x-initial unique --coverage-line --coverage-user)
+
+# Name the testbench that runs a test: top_BUILD or unit_NAME
+bench_of() {
+  if [[ $1 == top ]]; then echo "top_$3"; else echo "unit_$2"; fi
+}
+
+# Print the binary of a testbench
+bench_binary() {
+  if [[ $1 == top_* ]]; then echo "$BENCH_DIR/obj_$1/Vakg_tb"; else echo "$BENCH_DIR/obj_$1/Vtb_${1#unit_}"; fi
+}
+
+# Build one testbench into BENCH_DIR, logging to the given file
+# Verilator skips an unchanged model and make an unchanged object, so a rebuild costs little. The
+# lock keeps two runs from building the same testbench at once.
+build_bench() {
+  local bench=$1 log=$2 dir="$BENCH_DIR/obj_$1" top unit
+  local -a sources
+  mkdir -p "$BENCH_DIR"
+  if [[ $bench == top_* ]]; then
+    top=akg_tb
+    sources=(-f dv/tb/tb.f $(build_params -G "${bench#top_}"))
+  else
+    unit=${bench#unit_}
+    top=tb_$unit
+    [[ -f dv/unit/$unit/files.f ]] || { echo "missing dv/unit/$unit/files.f" >"$log"; return 1; }
+    sources=(-f "dv/unit/$unit/files.f")
+  fi
+  flock "$dir.lock" verilator "${BENCH_FLAGS[@]}" -CFLAGS -DCOVERAGE_TOP="V$top" dv/coverage/coverage_main.cpp \
+    "${sources[@]}" --top-module "$top" -Mdir "$dir" >"$log" 2>&1 && [[ -x $(bench_binary "$bench") ]]
+}
+
+# Print a fingerprint of a testbench binary, which tells whether a run was made on this build
+bench_stamp() {
+  cksum <"$(bench_binary "$1")" | cut -d ' ' -f 1,2
+}
