@@ -11,7 +11,9 @@ PARAMS_formal := WAYS=8 SETS=4 MSHRS=4 WBUFS=2 PARTS=2
 
 VERILATOR ?= verilator
 SLANG ?= slang
-VERILATOR_THREADS ?= 2
+
+# Verilator testbenches shared by test-verilator and coverage
+export BENCH_DIR := $(OUT)/bench
 
 include tools/tools.mk
 -include model/model.mk

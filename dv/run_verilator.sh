@@ -2,67 +2,128 @@
 # Verilator test runner
 # Usage: run_verilator.sh LIST OUTDIR
 # LIST lines: [kind] name build seed [flags]; kind is unit or top (top when left out). Each
-# testbench is built once per build.
+# testbench is built once, and TEST_JOBS builds or tests run at once (default: nproc).
 set -u
 list=$1
 out=$2
-threads=${VERILATOR_THREADS:-2}
+jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p "$out"
 source "$(dirname "$0")/test_lib.sh"
-flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl --build-jobs "$threads" -O2
-  -CFLAGS "-O1" --x-assign unique --x-initial unique)
+[[ $jobs =~ ^[1-9][0-9]*$ ]] || { echo "bad job count: $jobs"; exit 2; }
+command -v verilator >/dev/null || { echo "missing tool: verilator"; exit 2; }
 
-# Build a testbench once and return its binary
-build() {
-  local kind=$1 name=$2 build=$3
-  local dir bin
-  if [[ $kind == top ]]; then
-    dir="$out/obj_top_$build"
-    bin="$dir/Vakg_tb"
-    if [[ ! -x $bin ]]; then
-      echo "build top testbench ($build)" >&2
-      verilator "${flags[@]}" -f dv/tb/tb.f --top-module akg_tb $(build_params -G "$build") -Mdir "$dir" \
-        >"$out/build_top_$build.log" 2>&1 || { echo "  build failed, log $out/build_top_$build.log" >&2; return 1; }
-    fi
-  else
-    dir="$out/obj_unit_$name"
-    bin="$dir/Vtb_$name"
-    if [[ ! -x $bin ]]; then
-      echo "build unit testbench $name" >&2
-      verilator "${flags[@]}" -f "dv/unit/$name/files.f" --top-module "tb_$name" -Mdir "$dir" \
-        >"$out/build_unit_$name.log" 2>&1 || { echo "  build failed, log $out/build_unit_$name.log" >&2; return 1; }
-    fi
-  fi
-  echo "$bin"
-}
+# Stop the running builds and tests when interrupted
+trap 'stop_tree $$; exit 130' INT TERM
 
 start_all=$(date +%s)
 
-# Run each listed test
+# Read the list and the testbenches it needs, the top-level ones first because they build longest
+lines=()
+benches=()
 while IFS= read -r line; do
   parse_test_line "$line"
   case $? in
     1) continue ;;
     2) echo "unparsed test line: $line"; exit 2 ;;
   esac
-  kind=$TEST_KIND name=$TEST_NAME build=$TEST_BUILD seed=$TEST_SEED
-  tag="${kind}_${name}_${build}_${seed}"
-  log="$out/$tag.log"
-  echo "run $tag"
-  if bin=$(build "$kind" "$name" "$build"); then
+  lines+=("$line")
+  bench=$(bench_of "$TEST_KIND" "$TEST_NAME" "$TEST_BUILD")
+  [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
+done <"$list"
+mapfile -t benches < <(printf '%s\n' "${benches[@]}" | grep '^top_'; printf '%s\n' "${benches[@]}" | grep -v '^top_')
+
+# Build the testbenches a few at a time
+declare -A stamps=()
+declare -A build_pid=()
+for bench in "${benches[@]}"; do
+  [[ -n $bench ]] || continue
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  echo "build $bench"
+  build_bench "$bench" "$out/build_$bench.log" &
+  build_pid[$bench]=$!
+done
+for bench in "${!build_pid[@]}"; do
+  if wait "${build_pid[$bench]}"; then
+    stamps[$bench]=$(bench_stamp "$bench")
+  else
+    echo "  build of $bench failed, log $out/build_$bench.log"
+  fi
+done
+
+# Run one test and leave its report, outcome and result beside its log
+# The result line (exit code, seconds, testbench fingerprint) lets the coverage run take this run
+# as its own.
+run_one() {
+  parse_test_line "$1"
+  local kind=$TEST_KIND name=$TEST_NAME build=$TEST_BUILD seed=$TEST_SEED
+  local tag="${kind}_${name}_${build}_${seed}" bench rc took start
+  local log="$out/$tag.log" dat="$out/$tag.dat"
+  bench=$(bench_of "$kind" "$name" "$build")
+  rm -f "$dat" "$out/$tag.result"
+  if [[ -n ${stamps[$bench]:-} ]]; then
     start=$(date +%s)
-    timeout 1500 "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
+    timeout 1500 "$(bench_binary "$bench")" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +verilator+coverage+file+"$dat" >"$log" 2>&1
     rc=$?
     took=$(( $(date +%s) - start ))
+    echo "$rc $took ${stamps[$bench]}" >"$out/$tag.result"
   else
     rc=125
     took=0
-    : >"$log"
+    echo "testbench $bench did not build" >"$log"
   fi
-  record_outcome "$rc" "$took" "$log"
-done <"$list"
+  {
+    echo "run $tag"
+    report_outcome "$rc" "$took" "$log"
+  } >"$out/$tag.report"
+  echo "$TEST_OUTCOME" >"$out/$tag.outcome"
+}
+
+# Print and count one finished test; a test that left no outcome failed
+finish_one() {
+  local tag=$1 outcome
+  outcome=$(cat "$out/$tag.outcome" 2>/dev/null)
+  if [[ -f $out/$tag.report && -n $outcome ]]; then
+    cat "$out/$tag.report"
+  else
+    echo "run $tag"
+    echo "  FAIL (runner) no outcome; log $out/$tag.log"
+    outcome=fail
+  fi
+  count_outcome "$outcome"
+}
+
+# Run the tests a few at a time, in list order
+declare -A running_tag=()
+for line in "${lines[@]}"; do
+  while ((${#running_tag[@]} >= jobs)); do
+    finished=
+    wait -n -p finished
+    [[ -n $finished ]] || { echo "runner: lost track of the running tests"; exit 2; }
+    [[ -n ${running_tag[$finished]:-} ]] || continue
+    finish_one "${running_tag[$finished]}"
+    unset "running_tag[$finished]"
+  done
+  parse_test_line "$line"
+  tag="${TEST_KIND}_${TEST_NAME}_${TEST_BUILD}_${TEST_SEED}"
+  rm -f "$out/$tag.report" "$out/$tag.outcome"
+  run_one "$line" &
+  running_tag[$!]=$tag
+done
+while ((${#running_tag[@]} > 0)); do
+  finished=
+  wait -n -p finished
+  [[ -n $finished ]] || { echo "runner: lost track of the running tests"; exit 2; }
+  [[ -n ${running_tag[$finished]:-} ]] || continue
+  finish_one "${running_tag[$finished]}"
+  unset "running_tag[$finished]"
+done
 
 echo "known failures: $RUNS_KNOWN (listed in the README's known issues)"
 echo "run time: $(( $(date +%s) - start_all )) s"
 echo "$RUNS_PASSED passed, $RUNS_FAILED failed"
+if ((RUNS_PASSED + RUNS_FAILED != ${#lines[@]})); then
+  echo "runner: $((RUNS_PASSED + RUNS_FAILED)) of ${#lines[@]} tests reported"
+  exit 2
+fi
 [[ $RUNS_UNKNOWN -eq 0 ]]

@@ -7,14 +7,11 @@ cd "$(dirname "$0")/../.."
 out=${1:?output directory}
 shift
 lists=("$@")
-jobs=${COVERAGE_JOBS:-2}
+jobs=${COVERAGE_JOBS:-${TEST_JOBS:-$(nproc)}}
 test_timeout=${COVERAGE_TEST_TIMEOUT:-400}
 keep_failed=${COVERAGE_KEEP_FAILED:-0}
+reuse=${COVERAGE_REUSE:-}
 source dv/test_lib.sh
-
-# Toggle coverage stays off, because it swamps the data and the target covers lines and branches
-flags=(--cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl --build-jobs 1 -O2
-  -CFLAGS "-O1" --x-assign unique --x-initial unique --coverage-line --coverage-user)
 
 # Check the tools and inputs
 for tool in verilator verilator_coverage python3 timeout; do
@@ -26,11 +23,6 @@ for list in "${lists[@]}"; do
 done
 
 # Stop the builds and tests this script started when it is interrupted
-stop_tree() {
-  local child
-  for child in $(ps -o pid= --ppid "$1"); do stop_tree "$child"; done
-  [[ $1 == "$$" ]] || kill "$1" 2>/dev/null
-}
 trap 'stop_tree $$; exit 130' INT TERM
 
 mkdir -p "$out/logs" "$out/data"
@@ -57,25 +49,12 @@ for list in "${lists[@]}"; do
 done
 echo "coverage: ${#kinds[@]} tests from ${lists[*]}"
 
-# Name the testbench that runs a test
-bench_of() {
-  if [[ $1 == top ]]; then echo "top_$3"; else echo "unit_$2"; fi
-}
-
-# Build one testbench; Verilator skips an unchanged model, so a rerun builds only what changed
-build_bench() {
-  local bench=$1 dir="$out/obj_$1" log="$out/logs/build_$1.log" started took
+# Build one testbench and report it
+build_one() {
+  local bench=$1 log="$out/logs/build_$1.log" started took rc
   started=$(date +%s)
-  if [[ $bench == top_* ]]; then
-    verilator "${flags[@]}" -CFLAGS -DCOVERAGE_TOP=Vakg_tb dv/coverage/coverage_main.cpp \
-      -f dv/tb/tb.f --top-module akg_tb $(build_params -G "${bench#top_}") -Mdir "$dir" >"$log" 2>&1
-  else
-    local unit=${bench#unit_}
-    [[ -f dv/unit/$unit/files.f ]] || { echo "missing dv/unit/$unit/files.f" >"$log"; return 1; }
-    verilator "${flags[@]}" -CFLAGS -DCOVERAGE_TOP="Vtb_$unit" dv/coverage/coverage_main.cpp \
-      -f "dv/unit/$unit/files.f" --top-module "tb_$unit" -Mdir "$dir" >"$log" 2>&1
-  fi
-  local rc=$?
+  build_bench "$bench" "$log"
+  rc=$?
   took=$(( $(date +%s) - started ))
   if [[ $rc -eq 0 ]]; then
     echo "  built $bench ($took s)"
@@ -85,49 +64,68 @@ build_bench() {
   return $rc
 }
 
-# Build every testbench the lists need, two at a time
+# Build every testbench the lists need, the top-level ones first because they build longest
 benches=()
 for i in "${!kinds[@]}"; do
   bench=$(bench_of "${kinds[$i]}" "${names[$i]}" "${builds[$i]}")
   [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
 done
+mapfile -t benches < <(printf '%s\n' "${benches[@]}" | grep '^top_'; printf '%s\n' "${benches[@]}" | grep -v '^top_')
 echo "coverage: build ${benches[*]}"
 declare -A bench_ok
+declare -A stamps
 declare -A build_pid
 for bench in "${benches[@]}"; do
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
-  build_bench "$bench" &
+  build_one "$bench" &
   build_pid[$bench]=$!
 done
 build_failed=0
 for bench in "${benches[@]}"; do
   if wait "${build_pid[$bench]}"; then
     bench_ok[$bench]=1
+    stamps[$bench]=$(bench_stamp "$bench")
   else
     bench_ok[$bench]=0
     build_failed=1
   fi
 done
 
+# Copy the Verilator test run's run of a test, when it ran on this very build within this run's limit
+# Its plusargs and seed are the ones used here, so it stands for a run of this script.
+take_test_run() {
+  local tag=$1 bench=$2 log=$3 dat=$4 rc took stamp
+  [[ -n $reuse && -f $reuse/$tag.result && -f $reuse/$tag.log ]] || return 1
+  read -r rc took stamp <"$reuse/$tag.result" || return 1
+  [[ $rc =~ ^[0-9]+$ && $took =~ ^[0-9]+$ && $stamp == "${stamps[$bench]}" ]] || return 1
+  ((rc != 124 && took <= test_timeout)) || return 1
+  cp "$reuse/$tag.log" "$log" || return 1
+  if [[ -f $reuse/$tag.dat ]]; then cp "$reuse/$tag.dat" "$dat" || return 1; fi
+  echo "$rc $took"
+}
+
 # Run one test into its own coverage file and record the outcome
 run_test() {
   local kind=$1 name=$2 build=$3 seed=$4
-  local bench tag log dat bin rc summary status started took
+  local bench tag log dat rc summary status started took taken origin=""
   bench=$(bench_of "$kind" "$name" "$build")
   tag="${kind}_${name}_${build}_${seed}"
   log="$out/logs/$tag.log"
   dat="$out/data/$tag.dat"
-  if [[ $kind == top ]]; then bin="$out/obj_$bench/Vakg_tb"; else bin="$out/obj_$bench/Vtb_$name"; fi
   started=$(date +%s)
-  if [[ ${bench_ok[$bench]} == 1 ]]; then
-    timeout "$test_timeout" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+  if [[ ${bench_ok[$bench]} == 1 ]] && taken=$(take_test_run "$tag" "$bench" "$log" "$dat"); then
+    read -r rc took <<<"$taken"
+    origin=", from make test"
+  elif [[ ${bench_ok[$bench]} == 1 ]]; then
+    timeout "$test_timeout" "$(bench_binary "$bench")" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
       +verilator+rand+reset+2 +verilator+coverage+file+"$dat" >"$log" 2>&1
     rc=$?
+    took=$(( $(date +%s) - started ))
   else
     echo "testbench $bench did not build" >"$log"
     rc=125
+    took=$(( $(date +%s) - started ))
   fi
-  took=$(( $(date +%s) - started ))
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [[ $rc -eq 0 && "$summary" == *" 0 failed" && -s $dat ]]; then
     status=pass
@@ -138,10 +136,10 @@ run_test() {
   fi
   [[ $rc -eq 124 ]] && summary="timed out after $test_timeout s"
   echo "$tag $status $kind $build $log $dat" >>"$out/results.txt"
-  echo "  $status $tag ($took s, exit $rc) ${summary:-no summary line}"
+  echo "  $status $tag ($took s, exit $rc$origin) ${summary:-no summary line}"
 }
 
-# Run the tests two at a time
+# Run the tests a few at a time
 echo "coverage: run tests"
 for i in "${!kinds[@]}"; do
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done

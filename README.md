@@ -72,6 +72,13 @@ SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutan
 against their tests. `make model` (the Murphi models, which need the Debian package `rumur`) and `make synth` run
 outside CI.
 
+The test runners start as many tests or Verilator builds at once as `nproc` reports, and you can
+set `TEST_JOBS` to use fewer on a shared machine. Each test prints its line when it finishes, so
+the lines come in finishing order, and the totals cover the whole list. The Verilator runs of
+`make test` use the coverage build of the testbench, which `make coverage` shares, and `make
+coverage` takes a run from `make test` instead of repeating it when the run was made on the same
+build with the same seed.
+
 ## Measured results
 
 | target | requirement | large | small | measured by |
