@@ -84,12 +84,6 @@ count_outcome() {
   esac
 }
 
-# Print and count the outcome of one run
-record_outcome() {
-  report_outcome "$@"
-  count_outcome "$TEST_OUTCOME"
-}
-
 # Stop a process and everything it started, leaving the caller itself running
 stop_tree() {
   local child
