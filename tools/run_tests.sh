@@ -28,7 +28,8 @@ done <"$list"
 
 # Simulate one test and leave its report and outcome beside its log
 # Every test keeps one simulation thread, so the cached image of a testbench does not depend on
-# how many processors the runner sees.
+# how many processors the runner sees. An image that only one test uses is not stored, because
+# storing it costs time and nothing reads it again.
 run_one() {
   parse_test_line "$1"
   local kind=$TEST_KIND name=$TEST_NAME build=$TEST_BUILD seed=$TEST_SEED
@@ -42,7 +43,8 @@ run_one() {
       +SEED="$seed")
     [[ $TEST_FLAGS == *random-init* ]] && cmd+=(--two-state=random:"$seed" --two-state-module akg_slc)
   fi
-  cmd+=(--threads 1 --cache "$cache")
+  cmd+=(--threads 1)
+  ((${image_uses[$(image_of "$1")]} > 1)) && cmd+=(--cache "$cache")
   start=$(date +%s)
   timeout 1500 "${cmd[@]}" >"$log" 2>&1
   rc=$?
@@ -66,6 +68,13 @@ image_of() {
     echo "top_$TEST_BUILD"
   fi
 }
+
+# Count the tests of each image
+declare -A image_uses=()
+for line in "${lines[@]}"; do
+  image=$(image_of "$line")
+  image_uses[$image]=$(( ${image_uses[$image]:-0} + 1 ))
+done
 
 # Print and count one finished test; a test that left no outcome failed
 finish_one() {
