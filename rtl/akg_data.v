@@ -122,6 +122,9 @@ module akg_data #(
   wire [WQ_W:0] wq_count;
   wire wq_query_write_hit;
   wire wq_check_hit;
+  wire [WQ_DEPTH-1:0] wq_check_rows;
+  wire wq_pend_hit;
+  wire [ROW_W-1:0] rt_row;
   wire wq_upd_valid;
   wire wq_head_valid;
   wire wq_head_defer;
@@ -340,16 +343,8 @@ module akg_data #(
   reg d2_land_reg;
   reg d2_scrub_reg;
   reg d2_clean_reg;
-  reg d2_unwritten_reg;
   reg [TAG_W-1:0] d2_tag_reg;
   reg d2_reissue_reg;
-  wire d0_row_write;
-  wire d1_row_written;
-  wire d2_row_written;
-
-  assign d0_row_write = ext_valid && (ext_write || ext_fill);
-  assign d1_row_written = d0_row_write && (ext_row == d1_row_reg);
-  assign d2_row_written = d0_row_write && (ext_row == d2_row_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -368,8 +363,7 @@ module akg_data #(
   // Carry the clean flag and tag
   always @(posedge clk) begin
     d1_clean_reg <= iss_clean;
-    d2_clean_reg <= d1_clean_reg && !d1_row_written;
-    d2_unwritten_reg <= !d1_row_written;
+    d2_clean_reg <= d1_clean_reg;
     d1_tag_reg   <= iss_tag;
     d2_tag_reg   <= d1_tag_reg;
   end
@@ -597,6 +591,12 @@ module akg_data #(
 
   assign wq_upd_valid = merge_valid && !merge_rewrite;
 
+  // Mark a write that lands in the array
+  // A retire's clean flag is cleared by such writes only.
+  wire apply_valid;
+
+  assign apply_valid = merge_valid && !merge_rewrite && !merge_cancel;
+
   // Drop stale rewrites
   // A rewrite is dropped when a newer write to the row is queued or the queue is busy. A scrub
   // rewrite is also dropped when a write landed after the scrub read, because the scrubber does
@@ -643,6 +643,9 @@ module akg_data #(
       .query_write_hit(wq_query_write_hit),
       .check_row(merge_row),
       .check_hit(wq_check_hit),
+      .check_rows(wq_check_rows),
+      .pend_row(rt_row),
+      .pend_hit(wq_pend_hit),
       .upd_valid(wq_upd_valid),
       .upd_idx(merge_idx),
       .upd_cancel(merge_cancel),
@@ -691,9 +694,9 @@ module akg_data #(
       .cap_nofetch(ms_dt_fill_nofetch),
       .cap_row(d2_row_reg),
       .cap_tag(d2_tag_reg),
-      .cap_clean(d2_unwritten_reg && !d2_row_written),
-      .write_valid(d0_row_write),
-      .write_row(ext_row),
+      .cap_clean(1'b1),
+      .write_valid(apply_valid),
+      .write_row(merge_row),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),
       .wdb_grant(!d0_wdb),
@@ -728,7 +731,6 @@ module akg_data #(
   // A fill's retire takes the raise port in a cycle whose D2 op cannot fail, which is known from
   // registers, so the array's read data never reaches the fill queue's pop.
   wire rt_throttle;
-  wire [ROW_W-1:0] rt_row;
   wire d2_may_fail;
   wire fill_raise;
 
@@ -755,9 +757,14 @@ module akg_data #(
       .fail_fill(fill_raise),
       .fail_fill_entry(fill_rt_entry),
       .scrub_stale(scrub_written),
-      .write_valid(d0_row_write),
-      .write_fill(ext_fill),
-      .write_row(ext_row),
+      .fill_valid(ext_valid && ext_fill),
+      .fill_row(ext_row),
+      .apply_valid(apply_valid),
+      .apply_row(merge_row),
+      .apply_slots(wq_check_rows),
+      .pend_hit(wq_pend_hit),
+      .pend_write(ext_valid && ext_write),
+      .pend_write_row(ext_row),
       .evict_row(d2_row_reg),
       .evict_tag(d2_tag_reg),
       .evict_drop(evict_drop),

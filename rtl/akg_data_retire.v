@@ -22,9 +22,14 @@ module akg_data_retire #(
     input wire [FILL_W-1:0] fail_fill_entry,
     input wire             scrub_stale,
 
-    input wire             write_valid,
-    input wire             write_fill,
-    input wire [ROW_W-1:0] write_row,
+    input wire             fill_valid,
+    input wire [ROW_W-1:0] fill_row,
+    input wire             apply_valid,
+    input wire [ROW_W-1:0] apply_row,
+    input wire [WQ_DEPTH-1:0] apply_slots,
+    input  wire             pend_hit,
+    input  wire             pend_write,
+    input  wire [ROW_W-1:0] pend_write_row,
 
     input  wire [ROW_W-1:0] evict_row,
     input  wire [TAG_W-1:0] evict_tag,
@@ -77,6 +82,7 @@ module akg_data_retire #(
   wire [DEPTH-1:0] tail_sel;
   wire same_row;
   reg [DEPTH-1:0] write_match;
+  reg [DEPTH-1:0] fill_match;
   reg [DEPTH-1:0] drop_match;
   reg [DEPTH-1:0] snap_match;
   reg [1:0] snap_valid_reg;
@@ -94,7 +100,6 @@ module akg_data_retire #(
   integer i;
 
   // Register a failed read at D3
-  // The clean flag already counts the writes committed while the op was at D1 and D2.
   always @(posedge clk) begin
     if (!rst_n) raise_reg <= 1'b0;
     else raise_reg <= fail_valid;
@@ -105,7 +110,7 @@ module akg_data_retire #(
     raise_tag_reg   <= fail_tag;
     raise_any_reg   <= fail_scrub;
     raise_rmw_reg   <= fail_rmw;
-    raise_clean_reg <= fail_clean && !(write_valid && (write_row == fail_row));
+    raise_clean_reg <= fail_clean && !(apply_valid && (apply_row == fail_row));
   end
 
   // Drop stale scrub retires
@@ -118,7 +123,8 @@ module akg_data_retire #(
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       fail_match[i] = valid_reg[i] && (row_reg[i] == fail_row);
-      write_match[i] = valid_reg[i] && write_valid && (row_reg[i] == write_row);
+      write_match[i] = valid_reg[i] && apply_valid && (row_reg[i] == apply_row);
+      fill_match[i] = valid_reg[i] && fill_valid && (row_reg[i] == fill_row);
       drop_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == evict_row) &&
           (tag_reg[i] == evict_tag);
       snap_match[i] = valid_reg[i] && clean_reg[i] && (row_reg[i] == snap_row_reg[1]) &&
@@ -126,13 +132,38 @@ module akg_data_retire #(
     end
   end
 
+  // Keep a committed retire for one more cycle
+  // An eviction that commits in the cycle before the retire's T4 reaches D2 one cycle after the
+  // retire leaves the queue, and the line's flag must still drop it.
+  reg last_valid_reg;
+  reg [ROW_W-1:0] last_row_reg;
+  reg [TAG_W-1:0] last_tag_reg;
+  wire last_drop;
+  wire last_snap;
+
+  always @(posedge clk) begin
+    if (!rst_n) last_valid_reg <= 1'b0;
+    else last_valid_reg <= done_valid && !done_retry && clean_reg[head_reg] &&
+        !(apply_valid && (apply_row == row_reg[head_reg]));
+  end
+
+  always @(posedge clk) begin
+    last_row_reg <= row_reg[head_reg];
+    last_tag_reg <= tag_reg[head_reg];
+  end
+
+  assign last_drop = last_valid_reg && (last_row_reg == evict_row) && (last_tag_reg == evict_tag);
+  assign last_snap = last_valid_reg && (last_row_reg == snap_row_reg[1]) &&
+      (last_tag_reg == snap_tag_reg[1]);
+
   // Drop evictions of clean failed lines
   // A failure still at D3 counts too.
   assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg &&
       (raise_row_reg == evict_row) && (raise_tag_reg == evict_tag);
-  assign queued_drop = (|drop_match) || raise_drop;
-  assign snap_drop = (|snap_match) || (raise_reg && raise_rmw_reg && raise_clean_reg &&
-      (raise_row_reg == snap_row_reg[1]) && (raise_tag_reg == snap_tag_reg[1]));
+  assign queued_drop = (|drop_match) || raise_drop || last_drop;
+  assign snap_drop = ((|snap_match) || last_snap || (raise_reg && raise_rmw_reg &&
+      raise_clean_reg && (raise_row_reg == snap_row_reg[1]) &&
+      (raise_tag_reg == snap_tag_reg[1]))) && !(apply_valid && (apply_row == snap_row_reg[1]));
 
   // Drop an eviction of a line whose fill raises its clean retire now
   wire fill_drop;
@@ -155,7 +186,8 @@ module akg_data_retire #(
   assign snap_fill_now = snap_fill_hit && fail_fill && (fail_fill_entry == snap_fill_entry);
   assign reissue_drop = defer_drop_reg[reissue_idx] || (late_reg[reissue_idx] && fail_fill &&
       (late_entry_reg[reissue_idx] == fail_fill_entry) && fail_clean);
-  assign evict_drop = reissue_valid ? reissue_drop : (queued_drop || fill_drop);
+  assign evict_drop = (reissue_valid ? reissue_drop : (queued_drop || fill_drop)) &&
+      !(apply_valid && (apply_row == evict_row));
 
   always @(posedge clk) begin
     if (!rst_n) snap_valid_reg <= 2'b00;
@@ -180,7 +212,8 @@ module akg_data_retire #(
           late_reg[i] <= snap_fill_hit && !snap_fill_now &&
               !(fill_settle && (fill_settle_entry == snap_fill_entry));
         else if ((fail_fill && (late_entry_reg[i] == fail_fill_entry)) ||
-                 (fill_settle && (late_entry_reg[i] == fill_settle_entry)))
+                 (fill_settle && (late_entry_reg[i] == fill_settle_entry)) ||
+                 (apply_valid && apply_slots[i]))
           late_reg[i] <= 1'b0;
       end
     end
@@ -189,9 +222,12 @@ module akg_data_retire #(
   always @(posedge clk) begin
     for (i = 0; i < WQ_DEPTH; i = i + 1) begin
       if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0])) begin
-        defer_drop_reg[i] <= snap_drop || (snap_fill_now && fail_clean);
+        defer_drop_reg[i] <= (snap_drop || (snap_fill_now && fail_clean)) &&
+            !(apply_valid && (apply_row == snap_row_reg[1]));
         late_entry_reg[i] <= snap_fill_entry;
-      end else if (late_reg[i] && fail_fill && (late_entry_reg[i] == fail_fill_entry) && fail_clean)
+      end else if (apply_valid && apply_slots[i])
+        defer_drop_reg[i] <= 1'b0;
+      else if (late_reg[i] && fail_fill && (late_entry_reg[i] == fail_fill_entry) && fail_clean)
         defer_drop_reg[i] <= 1'b1;
     end
   end
@@ -210,7 +246,7 @@ module akg_data_retire #(
   // Merge retires by row
   // The head is left alone, because it is offered to the tag pipe or already in flight.
   assign merge_sel = match_reg & ~head_sel;
-  assign raise_clean_now = raise_clean_reg && !(write_valid && (write_row == raise_row_reg));
+  assign raise_clean_now = raise_clean_reg && !(apply_valid && (apply_row == raise_row_reg));
   assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
   assign pop = (done_valid && !done_retry) ||
       (valid_reg[head_reg] && void_reg[head_reg] && !inflight_reg);
@@ -238,28 +274,40 @@ module akg_data_retire #(
   end
 
   // Update entry fields
-  // A fill replaces the failed line, so a waiting entry for its row is voided and popped without
-  // an offer. The head is never voided, because the tag pipe may hold it.
+  // Only a write that lands in the array clears the flag. A failed read-modify-write that joins
+  // an entry for the same line keeps the entry's flag, because it changed nothing. A fill
+  // replaces the failed line, so a waiting entry for its row is voided and popped without an
+  // offer. The head is never voided, because the tag pipe may hold it.
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (raise_valid && merge_sel[i]) begin
         any_reg[i]  <= any_reg[i] || raise_any_reg;
         void_reg[i] <= 1'b0;
         if (!raise_any_reg) tag_reg[i] <= raise_tag_reg;
-        if (raise_rmw_reg) clean_reg[i] <= raise_clean_now;
-        else if (write_match[i] || (!raise_any_reg && (tag_reg[i] != raise_tag_reg)))
-          clean_reg[i] <= 1'b0;
+        if (write_match[i] || fill_match[i]) clean_reg[i] <= 1'b0;
+        else if (!raise_any_reg && (tag_reg[i] != raise_tag_reg))
+          clean_reg[i] <= raise_rmw_reg && raise_clean_reg;
+        else if (raise_rmw_reg && raise_clean_reg) clean_reg[i] <= 1'b1;
       end else if (push && (tail_reg == i[DEPTH_W-1:0])) begin
         row_reg[i]   <= raise_row_reg;
         tag_reg[i]   <= raise_tag_reg;
         any_reg[i]   <= raise_any_reg;
         void_reg[i]  <= 1'b0;
         clean_reg[i] <= raise_rmw_reg && raise_clean_now;
-      end else if (write_match[i]) begin
+      end else if (write_match[i] || fill_match[i]) begin
         clean_reg[i] <= 1'b0;
-        if (write_fill && !head_sel[i]) void_reg[i] <= 1'b1;
+        if (fill_match[i] && !head_sel[i]) void_reg[i] <= 1'b1;
       end
     end
+  end
+
+  // Hold the head's flag off while a write to its row is undecided
+  // Such a write may still land after the retire's T4.
+  reg pend_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) pend_reg <= 1'b0;
+    else pend_reg <= pend_hit || (pend_write && (pend_write_row == row_reg[head_reg]));
   end
 
   // Offer the head
@@ -267,7 +315,7 @@ module akg_data_retire #(
   assign rt_row   = row_reg[head_reg];
   assign rt_tag   = tag_reg[head_reg];
   assign rt_any   = any_reg[head_reg];
-  assign rt_clean = clean_reg[head_reg];
+  assign rt_clean = clean_reg[head_reg] && !pend_reg;
   assign throttle = (count_reg >= THROTTLE[DEPTH_W:0]);
 
 endmodule

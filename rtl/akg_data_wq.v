@@ -30,6 +30,9 @@ module akg_data_wq #(
     output wire             query_write_hit,
     input  wire [ROW_W-1:0] check_row,
     output wire             check_hit,
+    output wire [DEPTH-1:0] check_rows,
+    input  wire [ROW_W-1:0] pend_row,
+    output wire             pend_hit,
 
     input wire               upd_valid,
     input wire [DEPTH_W-1:0] upd_idx,
@@ -109,6 +112,8 @@ module akg_data_wq #(
   wire [DEPTH-1:0] fill_sel;
   reg [DEPTH-1:0] query_match;
   reg [DEPTH-1:0] check_match;
+  reg [DEPTH-1:0] check_same;
+  reg [DEPTH-1:0] pend_match;
   reg [ROW_W-1:0] head_row_sel;
   reg head_valid_reg;
   reg head_defer_reg;
@@ -194,10 +199,21 @@ module akg_data_wq #(
     for (i = 0; i < DEPTH; i = i + 1) begin
       query_match[i] = valid_now[i] && (row_now[i] == query_row) &&
           ((!defer_now[i] && !rewrite_now[i]) || (defer_now[i] && (kind_reg[i] == `AKG_DOP_WRITE)));
-      check_match[i] = valid_now[i] && (row_now[i] == check_row) &&
-          (!defer_now[i] || (kind_reg[i] == `AKG_DOP_WRITE));
+      check_same[i] = valid_now[i] && (row_now[i] == check_row);
+      check_match[i] = check_same[i] && (!defer_now[i] || (kind_reg[i] == `AKG_DOP_WRITE));
     end
   end
+
+  // Find writes to a row that are not yet applied or cancelled
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      pend_match[i] = valid_now[i] && !rewrite_now[i] && (kind_reg[i] == `AKG_DOP_WRITE) &&
+          !ready_now[i] && !cancel_now[i] && (row_now[i] == pend_row);
+    end
+  end
+
+  assign pend_hit = |pend_match;
+  assign check_rows = check_same;
 
   assign query_write_hit = |query_match;
   assign check_hit = |check_match;

@@ -409,7 +409,9 @@ package data_tb_pkg;
           drive_op(WRITE, s.row, slot);
           vif.tp_dop_half = s.half[1:0];
           vif.tp_dop_half_full = s.half[1:0] & s.full[1:0];
-          drop_ok[s.row] = fail_rmw && !row_dirty[s.row];
+          // Only an applied write clears the clean flag of a failed line
+          if (!fail_rmw && s.wdb_ue == 0) drop_ok[s.row] = 0;
+          else if (fail_rmw && !row_dirty[s.row]) drop_ok[s.row] = 1;
           row_dirty[s.row] = 1;
           last_touch[s.row] = cycle;
           if (write_bubbles) owed++;
