@@ -6,6 +6,7 @@ module akg_data_retire #(
     parameter ROW_W    = 15,
     parameter TAG_W    = 23,
     parameter FILL_W   = 3,
+    parameter PEND_WAIT_W = 4,
     parameter DEPTH_W  = $clog2(DEPTH),
     parameter WQ_W     = $clog2(WQ_DEPTH)
 ) (
@@ -301,17 +302,36 @@ module akg_data_retire #(
     end
   end
 
-  // Hold the head's flag off while a write to its row is undecided
-  // Such a write may still land after the retire's T4.
+  // Wait for undecided writes to the head's row
+  // Such a write may still land after the retire's T4, so the head is offered only once the
+  // writes to its row are decided, or after a bounded wait with its flag clear. The match is
+  // registered, which keeps a new head from being offered in its first cycle. An offer is held
+  // until the tag pipe takes it.
   reg pend_reg;
+  reg pend_fresh_reg;
+  reg offered_reg;
+  reg [PEND_WAIT_W-1:0] pend_wait_reg;
+  wire pend_hold;
 
   always @(posedge clk) begin
-    if (!rst_n) pend_reg <= 1'b0;
-    else pend_reg <= pend_hit || (pend_write && (pend_write_row == row_reg[head_reg]));
+    if (!rst_n) begin
+      pend_reg <= 1'b0;
+      pend_fresh_reg <= 1'b0;
+      pend_wait_reg <= {PEND_WAIT_W{1'b0}};
+      offered_reg <= 1'b0;
+    end else begin
+      pend_reg <= pend_hit || (pend_write && (pend_write_row == row_reg[head_reg]));
+      pend_fresh_reg <= valid_reg[head_reg] && !pop;
+      if (pop || !valid_reg[head_reg]) pend_wait_reg <= {PEND_WAIT_W{1'b0}};
+      else if (pend_hold && pend_fresh_reg) pend_wait_reg <= pend_wait_reg + 1'b1;
+      offered_reg <= rt_valid && !rt_ready;
+    end
   end
 
+  assign pend_hold = !offered_reg && (!pend_fresh_reg || (pend_reg && !(&pend_wait_reg)));
+
   // Offer the head
-  assign rt_valid = valid_reg[head_reg] && !void_reg[head_reg] && !inflight_reg;
+  assign rt_valid = valid_reg[head_reg] && !void_reg[head_reg] && !inflight_reg && !pend_hold;
   assign rt_row   = row_reg[head_reg];
   assign rt_tag   = tag_reg[head_reg];
   assign rt_any   = any_reg[head_reg];
