@@ -122,6 +122,7 @@ package data_tb_pkg;
     // A clean-flag drop is allowed while the failed line is unwritten.
     bit drop_ok[ROWS];
     bit rt_auto;
+    bit rt_retry_off;
     longint rt_done_due[$];
     int retires;
     int retires_any;
@@ -783,7 +784,7 @@ package data_tb_pkg;
       if (rt_done_due.size() > 0 && rt_done_due[0] == cycle) begin
         void'(rt_done_due.pop_front());
         vif.tp_rt_done_valid = 1;
-        vif.tp_rt_done_retry = ($urandom_range(99) < 20);
+        vif.tp_rt_done_retry = ($urandom_range(99) < 20) && !rt_retry_off;
         if (vif.tp_rt_done_retry) retries++;
         else if (vif.dt_rt_clean) retires_clean++;
       end
@@ -1098,7 +1099,87 @@ package data_tb_pkg;
       ops.push_back(make_spec(EVICT, 4));
       run_ops("failed read-modify-write of a dirty line", ops);
       expect_retire("dirty line retire is not clean", 4, 0);
+
+      row_dirty[5] = 0;
+      inject(5, 1, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(WRITE, 5, 1, 0));
+      ops.push_back(make_spec(WRITE, 5, 1, 0));
+      s = make_spec(EVICT, 5);
+      s.expect_drop = 1;
+      ops.push_back(s);
+      run_ops("failed read-modify-write, then another failed one", ops);
+      expect_retire("a failed write keeps the clean flag", 5, 1);
+
+      row_dirty[6] = 0;
+      inject(6, 2, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(WRITE, 6, 1, 0));
+      s = make_spec(WRITE, 6, 2, 2);
+      s.wdb_ue = 2;
+      ops.push_back(s);
+      s = make_spec(EVICT, 6);
+      s.expect_drop = 1;
+      ops.push_back(s);
+      run_ops("failed read-modify-write, then a write with a bad buffer row", ops);
+      expect_retire("a write that is not applied keeps the clean flag", 6, 1);
       if (vif.dt_rt_valid) fail("retire queue not empty");
+
+      // Rewrite the failed rows
+      ops.delete();
+      for (int r = 5; r < 7; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      run_ops("rewrite the failed rows", ops);
+      rt_auto = 1;
+    endtask
+
+    // Evict a failed line around its retire's T4
+    // The eviction commits k cycles before the retire's T4, alone or right behind a second failed
+    // write to the line, and must be dropped in every case.
+    task test_retire_window();
+      spec_t ops[$];
+      spec_t s;
+      int row;
+      longint due;
+      rt_auto = 0;
+      rt_retry_off = 1;
+      write_bubbles = 0;
+      flush_retires();
+      for (int behind = 0; behind < 2; behind++) begin
+        for (int k = 1; k < 4 - behind; k++) begin
+          row = 9 + behind * 3 + k;
+          row_dirty[row] = 0;
+          inject(row, 1, 2);
+          repeat (2) step();
+          ops.delete();
+          ops.push_back(make_spec(WRITE, row, 1, 0));
+          run_ops($sformatf("failed read-modify-write of row %0d", row), ops);
+          wait_retire_offer("retire offered", row);
+          if (!vif.dt_rt_clean) fail($sformatf("retire of row %0d not clean", row));
+          grant_retire();
+          due = cycle + RT_DELAY;
+          while (cycle < due - k - 1 - behind) step();
+          if (behind) op_q.push_back(make_spec(WRITE, row, 1, 0));
+          s = make_spec(EVICT, row);
+          s.expect_drop = 1;
+          op_q.push_back(s);
+          while (op_q.size() > 0 && cycle < due) step();
+          if (cycle != due - k)
+            fail($sformatf("eviction of row %0d issued at cycle %0d, not %0d", row, cycle, due - k));
+          drain($sformatf("eviction %0d cycle%s before the retire's T4%s", k, (k > 1) ? "s" : "",
+                          behind ? ", behind a failed write" : ""));
+          flush_retires();
+        end
+      end
+      if (vif.dt_rt_valid) fail("retire queue not empty");
+
+      // Rewrite the failed rows
+      ops.delete();
+      for (int r = 10; r < 15; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      run_ops("rewrite the failed rows", ops);
+      write_bubbles = 1;
+      rt_retry_off = 0;
       rt_auto = 1;
     endtask
 
@@ -1221,6 +1302,22 @@ package data_tb_pkg;
       flush_retires();
 
       ops.delete();
+      s = make_spec(FILL, 29);
+      s.nofetch = 1;
+      s.ntgt = 2;
+      s.nwr = 1;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      ops.push_back(make_spec(WRITE, 29, 1, 0));
+      ops.push_back(make_spec(READ, 29));
+      s = make_spec(EVICT, 29);
+      s.expect_drop = 1;
+      ops.push_back(s);
+      run_ops("failed full-line write, then a failed read-modify-write of the line", ops);
+      expect_retire("a failed write keeps the fill's clean flag", 29, 1);
+      flush_retires();
+
+      ops.delete();
       s = make_spec(FILL, 24);
       s.nofetch = 1;
       s.ntgt = 3;
@@ -1245,7 +1342,7 @@ package data_tb_pkg;
 
       // Rewrite the failed rows, so the scrubber finds none of them later
       ops.delete();
-      for (int r = 20; r < 28; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      for (int r = 20; r < 30; r++) if (r != 28) ops.push_back(make_spec(WRITE, r, 3, 3));
       run_ops("rewrite the failed rows", ops);
       flush_retires();
       rt_auto = 1;

@@ -267,6 +267,7 @@ module tb_data;
     env.test_fill();
     force u_dut.u_scrub.enable = 1'b0;
     env.test_retire();
+    env.test_retire_window();
     env.test_nofetch();
     release u_dut.u_scrub.enable;
     env.test_buffer_errors();
