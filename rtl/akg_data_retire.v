@@ -308,6 +308,8 @@ module akg_data_retire #(
   // registered, which keeps a new head from being offered in its first cycle. An offer is held
   // until the tag pipe takes it.
   reg pend_reg;
+  reg pend_write_reg;
+  reg [ROW_W-1:0] pend_write_row_reg;
   reg pend_fresh_reg;
   reg offered_reg;
   reg [PEND_WAIT_W-1:0] pend_wait_reg;
@@ -316,16 +318,23 @@ module akg_data_retire #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_reg <= 1'b0;
+      pend_write_reg <= 1'b0;
       pend_fresh_reg <= 1'b0;
       pend_wait_reg <= {PEND_WAIT_W{1'b0}};
       offered_reg <= 1'b0;
     end else begin
-      pend_reg <= pend_hit || (pend_write && (pend_write_row == row_reg[head_reg]));
+      pend_reg <= pend_hit || (pend_write && (pend_write_row == row_reg[head_reg])) ||
+          (pend_write_reg && (pend_write_row_reg == row_reg[head_reg]));
+      pend_write_reg <= pend_write;
       pend_fresh_reg <= valid_reg[head_reg] && !pop;
       if (pop || !valid_reg[head_reg]) pend_wait_reg <= {PEND_WAIT_W{1'b0}};
       else if (pend_hold && pend_fresh_reg) pend_wait_reg <= pend_wait_reg + 1'b1;
       offered_reg <= rt_valid && !rt_ready;
     end
+  end
+
+  always @(posedge clk) begin
+    pend_write_row_reg <= pend_write_row;
   end
 
   assign pend_hold = !offered_reg && (!pend_fresh_reg || (pend_reg && !(&pend_wait_reg)));

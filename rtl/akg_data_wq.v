@@ -199,16 +199,19 @@ module akg_data_wq #(
     for (i = 0; i < DEPTH; i = i + 1) begin
       query_match[i] = valid_now[i] && (row_now[i] == query_row) &&
           ((!defer_now[i] && !rewrite_now[i]) || (defer_now[i] && (kind_reg[i] == `AKG_DOP_WRITE)));
-      check_same[i] = valid_now[i] && (row_now[i] == check_row);
-      check_match[i] = check_same[i] && (!defer_now[i] || (kind_reg[i] == `AKG_DOP_WRITE));
+      check_match[i] = valid_now[i] && (row_now[i] == check_row) &&
+          (!defer_now[i] || (kind_reg[i] == `AKG_DOP_WRITE));
     end
   end
 
-  // Find writes to a row that are not yet applied or cancelled
+  // Find entries of a row and writes to a row that are not yet applied or cancelled
+  // Both leave out the entry pushed in the last cycle, which keeps them off the push register's
+  // fan-out. The retire queue covers that entry itself.
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      pend_match[i] = valid_now[i] && !rewrite_now[i] && (kind_reg[i] == `AKG_DOP_WRITE) &&
-          !ready_now[i] && !cancel_now[i] && (row_now[i] == pend_row);
+      check_same[i] = valid_reg[i] && (row_reg[i] == check_row);
+      pend_match[i] = valid_reg[i] && !rewrite_reg[i] && (kind_reg[i] == `AKG_DOP_WRITE) &&
+          !ready_reg[i] && !cancel_reg[i] && (row_reg[i] == pend_row);
     end
   end
 
