@@ -53,6 +53,14 @@ module akg_data_chk #(
     input wire dt_rt_any,
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
+    input wire tp_rt_done_retry,
+    input wire dt_rt_clean,
+    input wire rt_head_flag,
+    input wire rt_head_written,
+    input wire evict_d0,
+    input wire [ROW_W-1:0] evict_d0_row,
+    input wire [TAG_W-1:0] evict_d0_tag,
+    input wire evict_dropped,
     input wire rt_push,
     input wire rt_pop,
     input wire [$clog2(RT_DEPTH):0] rt_count,
@@ -118,6 +126,15 @@ module akg_data_chk #(
   assert property (tp_rt_ready |=> !dt_rt_valid throughout tp_rt_done_valid [-> 1]);
   a_rt_done_in_flight :
   assert property (tp_rt_done_valid |-> rt_inflight);
+
+  // Check that only an applied write or a fill clears the flag of the head retire
+  a_rt_flag_applied :
+  assert property (rt_head_flag && !rt_pop && !rt_head_written |=> rt_head_flag);
+
+  // Check that an eviction committed just before a clean retire's T4 is dropped
+  a_evict_before_retire :
+  assert property (tp_rt_done_valid && !tp_rt_done_retry && dt_rt_clean && $past(evict_d0) &&
+      ({dt_rt_set, dt_rt_way, dt_rt_tag} == $past({evict_d0_row, evict_d0_tag})) |=> evict_dropped);
 
   // Check that a reissued eviction finds its fill's retire decision
   // A decision still waiting must be settled by the fill's raise in the reissue's D2 cycle.
