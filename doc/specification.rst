@@ -408,11 +408,16 @@ line. A retire raised by the scrubber acts on whatever line the way holds.
 
 A retire raised by a failed read-modify-write also says whether the line was clean before that
 write. The line is then invalidated without a write-back, unless another write to the line was
-queued behind the failed one or committed before the retire, because only then does the cache
-hold data that memory lacks. A write merged into the failed read-modify-write is answered SLVERR
-too. Until the retire commits, akg_data keeps the failed line and its flag, and an eviction of
-that line that commits while the flag holds writes nothing back. A retire that the tag pipe
-cannot carry out for want of a write-back entry is offered again.
+applied before the retire commits, because only then does the cache hold data that memory lacks.
+A write that fails (another read-modify-write of a poisoned half, or a write whose buffered data
+is uncorrectable) is not applied and leaves the flag as it was, and a failed read-modify-write of
+a line whose retire is pending joins that retire. A write merged into the failed
+read-modify-write is answered SLVERR too. A write that committed before the retire but is not yet
+known to be applied or failed when the retire commits counts as applied. akg_data therefore
+offers a retire only once the writes to its line are decided, or after waiting 15 cycles. Until the
+retire commits, akg_data keeps the failed line and its flag, and an eviction of that line that
+commits before the retire, in any cycle, writes nothing back while the flag holds. A retire that
+the tag pipe cannot carry out for want of a write-back entry is offered again.
 
 A full-line write to a line that is not in the cache allocates its MSHR without a fetch, so the
 MSHR line buffer holds nothing of that line. When the write data buffer row of such a write is
@@ -423,13 +428,14 @@ whose half-line holds such a word. A write merged into the fill is applied when 
 good, and it gets SLVERR if it writes only part of such a word, because those bytes cannot be
 stored. Once the fill has merged its writes, akg_data raises a retire for the line as for a
 failed read-modify-write on a clean line. The line is invalidated without a write-back unless a
-write merged into the fill was applied or another write to the line committed before the retire,
-and in that case it is written back with ``m_axi_awuser[0]`` set. Memory therefore keeps its old
-copy unless an applied write needs the line written back. The event is logged once, as WDB_UE
-from the front write data buffer source, like any uncorrectable write data buffer row. A read
-of the line before the retire commits finds the uncorrectable words in the array and logs
-DATA_UE as any read does. An eviction of the line before the retire commits writes nothing back
-while the line counts as clean, even when it commits before the fill has merged its writes.
+write merged into the fill or another write to the line was applied before the retire commits,
+and in that case it is written back with ``m_axi_awuser[0]`` set. A write to the line that fails
+leaves the line clean. Memory therefore keeps its old copy unless an applied write needs the line
+written back. The event is logged once, as WDB_UE from the front write data buffer source, like
+any uncorrectable write data buffer row. A read of the line before the retire commits finds the
+uncorrectable words in the array and logs DATA_UE as any read does. An eviction of the line
+before the retire commits writes nothing back while the line counts as clean, even when it
+commits before the fill has merged its writes.
 
 Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
 A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble
