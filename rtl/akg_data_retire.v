@@ -176,7 +176,9 @@ module akg_data_retire #(
   // order among failed writes of the row. A reissue reaches D2 later and reads it there. When the
   // line was installed by a fill that has not raised its retire yet, the decision waits for that
   // fill. The fill lands before the eviction reissues, so it raises its retire by then or in the
-  // reissue's own D2 cycle, which holds no op that can fail.
+  // reissue's own D2 cycle, which holds no op that can fail. An older write to the row may be
+  // decided after the decision, so a write that lands on the row clears the decision until the
+  // eviction reissues.
   reg [WQ_DEPTH-1:0] late_reg;
   reg [FILL_W-1:0] late_entry_reg[0:WQ_DEPTH-1];
   wire snap_fill_now;
@@ -213,8 +215,7 @@ module akg_data_retire #(
           late_reg[i] <= snap_fill_hit && !snap_fill_now &&
               !(fill_settle && (fill_settle_entry == snap_fill_entry));
         else if ((fail_fill && (late_entry_reg[i] == fail_fill_entry)) ||
-                 (fill_settle && (late_entry_reg[i] == fill_settle_entry)) ||
-                 (apply_valid && apply_slots[i]))
+                 (fill_settle && (late_entry_reg[i] == fill_settle_entry)))
           late_reg[i] <= 1'b0;
       end
     end
