@@ -216,12 +216,18 @@ to it, and the head leaves the queue at ``tp_rt_done_valid`` without ``tp_rt_don
 four entries or more, ``dt_hold_req`` is raised in every other cycle, which leaves T0 cycles for
 the tag pipe to grant the retires.
 
-The clean flag of a failed RMW starts as ``!tp_dop_dirty`` and is cleared by every WRITE or FILL
-to the row that commits from the cycle after the RMW on. A deferred RMW raises its retire with the
-flag clear. An EVICT is dropped when a queued or just-raised retire for its row and tag holds the
-flag at the EVICT's D2. An EVICT that is deferred behind a pending write takes that decision in
-the cycle it would have reached D2, and uses it when it reissues, so a younger failed RMW never
-drops an older eviction. A FILL to a row voids a waiting retire for it (not the head), which then
+The clean flag of a failed RMW starts as ``!tp_dop_dirty``. A FILL to the row clears it at D0,
+and a WRITE to the row clears it in the cycle after its D2 once it is known to land (merge stage,
+not cancelled). A WRITE that fails clears nothing, and a failed RMW that merges into a waiting
+entry for the same tag keeps that entry's flag, or sets it when its own flag is set. A deferred
+RMW raises its retire with the flag clear. The head is not offered in its first cycle as head, nor
+while the work queue holds a write to its row that is neither ready nor cancelled, or one was
+pushed in the last two cycles, unless it has waited 15 cycles. ``dt_rt_clean`` is clear while such
+a write exists. An EVICT is dropped when a queued or just-raised retire for its row and tag holds
+the flag at the EVICT's D2, or when such a retire left the queue at ``tp_rt_done_valid`` in the
+cycle before. An EVICT that is deferred behind a pending write takes that decision in the cycle it
+would have reached D2, and a write that lands on its row before it reissues clears the decision.
+No EVICT is dropped in a cycle in which a write lands on its row. A FILL to a row voids a waiting retire for it (not the head), which then
 leaves the queue without an offer.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
