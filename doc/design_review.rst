@@ -190,11 +190,11 @@ exist yet says so.
      - The line of a failed read-modify-write is evicted as a dirty victim before its retire
        commits, and is written back with poison over memory's good copy.
      - data corruption
-     - The data array keeps the failed line and its flag until the retire commits, and an
-       eviction of that line in the window drops the write-back.
-     - the data unit testbench (an eviction dropped in the window); ``failed_rmw_evict``, which
-       fails: an eviction that commits one cycle before the retire still writes the line back with
-       poison (see the README known issues)
+     - The data array keeps the failed line and its flag until the retire commits, and one cycle
+       after it, and an eviction of that line in the window drops the write-back.
+     - the data unit testbench (evictions one to three cycles before the retire's T4, alone and
+       behind a second failed write); ``failed_rmw_evict``; ``a_evict_before_retire`` in the data
+       checker
    * - 27
      - A line dropped while the failed-line table is full has no recorded address, so after
        software clears the overflow flag its stale copy is read with OKAY.
@@ -306,9 +306,12 @@ exist yet says so.
        to the line that also fails clears the flag, so the retire writes the line back with poison
        although no write was applied.
      - data corruption
-     - Open. The flag should be cleared only by a write that is applied, and a failed
-       read-modify-write on a row whose retire waits should join that retire.
-     - none yet; listed in the README known issues
+     - Only a write that lands clears the flag, and a failed read-modify-write on a line whose
+       retire waits joins that retire. A retire waits up to 15 cycles for the undecided writes to
+       its row, and a write still undecided when the retire commits counts as applied.
+     - the data unit testbench (a second failed write, a write with a bad buffer row, a failed
+       write after a fill without a fetch); ``a_rt_flag_applied`` in the data checker; no
+       top-level test
    * - 42
      - A full-line write merged behind the failed one covers every word, yet the line is retired
        and written back with poison, so later reads of data answered OKAY get SLVERR.
