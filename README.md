@@ -160,12 +160,11 @@ review, with its reason.
 - **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
   akg_wbuf with the tag pipe's rules as assumptions; the write landing bound of akg_data and the
   maintenance engine are not proved.
-- **A clean line whose read-modify-write failed can be written back with poison** when a miss
-  evicts it in the cycles before its retire commits (`failed_rmw_evict`, in
-  `dv/tests/known_failures.txt`). Memory's good copy is then replaced by a poisoned one, so later
-  reads get SLVERR. The specification says such an eviction writes nothing back.
-- **A write that fails on a line waiting for its retire clears the retire's clean flag** (review
-  row 41), so the line is written back with poison although no write was applied.
+- **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
+  retire waits and that is still undecided when the retire commits (in the tag pipe already, or
+  after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
+  write then fails. No test reaches this window, and every retire now starts at least one cycle
+  later.
 - **A partial write merged into a full-line write whose buffered data is uncorrectable** is
   answered OKAY, and the line is then written back with poison, so that write's data and memory's
   good copy of the rest of the line read SLVERR afterwards (review row 44). No test aims at a
