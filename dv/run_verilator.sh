@@ -79,45 +79,27 @@ run_one() {
   echo "$TEST_OUTCOME" >"$out/$tag.outcome"
 }
 
-# Print and count one finished test; a test that left no outcome failed
-finish_one() {
-  local tag=$1 outcome
-  outcome=$(cat "$out/$tag.outcome" 2>/dev/null)
-  if [[ -f $out/$tag.report && -n $outcome ]]; then
-    cat "$out/$tag.report"
-  else
-    echo "run $tag"
-    echo "  FAIL (runner) no outcome; log $out/$tag.log"
-    outcome=fail
-  fi
-  count_outcome "$outcome"
+# Wait for one test to finish, then print and count it
+reap_one() {
+  local finished=
+  wait -n -p finished
+  [[ -n $finished ]] || { echo "runner: lost track of the running tests"; exit 2; }
+  [[ -n ${running_tag[$finished]:-} ]] || return 0
+  finish_one "${running_tag[$finished]}"
+  unset "running_tag[$finished]"
 }
 
 # Run the tests a few at a time, in list order
 declare -A running_tag=()
 for line in "${lines[@]}"; do
-  while ((${#running_tag[@]} >= jobs)); do
-    finished=
-    wait -n -p finished
-    [[ -n $finished ]] || { echo "runner: lost track of the running tests"; exit 2; }
-    [[ -n ${running_tag[$finished]:-} ]] || continue
-    finish_one "${running_tag[$finished]}"
-    unset "running_tag[$finished]"
-  done
+  while ((${#running_tag[@]} >= jobs)); do reap_one; done
   parse_test_line "$line"
   tag="${TEST_KIND}_${TEST_NAME}_${TEST_BUILD}_${TEST_SEED}"
   rm -f "$out/$tag.report" "$out/$tag.outcome"
   run_one "$line" &
   running_tag[$!]=$tag
 done
-while ((${#running_tag[@]} > 0)); do
-  finished=
-  wait -n -p finished
-  [[ -n $finished ]] || { echo "runner: lost track of the running tests"; exit 2; }
-  [[ -n ${running_tag[$finished]:-} ]] || continue
-  finish_one "${running_tag[$finished]}"
-  unset "running_tag[$finished]"
-done
+while ((${#running_tag[@]} > 0)); do reap_one; done
 
 echo "known failures: $RUNS_KNOWN (listed in the README's known issues)"
 echo "run time: $(( $(date +%s) - start_all )) s"

@@ -138,3 +138,17 @@ build_bench() {
 bench_stamp() {
   cksum <"$(bench_binary "$1")" | cut -d ' ' -f 1,2
 }
+
+# Print and count one finished test of the list in "$out"; a test that left no outcome failed
+finish_one() {
+  local tag=$1 outcome
+  outcome=$(cat "$out/$tag.outcome" 2>/dev/null)
+  if [[ -f $out/$tag.report && -n $outcome ]]; then
+    cat "$out/$tag.report"
+  else
+    echo "run $tag"
+    echo "  FAIL (runner) no outcome; log $out/$tag.log"
+    outcome=fail
+  fi
+  count_outcome "$outcome"
+}
