@@ -76,19 +76,6 @@ for line in "${lines[@]}"; do
   image_uses[$image]=$(( ${image_uses[$image]:-0} + 1 ))
 done
 
-# Print and count one finished test; a test that left no outcome failed
-finish_one() {
-  local tag=$1 outcome
-  outcome=$(cat "$out/$tag.outcome" 2>/dev/null)
-  if [[ -f $out/$tag.report && -n $outcome ]]; then
-    cat "$out/$tag.report"
-  else
-    echo "run $tag"
-    echo "  FAIL (runner) no outcome; log $out/$tag.log"
-    outcome=fail
-  fi
-  count_outcome "$outcome"
-}
 
 # Run the tests a few at a time, in list order
 # The first test of each image runs alone among its kind, so that its testbench is built once and
