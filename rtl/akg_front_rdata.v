@@ -74,6 +74,7 @@ module akg_front_rdata (
   reg [SLOTS-1:0] last_reg;
   reg [SLOTS-1:0] err_reg;
   reg [3:0] resp_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] eligible_reg;
   reg [SLOTS-1:0] rr_mask_reg;
   reg [SLOTS-1:0] picked_reg;
   reg free_push_reg;
@@ -99,6 +100,7 @@ module akg_front_rdata (
   reg [LQ_W-1:0] lq_rd_reg;
   reg [LQ_W-1:0] lq_wr_reg;
   reg [LQ_W:0] lq_count_reg;
+  reg lq_empty_reg;
 
   // R output register
   reg r_valid_reg;
@@ -135,14 +137,14 @@ module akg_front_rdata (
   endfunction
 
   // Set every bit at and above the lowest set bit
-  function [SLOTS-1:0] fill_up;
-    input [SLOTS-1:0] vector;
+  function [2*SLOTS-1:0] fill_up;
+    input [2*SLOTS-1:0] vector;
     integer span;
     integer k;
     begin
       fill_up = vector;
-      for (span = 1; span < SLOTS; span = span * 2) begin
-        for (k = SLOTS - 1; k >= span; k = k - 1) fill_up[k] = fill_up[k] | fill_up[k-span];
+      for (span = 1; span < 2 * SLOTS; span = span * 2) begin
+        for (k = 2 * SLOTS - 1; k >= span; k = k - 1) fill_up[k] = fill_up[k] | fill_up[k-span];
       end
     end
   endfunction
@@ -199,25 +201,28 @@ module akg_front_rdata (
 
 
   // Pick a drainable slot
-  // A slot drains once its line is back and every older slot of its ID has been picked.
+  // A slot drains once its line is back and every older slot of its ID has been picked. The
+  // eligible set is kept in its own register, equal to valid, head and ready together, so that
+  // the pick starts from flops.
   wire [SLOTS-1:0] drain_head = valid_reg & head_reg;
-  wire [SLOTS-1:0] eligible = drain_head & ready_reg;
+  wire [SLOTS-1:0] eligible = eligible_reg;
   wire [SLOTS-1:0] upper = eligible & rr_mask_reg;
   wire [LQ_W+1:0] in_flight = {1'b0, lq_count_reg} + {{LQ_W{1'b0}}, ram1_valid_reg}
       + {{LQ_W{1'b0}}, ram2_valid_reg};
   wire credit = (in_flight < LQ_DEPTH);
 
   // Pick round robin among eligible slots
-  // The round-robin result stays one-hot, so the successor lookup is a flat AND-OR.
-  wire [SLOTS-1:0] upper_fill = fill_up(upper);
-  wire [SLOTS-1:0] eligible_fill = fill_up(eligible);
-  wire upper_any = upper_fill[SLOTS-1];
-  wire eligible_any = eligible_fill[SLOTS-1];
-  wire [SLOTS-1:0] upper_first = upper & ~{upper_fill[SLOTS-2:0], 1'b0};
-  wire [SLOTS-1:0] eligible_first = eligible & ~{eligible_fill[SLOTS-2:0], 1'b0};
-  wire [SLOTS-1:0] ram_onehot = upper_any ? upper_first : eligible_first;
-  wire [SLOTS-1:0] rr_mask_next = upper_any ? {upper_fill[SLOTS-2:0], 1'b0} :
-      {eligible_fill[SLOTS-2:0], 1'b0};
+  // The masked and the full set are searched as one double-width vector, which gives the
+  // one-hot pick without a wide select on the masked set's any bit.
+  wire [2*SLOTS-1:0] pick_vector = {eligible, upper};
+  wire [2*SLOTS-1:0] pick_fill = fill_up(pick_vector);
+  wire [2*SLOTS-1:0] pick_above = {pick_fill[2*SLOTS-2:0], 1'b0};
+  wire [2*SLOTS-1:0] pick_first = pick_vector & ~pick_above;
+  wire upper_any = pick_fill[SLOTS-1];
+  wire eligible_any = pick_fill[2*SLOTS-1];
+  wire [SLOTS-1:0] ram_onehot = pick_first[2*SLOTS-1:SLOTS] | pick_first[SLOTS-1:0];
+  wire [SLOTS-1:0] rr_mask_next = pick_above[SLOTS-1:0]
+      | (pick_above[2*SLOTS-1:SLOTS] & {SLOTS{!upper_any}});
 
   // Bypass a returning head line
   // A line already at the head of its ID skips the buffer only with no buffer read in flight,
@@ -231,11 +236,13 @@ module akg_front_rdata (
   // The RAM reads and the round robin moves even in a bypass cycle, which keeps the bypass off
   // both. That row is dropped and its slot waits for the next turn. An eligible slot is never
   // being written.
+  // The pick vector is gated without the any bit, since it is zero with nothing eligible.
   wire ram_read = credit && eligible_any;
   wire ram_pick = !bypass && ram_read;
-  wire [SLOT_W-1:0] ram_idx = upper_any ? slot_index(upper_first) : slot_index(eligible_first);
+  wire ram_gate = credit && !bypass;
+  wire [SLOT_W-1:0] ram_idx = slot_index(ram_onehot);
   wire pick = bypass || ram_pick;
-  wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_pick}});
+  wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_gate}});
 
   // Register descriptor writes
   // A slot's descriptor is written one cycle after its grant, which keeps the burst splitter's
@@ -283,6 +290,14 @@ module akg_front_rdata (
   wire [SLOTS-1:0] next_head = slot_onehot(picked_succ) & {SLOTS{picked_has_succ}};
   assign free_idx = slot_index(picked_reg);
 
+  // Precompute the eligible set
+  // A slot written this cycle is not ready, so the written slot is simply cleared.
+  wire [SLOTS-1:0] sd_onehot = slot_onehot(sd_slot_reg) & {SLOTS{sd_valid_reg}};
+  wire [SLOTS-1:0] ret_onehot = slot_onehot(ret_slot) & {SLOTS{ret_valid}};
+  wire [SLOTS-1:0] killed_onehot = slot_onehot(killed_slot) & {SLOTS{killed_valid}};
+  wire [SLOTS-1:0] eligible_next = valid_reg & ~pick_onehot & ~sd_onehot & (head_reg | next_head)
+      & (ready_reg | ret_onehot | killed_onehot);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {SLOTS{1'b0}};
@@ -290,10 +305,12 @@ module akg_front_rdata (
       head_reg <= {SLOTS{1'b0}};
       tail_reg <= {SLOTS{1'b0}};
       has_succ_reg <= {SLOTS{1'b0}};
+      eligible_reg <= {SLOTS{1'b0}};
       rr_mask_reg <= {SLOTS{1'b1}};
       picked_reg <= {SLOTS{1'b0}};
       free_push_reg <= 1'b0;
     end else begin
+      eligible_reg <= eligible_next;
       picked_reg <= pick_onehot;
       head_reg <= head_reg | next_head;
       free_push_reg <= pick;
@@ -459,15 +476,22 @@ module akg_front_rdata (
   // is not pushed leaves no trace.
   wire in_data_write = ram2_valid_reg || (ret_valid && credit && !ram1_valid_reg);
 
-  wire lq_empty = (lq_count_reg == {(LQ_W + 1) {1'b0}});
+  wire lq_empty = lq_empty_reg;
   wire src_valid = !lq_empty || in_valid;
   wire src_bypass = lq_empty && !ram2_valid_reg;
-  wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc : lq_desc_reg[lq_rd_reg];
+  wire [DESC_W-1:0] queue_desc = lq_desc_reg[lq_rd_reg];
+  wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc : queue_desc;
   wire [LINE_BITS-1:0] held_data = lq_empty ? ram_rd_data : lq_data_reg[lq_rd_reg];
 
-  // Step a queued line with the adder, and a returning line from its stored offset and count
-  wire [DESC_W-1:0] held_stepped = step_desc(
-      held_desc, step_off(held_desc[P_OFF+:6], held_desc[P_SIZE+:3], held_desc[P_MASK+:6])
+  // Step the candidate lines
+  // The queue head and the arriving line are stepped apart, so that the queue writes choose
+  // between them by the registered empty flag alone. A returning line is stepped from its stored
+  // offset and count.
+  wire [DESC_W-1:0] queue_stepped = step_desc(
+      queue_desc, step_off(queue_desc[P_OFF+:6], queue_desc[P_SIZE+:3], queue_desc[P_MASK+:6])
+  );
+  wire [DESC_W-1:0] ram2_stepped = step_desc(
+      ram2_desc, step_off(ram2_desc[P_OFF+:6], ram2_desc[P_SIZE+:3], ram2_desc[P_MASK+:6])
   );
   wire [DESC_W-1:0] bypass_stepped = {
     id_reg[ret_slot],
@@ -479,8 +503,8 @@ module akg_front_rdata (
     err_reg[ret_slot],
     ret_resp
   };
-  wire [DESC_W-1:0] stepped_desc = src_bypass ? bypass_stepped : held_stepped;
-  wire [DESC_W-1:0] src_desc = src_bypass ? bypass_desc : held_desc;
+  wire [DESC_W-1:0] in_stepped = ram2_valid_reg ? ram2_stepped : bypass_stepped;
+  wire [DESC_W-1:0] src_desc = lq_empty ? in_desc : queue_desc;
 
   wire [SID_W-1:0] src_id = src_desc[P_ID+:SID_W];
   wire src_upper = src_desc[P_OFF+5];
@@ -501,27 +525,32 @@ module akg_front_rdata (
   wire out_load = !r_valid_reg || s_axi_rready;
   // A queued line is the source whenever the queue holds one, so the queue's own updates look
   // at the queue head alone and leave the return slot out.
-  wire held_done = (held_desc[P_BEATS+:8] == 8'd0);
+  wire queue_done = (queue_desc[P_BEATS+:8] == 8'd0);
   wire emit = out_load && src_valid;
-  wire lq_pop = out_load && !lq_empty && held_done;
-  wire lq_step = out_load && !lq_empty && !held_done;
+  wire lq_pop = out_load && !lq_empty && queue_done;
+  wire lq_step = out_load && !lq_empty && !queue_done;
   wire lq_push = in_valid && (!lq_empty || !emit || !src_done);
-  wire [DESC_W-1:0] push_desc = (lq_empty && out_load) ? stepped_desc : in_desc;
+  wire [DESC_W-1:0] push_desc = (lq_empty && out_load) ? in_stepped : in_desc;
+  wire [LQ_W:0] lq_count_next = lq_count_reg + {{LQ_W{1'b0}}, lq_push} - {{LQ_W{1'b0}}, lq_pop};
 
+  // Move the queue pointers
+  // The empty flag is kept in a register beside the count, because it selects every queue write.
   always @(posedge clk) begin
     if (!rst_n) begin
       lq_rd_reg <= {LQ_W{1'b0}};
       lq_wr_reg <= {LQ_W{1'b0}};
       lq_count_reg <= {(LQ_W + 1) {1'b0}};
+      lq_empty_reg <= 1'b1;
     end else begin
       if (lq_pop) lq_rd_reg <= lq_rd_reg + 1'b1;
       if (lq_push) lq_wr_reg <= lq_wr_reg + 1'b1;
-      lq_count_reg <= lq_count_reg + {{LQ_W{1'b0}}, lq_push} - {{LQ_W{1'b0}}, lq_pop};
+      lq_count_reg <= lq_count_next;
+      lq_empty_reg <= (lq_count_next == {(LQ_W + 1) {1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    if (lq_step) lq_desc_reg[lq_rd_reg] <= stepped_desc;
+    if (lq_step) lq_desc_reg[lq_rd_reg] <= queue_stepped;
     if (in_data_write) lq_desc_reg[lq_wr_reg] <= push_desc;
     if (in_data_write) lq_data_reg[lq_wr_reg] <= in_data;
   end

@@ -83,6 +83,46 @@ module akg_front_rsplit #(
   reg               err_valid_reg;
   reg  [ADDR_W-1:0] err_addr_reg;
 
+  // Count the beats of one op
+  function [7:0] op_beats;
+    input first_op;
+    input [5:0] start;
+    input [5:0] end_off;
+    input [2:0] size;
+    input [4:0] bytes_mask;
+    input [7:0] len;
+    input [1:0] burst;
+    input wrap_small;
+    input [5:0] region_mask;
+    input last_op;
+    reg incr;
+    reg wrap;
+    reg fixed;
+    reg single;
+    reg [5:0] low;
+    reg [5:0] high;
+    begin
+      incr = (burst == `AKG_BURST_INCR);
+      wrap = (burst == `AKG_BURST_WRAP);
+      fixed = !incr && !wrap;
+      single = fixed || (wrap && wrap_small);
+      if (fixed) begin
+        low  = start;
+        high = start | {1'b0, bytes_mask};
+      end else if (single) begin
+        low  = start & ~region_mask;
+        high = start | region_mask;
+      end else if (wrap) begin
+        low  = first_op ? start : 6'd0;
+        high = (last_op && (start != 6'd0)) ? (start - 6'd1) : 6'h3f;
+      end else begin
+        low  = first_op ? start : 6'd0;
+        high = last_op ? end_off : 6'h3f;
+      end
+      op_beats = single ? len : {2'b00, (high >> size) - (low >> size)};
+    end
+  endfunction
+
   wire              part_bad = ({1'b0, ar_user} >= PARTS_LIMIT);
   wire              check_bad = ar_geom_bad || part_bad;
 
@@ -107,28 +147,55 @@ module akg_front_rsplit #(
   wire              is_fixed = !is_incr && !is_wrap;
   wire              one_line = is_fixed || (is_wrap && cur_wrap_small);
 
-  // Bound the bytes in the line
-  reg  [       5:0] lo;
-  reg  [       5:0] hi;
+  // Find the halves the op touches
+  wire              wrap_end_upper = cur_start[5] && (cur_start[4:0] != 5'd0);
+  reg               lo_upper;
+  reg               hi_upper;
   always @(*) begin
     if (is_fixed) begin
-      lo = cur_start;
-      hi = cur_start | {1'b0, cur_bytes_mask};
+      lo_upper = cur_start[5];
+      hi_upper = cur_start[5];
     end else if (one_line) begin
-      lo = cur_start & ~cur_region_mask;
-      hi = cur_start | cur_region_mask;
+      lo_upper = cur_start[5] && !cur_region_mask[5];
+      hi_upper = cur_start[5] || cur_region_mask[5];
     end else if (is_wrap) begin
-      lo = first ? cur_start : 6'd0;
-      hi = (cur_last && (cur_start != 6'd0)) ? (cur_start - 6'd1) : 6'h3f;
+      lo_upper = first && cur_start[5];
+      hi_upper = (cur_last && (cur_start != 6'd0)) ? wrap_end_upper : 1'b1;
     end else begin
-      lo = first ? cur_start : 6'd0;
-      hi = cur_last ? cur_end : 6'h3f;
+      lo_upper = first && cur_start[5];
+      hi_upper = cur_last ? cur_end[5] : 1'b1;
     end
   end
 
   // Count beats and step pattern
-  wire [5:0] run_beats = (hi >> cur_size) - (lo >> cur_size);
-  wire [7:0] beats = one_line ? cur_len : {2'b00, run_beats};
+  // The count is formed for a first op from the AR fields and for a later op from the held
+  // fields, and only the result is chosen by the busy flag, which keeps that flag's fan-out
+  // ahead of the subtractor.
+  wire [7:0] first_beats = op_beats(
+      1'b1,
+      ar_addr[5:0],
+      ar_geom_end_off,
+      ar_geom_size,
+      ar_geom_bytes_mask,
+      ar_len,
+      ar_burst,
+      ar_geom_wrap_small,
+      ar_geom_region_mask,
+      ar_geom_extra_ops == 7'd0
+  );
+  wire [7:0] next_beats = op_beats(
+      1'b0,
+      start_reg,
+      end_reg,
+      size_reg,
+      bytes_mask_reg,
+      len_reg,
+      burst_reg,
+      wrap_small_reg,
+      region_mask_reg,
+      left_reg == 7'd1
+  );
+  wire [7:0] beats = first ? first_beats : next_beats;
   wire [5:0] step_mask = is_fixed ? 6'd0 : (one_line ? cur_region_mask : 6'h3f);
 
   // Step to the next line
@@ -142,7 +209,7 @@ module akg_front_rsplit #(
   assign req_valid = slot_valid && (busy_reg || (ar_valid && !err_valid_reg));
   assign req_line = cur_line;
   assign req_part = cur_part;
-  assign req_half = {hi[5], !lo[5]};
+  assign req_half = {hi_upper, !lo_upper};
   assign ar_pop = grant && first;
 
   // Write the slot descriptor

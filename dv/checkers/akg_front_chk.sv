@@ -42,9 +42,12 @@ module akg_front_chk (
     input logic [`AKG_QID_W:0] iq_tail,
     input logic [`AKG_SLOTS-1:0] rdb_valid,
     input logic [`AKG_SLOTS-1:0] rdb_ready,
+    input logic [`AKG_SLOTS-1:0] rdb_head,
+    input logic [`AKG_SLOTS-1:0] rdb_eligible,
     input logic [6:0] rdb_free_count,
     input logic [6:0] wdb_free_count,
     input logic [2:0] lq_count,
+    input logic lq_empty,
     input logic rdb_rd_en,
     input logic [`AKG_SLOT_W-1:0] rdb_rd_addr,
     input logic rdb_wr_en,
@@ -176,6 +179,12 @@ module akg_front_chk (
   assert property (wdb_free_count <= 64);
   a_lq :
   assert property (lq_count <= 4);
+
+  // Keep the precomputed pick and queue flags equal to their sources
+  a_rdb_eligible :
+  assert property (rdb_eligible == (rdb_valid & rdb_head & rdb_ready));
+  a_lq_empty :
+  assert property (lq_empty == (lq_count == 3'd0));
 
   a_err_class :
   assert property (fe_err_valid |-> fe_err_code == `AKG_ERR_MALFORMED);
