@@ -137,14 +137,29 @@ module akg_front_rdata (
   endfunction
 
   // Set every bit at and above the lowest set bit
-  function [2*SLOTS-1:0] fill_up;
-    input [2*SLOTS-1:0] vector;
+  function [SLOTS-1:0] fill_up;
+    input [SLOTS-1:0] vector;
     integer span;
     integer k;
     begin
       fill_up = vector;
+      for (span = 1; span < SLOTS; span = span * 2) begin
+        for (k = SLOTS - 1; k >= span; k = k - 1) fill_up[k] = fill_up[k] | fill_up[k-span];
+      end
+    end
+  endfunction
+
+  // Fill up a vector of twice the slot count
+  function [2*SLOTS-1:0] fill_up_double;
+    input [2*SLOTS-1:0] vector;
+    integer span;
+    integer k;
+    begin
+      fill_up_double = vector;
       for (span = 1; span < 2 * SLOTS; span = span * 2) begin
-        for (k = 2 * SLOTS - 1; k >= span; k = k - 1) fill_up[k] = fill_up[k] | fill_up[k-span];
+        for (k = 2 * SLOTS - 1; k >= span; k = k - 1) begin
+          fill_up_double[k] = fill_up_double[k] | fill_up_double[k-span];
+        end
       end
     end
   endfunction
@@ -215,14 +230,21 @@ module akg_front_rdata (
   // The masked and the full set are searched as one double-width vector, which gives the
   // one-hot pick without a wide select on the masked set's any bit.
   wire [2*SLOTS-1:0] pick_vector = {eligible, upper};
-  wire [2*SLOTS-1:0] pick_fill = fill_up(pick_vector);
+  wire [2*SLOTS-1:0] pick_fill = fill_up_double(pick_vector);
   wire [2*SLOTS-1:0] pick_above = {pick_fill[2*SLOTS-2:0], 1'b0};
   wire [2*SLOTS-1:0] pick_first = pick_vector & ~pick_above;
   wire upper_any = pick_fill[SLOTS-1];
-  wire eligible_any = pick_fill[2*SLOTS-1];
   wire [SLOTS-1:0] ram_onehot = pick_first[2*SLOTS-1:SLOTS] | pick_first[SLOTS-1:0];
   wire [SLOTS-1:0] rr_mask_next = pick_above[SLOTS-1:0]
       | (pick_above[2*SLOTS-1:SLOTS] & {SLOTS{!upper_any}});
+
+  // Encode the RAM address from each set on its own
+  // The full set is searched a second time without the masked half, which keeps the address and
+  // the read enable, that drive every RAM tile, one prefix level shorter.
+  wire [SLOTS-1:0] eligible_fill = fill_up(eligible);
+  wire eligible_any = eligible_fill[SLOTS-1];
+  wire [SLOTS-1:0] upper_first = pick_first[SLOTS-1:0];
+  wire [SLOTS-1:0] eligible_first = eligible & ~{eligible_fill[SLOTS-2:0], 1'b0};
 
   // Bypass a returning head line
   // A line already at the head of its ID skips the buffer only with no buffer read in flight,
@@ -240,7 +262,7 @@ module akg_front_rdata (
   wire ram_read = credit && eligible_any;
   wire ram_pick = !bypass && ram_read;
   wire ram_gate = credit && !bypass;
-  wire [SLOT_W-1:0] ram_idx = slot_index(ram_onehot);
+  wire [SLOT_W-1:0] ram_idx = upper_any ? slot_index(upper_first) : slot_index(eligible_first);
   wire pick = bypass || ram_pick;
   wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_gate}});
 
