@@ -142,15 +142,17 @@ count after the first beat, which lets a line that bypasses the RDB leave its fi
 the line queue already stepped, with no adder behind the lookup by ``dt_ret_slot``. The extra cycle
 is hidden behind the tag pipeline and does not change the read-hit latency.
 
-The RDB picks a slot to drain from a register that holds the eligible slots (valid, at the head
-of their ID and with their line back). It is loaded with the next state of those three flags, so
-the round robin starts from flops, and a checker asserts that it equals them. The masked and the
-full eligible set are searched as one vector of twice the slot count, which gives the one-hot
-pick and the next round-robin mask without a wide select. The line queue keeps its empty flag in
-a register beside its count, and the queue head and the arriving line are stepped by separate
-adders, so every queue write is chosen by that flag alone. The read splitter forms the beat count
-of a first op from the AR fields and that of a later op from the held burst, and picks between
-them last. None of these changes adds a cycle, and the read-hit latency stays at 9 cycles.
+The RDB picks a slot to drain from a register that holds the eligible slots (valid, at the head of
+their ID and with their line back). It is loaded with the next state of those three flags, so the
+round robin starts from flops, and a checker asserts that it equals them. The masked and the full
+eligible set are searched as one vector of twice the slot count, which gives the one-hot pick and
+the next round-robin mask without a wide select. The RAM address and read enable come from the two
+sets searched apart, which is one level shorter. The line queue keeps its empty flag in a register
+beside its count, and the queue head and the arriving line are stepped by separate adders, so every
+queue write is chosen by that flag alone. The read splitter forms the beat count of a first op from
+the AR fields and that of a later op from the held burst, and picks between them last. A returning
+line bypasses the RDB only with no buffer read in flight, so its credit check reads the queue count
+alone. None of these changes adds a cycle, and the read-hit latency stays at 9 cycles.
 
 On the write side the tracker at the release pointer, in binary and one-hot form, and the oldest
 staged line op are kept in registers and loaded ahead of the release decision. The zero flag of

@@ -250,7 +250,8 @@ module akg_front_rdata (
   // A line already at the head of its ID skips the buffer only with no buffer read in flight,
   // because those are older in R order. The return slot is the slowest input, so the decision
   // is formed per slot and only the slot updates use it.
-  wire bypass_open = ret_valid && credit && !ram1_valid_reg && !ram2_valid_reg;
+  // With no buffer read in flight the credit is the queue's alone, so its adder is left out.
+  wire bypass_open = ret_valid && !lq_count_reg[LQ_W] && !ram1_valid_reg && !ram2_valid_reg;
   wire [SLOTS-1:0] bypass_onehot = slot_onehot(ret_slot) & drain_head & {SLOTS{bypass_open}};
   wire bypass = |bypass_onehot;
 
