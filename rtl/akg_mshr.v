@@ -134,8 +134,12 @@ module akg_mshr #(
   wire    [     MSHR_W-1:0] fetch_head_idx;
   wire                      fetch_head_valid;
   wire                      fetch_load;
+  wire                      fetch_alloc_out;
+  wire                      fetch_load_alloc;
+  wire                      fetch_idle_alloc;
+  wire    [`AKG_LINE_W-1:0] fetch_load_old;
+  wire    [`AKG_LINE_W-1:0] fetch_idle_old;
   wire    [`AKG_LINE_W-1:0] fetch_load_line;
-  wire    [`AKG_LINE_W-1:0] fetch_hold_line;
   wire    [`AKG_LINE_W-1:0] fetch_idle_line;
   wire    [`AKG_LINE_W-1:0] fetch_line;
   reg     [`AKG_LINE_W-1:0] fetch_taken_line_reg;
@@ -147,10 +151,14 @@ module akg_mshr #(
   wire                      fill_load;
   reg     [`AKG_LINE_W-1:0] fill_fetched_line;
   reg     [      WAY_W-1:0] fill_fetched_way;
-  wire    [`AKG_LINE_W-1:0] fill_load_line;
-  wire    [      WAY_W-1:0] fill_load_way;
-  wire    [`AKG_LINE_W-1:0] fill_hold_line;
-  wire    [      WAY_W-1:0] fill_hold_way;
+  wire                      fill_load_head;
+  wire                      fill_load_fetched;
+  wire                      fill_alloc_out;
+  wire                      fill_take_alloc;
+  wire    [`AKG_LINE_W-1:0] fill_old_line;
+  wire    [      WAY_W-1:0] fill_old_way;
+  wire    [`AKG_LINE_W-1:0] fill_kept_line;
+  wire    [      WAY_W-1:0] fill_kept_way;
   reg     [`AKG_LINE_W-1:0] fill_line_reg;
   reg     [      WAY_W-1:0] fill_way_reg;
   wire                      r_first;
@@ -336,10 +344,16 @@ module akg_mshr #(
   // The line after a take and the line without one are both registered, and
   // the registered ready picks between them. Without a take the output
   // reloads only when it is empty, which is known early.
-  assign fetch_load_line = fetch_head_valid ? line_reg[fetch_head_idx] :
-      (fetch_push ? tp_ms_alloc_line : fetch_hold_line);
-  assign fetch_hold_line = alloc_sel[ms_fetch_idx] ? tp_ms_alloc_line : fetch_line;
-  assign fetch_idle_line = ms_fetch_valid ? fetch_hold_line : fetch_load_line;
+  // The allocation valid arrives late from the tag pipeline, so it only
+  // selects the allocated line at the end. The index compare and the other
+  // choices are formed from registers alongside it.
+  assign fetch_alloc_out = tp_ms_alloc_idx == ms_fetch_idx;
+  assign fetch_load_alloc = !fetch_head_valid && (tp_ms_alloc_fetch || fetch_alloc_out);
+  assign fetch_idle_alloc = ms_fetch_valid ? fetch_alloc_out : fetch_load_alloc;
+  assign fetch_load_old = fetch_head_valid ? line_reg[fetch_head_idx] : fetch_line;
+  assign fetch_idle_old = ms_fetch_valid ? fetch_line : fetch_load_old;
+  assign fetch_load_line = (tp_ms_alloc_valid && fetch_load_alloc) ? tp_ms_alloc_line : fetch_load_old;
+  assign fetch_idle_line = (tp_ms_alloc_valid && fetch_idle_alloc) ? tp_ms_alloc_line : fetch_idle_old;
 
   always @(posedge clk) begin
     if (!rst_n) fetch_taken_reg <= 1'b0;
@@ -392,16 +406,20 @@ module akg_mshr #(
     end
   end
 
-  assign fill_load_line = fill_head_valid ? line_reg[fill_head_idx] :
-      (fill_push_fetched ? fill_fetched_line : (fill_push_direct ? tp_ms_alloc_line : fill_hold_line));
-  assign fill_load_way = fill_head_valid ? way_reg[fill_head_idx] :
-      (fill_push_fetched ? fill_fetched_way : (fill_push_direct ? tp_ms_alloc_way : fill_hold_way));
-  assign fill_hold_line = alloc_sel[ms_fill_idx] ? tp_ms_alloc_line : fill_line_reg;
-  assign fill_hold_way = alloc_sel[ms_fill_idx] ? tp_ms_alloc_way : fill_way_reg;
+  // The allocation valid and the fetched push both arrive late, so each
+  // selects at the end and the other choices are formed from registers.
+  assign fill_load_head = fill_load && fill_head_valid;
+  assign fill_load_fetched = fill_load && !fill_head_valid && fill_push_fetched;
+  assign fill_alloc_out = tp_ms_alloc_idx == ms_fill_idx;
+  assign fill_take_alloc = !fill_load_head && ((fill_load && !tp_ms_alloc_fetch) || fill_alloc_out);
+  assign fill_old_line = fill_load_head ? line_reg[fill_head_idx] : fill_line_reg;
+  assign fill_old_way = fill_load_head ? way_reg[fill_head_idx] : fill_way_reg;
+  assign fill_kept_line = (tp_ms_alloc_valid && fill_take_alloc) ? tp_ms_alloc_line : fill_old_line;
+  assign fill_kept_way = (tp_ms_alloc_valid && fill_take_alloc) ? tp_ms_alloc_way : fill_old_way;
 
   always @(posedge clk) begin
-    fill_line_reg <= fill_load ? fill_load_line : fill_hold_line;
-    fill_way_reg  <= fill_load ? fill_load_way : fill_hold_way;
+    fill_line_reg <= fill_load_fetched ? fill_fetched_line : fill_kept_line;
+    fill_way_reg  <= fill_load_fetched ? fill_fetched_way : fill_kept_way;
   end
 
   assign ms_fill_line    = fill_line_reg;
