@@ -315,6 +315,7 @@ module akg_tagpipe #(
   reg t4_noalloc;
   reg t4_wthru;
   reg [WAY_W-1:0] t4_hit_way;
+  reg [WAY_W-1:0] t4_update_way;
   reg [WAY_W-1:0] t4_victim_way;
   reg t4_victim_line_valid;
   reg t4_victim_dirty;
@@ -914,6 +915,13 @@ module akg_tagpipe #(
     t4_fix_entry         <= d_fix_entry;
   end
 
+  // Pick the replacement update way a stage early
+  // The replacement unit forwards the T4 update into the T3 victim choice,
+  // so the way is taken from a register rather than from a mux on t4_fill.
+  always @(posedge clk) begin
+    t4_update_way <= t3_fill ? t3_op[P_FWAY+:WAY_W] : d_hit_way;
+  end
+
   // Carry every way's tag and pick the victim's at T4
   // The victim way arrives late in T3 from the replacement unit, so only the
   // one-bit victim flags are selected there.
@@ -994,7 +1002,7 @@ module akg_tagpipe #(
   assign t4_fill_promote = t4_fill_ok && ms_cmt_promote;
   assign tp_rp_upd_valid = t4_done;
   assign tp_rp_upd_promote = (t4_commit && t4_hit) || t4_fill_promote;
-  assign tp_rp_upd_way = t4_fill ? t4_op[P_FWAY+:WAY_W] : t4_hit_way;
+  assign tp_rp_upd_way = t4_update_way;
   assign tp_rp_upd_alloc = t4_commit && t4_alloc;
 
   // Remember the two previous commits for the T3 bypass

@@ -80,6 +80,7 @@ module akg_tagpipe_decide #(
   reg [WAY_W-1:0] ue_way;
   reg [WAY_W-1:0] ce_way;
   wire [WAYS-1:0] raw_match;
+  wire [WAYS-1:0] way_valid_dirty;
   wire [WAYS-1:0] ce_live;
   wire [WAYS-1:0] ue_live;
   wire line_hazard;
@@ -131,6 +132,7 @@ module akg_tagpipe_decide #(
   end
 
   assign raw_match = tag_equal & way_valid;
+  assign way_valid_dirty = way_valid & way_dirty;
   assign match = raw_match & ~rsv;
 
   // Errors outside reserved ways
@@ -187,7 +189,7 @@ module akg_tagpipe_decide #(
 
   // Describe the victim
   assign victim_line_valid = way_valid[victim_way];
-  assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
+  assign victim_dirty = way_valid_dirty[victim_way];
 
   // Set the dirty bit of a clean write hit
   assign dirty_set = out_hit && op_write && !(|(match & way_dirty));

@@ -60,7 +60,8 @@ module akg_tagpipe_sysop #(
   localparam [1:0] OP_INVAL = 2'd2;
 
   // Ops in flight and their operands
-  reg [2:0] step_pipe_reg;
+  reg [1:0] step_pipe_reg;
+  reg step_busy_reg;
   reg [2:0] retire_pipe_reg;
   wire retire_busy;
   wire t3_retire;
@@ -106,15 +107,23 @@ module akg_tagpipe_sysop #(
   // Track the steps and retires in T1 to T4
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_pipe_reg   <= 3'b000;
+      step_pipe_reg   <= 2'b00;
       retire_pipe_reg <= 3'b000;
     end else begin
-      step_pipe_reg   <= {step_pipe_reg[1:0], grant_step};
+      step_pipe_reg   <= {step_pipe_reg[0], grant_step};
       retire_pipe_reg <= {retire_pipe_reg[1:0], grant_retire};
     end
   end
 
-  assign step_busy = (|step_pipe_reg) || tp_mt_done_valid;
+  // Register the step busy flag
+  // It enables every operand register of a step, so it is formed a cycle
+  // ahead from the same terms rather than from the T4 valid.
+  always @(posedge clk) begin
+    if (!rst_n) step_busy_reg <= 1'b0;
+    else step_busy_reg <= grant_step || (|step_pipe_reg) || (t3_valid && !t3_retire);
+  end
+
+  assign step_busy = step_busy_reg;
   assign retire_busy = (|retire_pipe_reg) || t4_retire;
   assign t3_retire = retire_pipe_reg[2];
 
