@@ -330,6 +330,8 @@ module akg_tagpipe #(
   reg [ENTRY_W-1:0] t4_fix_entry;
   reg t4_state_err;
   reg t4_fill_ok;
+  reg t4_clear;
+  reg t4_need_mshr;
 
   // T4 commit
   wire [SET_W-1:0] t4_set;
@@ -881,6 +883,8 @@ module akg_tagpipe #(
       t4_state_err   <= 1'b0;
       t4_fill_hazard <= 1'b0;
       t4_fill_ok     <= 1'b0;
+      t4_clear       <= 1'b0;
+      t4_need_mshr   <= 1'b0;
     end else begin
       t4_front       <= t3_front && !cancel;
       t4_fill        <= t3_fill;
@@ -898,6 +902,8 @@ module akg_tagpipe #(
       t4_state_err   <= rp_t3_err && ((t3_front && !cancel) || t3_fill);
       t4_fill_hazard <= grant_fill && fill_meets_t3;
       t4_fill_ok     <= t3_fill && !t3_op[P_FRESP+1] && !t3_op[P_FNOAL];
+      t4_clear       <= t3_front && !cancel && !d_kill && !d_replay && !(grant_fill && fill_meets_t3);
+      t4_need_mshr   <= (d_alloc || d_noalloc) && !cancel;
     end
   end
 
@@ -934,7 +940,7 @@ module akg_tagpipe #(
   // Check resources that free up to the commit cycle
   assign t4_set = t4_line[SET_W-1:0];
   assign t4_write = t4_op[P_WRITE];
-  assign need_mshr = t4_alloc || t4_noalloc;
+  assign need_mshr = t4_need_mshr;
   assign need_wbuf = (t4_alloc && t4_victim_dirty) || t4_wthru;
   assign no_mshr = need_mshr && !ms_free_valid;
   assign no_wbuf = need_wbuf && (!wb_free_valid || wb_claim);
@@ -942,7 +948,12 @@ module akg_tagpipe #(
   // Park only when no granted fill is still to free an entry
   assign fill_soon = t1_fill || t2_fill || t3_fill || fill_recent;
   assign t4_replay_any = t4_front && !t4_kill && (t4_replay || t4_fill_hazard || no_mshr || no_wbuf);
-  assign t4_commit = t4_front && !t4_kill && !t4_replay_any;
+
+  // Commit on the T3 outcome and the two resource checks
+  // The commit reaches the MSHR and the replacement unit's T3 forward, so
+  // everything but the free MSHR and write-back checks is folded into
+  // t4_clear at T3.
+  assign t4_commit = t4_clear && !no_mshr && !no_wbuf;
   assign t4_done = t4_commit || t4_fill;
 
   // Report the commit to the front
