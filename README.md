@@ -104,24 +104,26 @@ consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 re
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
 
-Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run): 252,447
-cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Worst setup slack per unit against
-the 1,667 ps clock:
+Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
+RTL): 259,727 cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Worst setup slack per
+unit against the 1,667 ps clock:
 
 | unit | worst slack | worst stage |
 | --- | --- | --- |
-| akg_front | -201.2 ps | write release (`u_write`, pending-zero flags) |
-| akg_mshr | +16.6 ps | fetch line |
-| akg_tagpipe | +52.3 ps | T4 victim dirty bit |
-| akg_wbuf | +60.9 ps | strobe RAM |
-| akg_data | +69.3 ps | bank read row |
-| akg_repl | +106.1 ps | T1 set |
-| akg_regs | +212.7 ps | error log address |
+| akg_mshr | -81.4 ps | fetch queue head (from the registered fetch take, through the write-back buffer's fetch compare) |
+| akg_front | +23.4 ps | read data buffer pick (`u_rdata`, RAM read index) |
+| akg_tagpipe | +54.8 ps | tag RAM write data (from the fill queue) |
+| akg_data | +59.6 ps | write queue head (from the retire queue) |
+| akg_wbuf | +78.7 ps | strobe RAM (from the retire queue) |
+| akg_regs | +114.9 ps | error log address (from the APB address) |
+| akg_repl | +123.1 ps | state RAM write data |
 
-Six of 361 stages miss, all in akg_front (write release, its op skid buffer and the read
-buffer's beat and offset registers, by -201.2 to -1.6 ps). These paths did not change in this
-release and moved by 100 to 200 ps between runs on unchanged logic, so one run is an estimate,
-not sign-off.
+Two of 372 stages miss, both in the MSHR's fetch queue (head and count, by -81.4 and -79.1 ps).
+The stages that missed in earlier runs of this release (the front's write release, op skid buffer,
+read beat, offset and line queue registers, the MSHR fill and fetch line registers and the tag
+pipe's T4 victim bits) were pipelined and meet in this run. The same paths moved by 100 to 250 ps
+between runs on unchanged logic (the fetch queue head was +153.7 ps in the run before the last
+change), so one run is an estimate, not sign-off.
 
 ## Known issues
 
@@ -129,7 +131,11 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 review, with its reason.
 
 - **Timing not closed everywhere.** `make synth BUILD=large` misses 600 MHz at the slow corner in
-  six stages of akg_front, by up to 201.2 ps (see Measured results).
+  the MSHR's fetch queue by 81.4 ps (see Measured results). The path runs from the registered fetch
+  take through the line select, the write-back buffer's compare of the fetch line with every entry
+  and the fetch ready back into the queue. Comparing both candidate lines in the write-back buffer
+  and selecting the result would cut it; this is not built. Results move by 100 to 250 ps between
+  runs, so other stages near zero can miss in another run.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
   against the plan's 68. The streaming targets are met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
