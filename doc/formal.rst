@@ -52,7 +52,7 @@ Results
      - BMC
      - 32
      - pass
-     - 211 s
+     - 174 s
      - ``make formal-miss_unique``
    * - An answered MSHR requests its fill within 12 cycles, commits it within 20 and frees only
        at that commit
@@ -60,7 +60,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 3 s
+     - 2 s
      - ``make formal-mshr_live``
    * - A write-back entry sends its address within 7 cycles and its last data beat within 18 of
        its data arriving
@@ -68,11 +68,11 @@ Results
      - BMC
      - 40
      - pass
-     - 36 s
+     - 33 s
      - ``make formal-wbuf_live``
 
-The run times were measured with two proofs running at a time, and the whole target took three
-and a half minutes. The harnesses include the buffer RAMs' check-bit encoders and decoders. The two inductive proofs close at induction depths of 6 and 4 cycles.
+The run times were measured on the final RTL of this release with two proofs running at a time,
+and the whole target took about three and a half minutes. The harnesses include the buffer RAMs' check-bit encoders and decoders. The two inductive proofs close at induction depths of 6 and 4 cycles.
 
 Replacement unit
 ----------------
