@@ -72,7 +72,7 @@ Results
      - ``make formal-wbuf_live``
 
 The run times were measured on the final RTL of this release with two proofs running at a time,
-and the whole target took about three and a half minutes. The harnesses include the buffer RAMs' check-bit encoders and decoders. The two inductive proofs close at induction depths of 6 and 4 cycles.
+and the whole target took about three minutes. The harnesses include the buffer RAMs' check-bit encoders and decoders. The two inductive proofs close at induction depths of 6 and 4 cycles.
 
 Replacement unit
 ----------------
