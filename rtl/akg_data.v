@@ -694,7 +694,6 @@ module akg_data #(
       .cap_nofetch(ms_dt_fill_nofetch),
       .cap_row(d2_row_reg),
       .cap_tag(d2_tag_reg),
-      .cap_clean(1'b1),
       .write_valid(apply_valid),
       .write_row(merge_row),
       .wdb_req(fill_wdb_req),

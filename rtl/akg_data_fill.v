@@ -24,7 +24,6 @@ module akg_data_fill #(
     input wire                      cap_nofetch,
     input wire [         ROW_W-1:0] cap_row,
     input wire [         TAG_W-1:0] cap_tag,
-    input wire                      cap_clean,
 
     input wire             write_valid,
     input wire [ROW_W-1:0] write_row,
@@ -476,10 +475,10 @@ module akg_data_fill #(
     if (merge_apply) bad_reg[head_index] <= bad_merged;
   end
 
-  // Clear the clean flag on an applied merge or a write to the row
+  // Start clean, and clear the flag on an applied merge or a write to the row
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (cap_valid && (tail_reg == i[DEPTH_W-1:0])) clean_reg[i] <= cap_clean;
+      if (cap_valid && (tail_reg == i[DEPTH_W-1:0])) clean_reg[i] <= 1'b1;
       else if ((merge_apply && head_sel_reg[i]) || (write_valid && (write_row == row_reg[i])))
         clean_reg[i] <= 1'b0;
     end
