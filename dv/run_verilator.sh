@@ -56,7 +56,7 @@ done
 run_one() {
   parse_test_line "$1"
   local kind=$TEST_KIND name=$TEST_NAME build=$TEST_BUILD seed=$TEST_SEED
-  local tag="${kind}_${name}_${build}_${seed}" bench rc took start
+  local tag=$TEST_TAG bench rc took start
   local log="$out/$tag.log" dat="$out/$tag.dat"
   bench=$(bench_of "$kind" "$name" "$build")
   rm -f "$dat" "$out/$tag.result"
@@ -94,7 +94,7 @@ declare -A running_tag=()
 for line in "${lines[@]}"; do
   while ((${#running_tag[@]} >= jobs)); do reap_one; done
   parse_test_line "$line"
-  tag="${TEST_KIND}_${TEST_NAME}_${TEST_BUILD}_${TEST_SEED}"
+  tag=$TEST_TAG
   rm -f "$out/$tag.report" "$out/$tag.outcome"
   run_one "$line" &
   running_tag[$!]=$tag

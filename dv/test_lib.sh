@@ -13,7 +13,8 @@ build_params() {
   for pair in "${pairs[@]}"; do printf '%s%s ' "$prefix" "$pair"; done
 }
 
-# Split one list line into TEST_KIND, TEST_NAME, TEST_BUILD, TEST_SEED and TEST_FLAGS
+# Split one list line into TEST_KIND, TEST_NAME, TEST_BUILD, TEST_SEED and TEST_FLAGS, and name its
+# run TEST_TAG
 # A line is "[unit|top] name build seed [flags]", top when the kind is left out. Returns 1 for
 # a blank or comment line and 2 for a line that does not parse.
 parse_test_line() {
@@ -26,6 +27,7 @@ parse_test_line() {
   TEST_BUILD=${words[2]:-}
   TEST_SEED=${words[3]:-}
   TEST_FLAGS="${words[*]:4}"
+  TEST_TAG="${TEST_KIND}_${TEST_NAME}_${TEST_BUILD}_${TEST_SEED}"
   [[ -n $TEST_NAME && $TEST_SEED =~ ^[0-9]+$ ]] && build_params "" "$TEST_BUILD" >/dev/null || return 2
 }
 
