@@ -33,7 +33,7 @@ done <"$list"
 run_one() {
   parse_test_line "$1"
   local kind=$TEST_KIND name=$TEST_NAME build=$TEST_BUILD seed=$TEST_SEED
-  local tag="${kind}_${name}_${build}_${seed}"
+  local tag=$TEST_TAG
   local log="$out/$tag.log" start rc took
   local -a cmd
   if [[ $kind == unit ]]; then
@@ -76,7 +76,6 @@ for line in "${lines[@]}"; do
   image_uses[$image]=$(( ${image_uses[$image]:-0} + 1 ))
 done
 
-
 # Run the tests a few at a time, in list order
 # The first test of each image runs alone among its kind, so that its testbench is built once and
 # stored before any other test reads it. Should it fail, the next one of the image takes its place.
@@ -103,9 +102,9 @@ while ((${#waiting[@]} > 0 || ${#running_tag[@]} > 0)); do
       image=$(image_of "${lines[$index]}")
       [[ -z ${image_state[$image]:-} ]] && image_state[$image]=building
       parse_test_line "${lines[$index]}"
-      rm -f "$out/${TEST_KIND}_${TEST_NAME}_${TEST_BUILD}_${TEST_SEED}".{report,outcome}
+      rm -f "$out/$TEST_TAG".{report,outcome}
       run_one "${lines[$index]}" &
-      running_tag[$!]="${TEST_KIND}_${TEST_NAME}_${TEST_BUILD}_${TEST_SEED}"
+      running_tag[$!]=$TEST_TAG
       running_image[$!]=$image
       continue
     fi
