@@ -76,7 +76,10 @@ module akg_data_retire #(
   reg raise_rmw_reg;
   reg raise_clean_reg;
   wire raise_valid;
+  wire raise_flag;
+  wire raise_flagged;
   wire raise_drop;
+  wire raise_snap;
   reg inflight_reg;
   reg [DEPTH-1:0] fail_match;
   reg [DEPTH-1:0] match_reg;
@@ -98,7 +101,19 @@ module akg_data_retire #(
   wire raise_clean_now;
   wire push;
   wire pop;
+  wire fail_applied;
+  wire raise_applied;
+  wire snap_applied;
+  wire evict_applied;
+  wire head_applied;
   integer i;
+
+  // Test rows against the write landing now
+  assign fail_applied  = apply_valid && (apply_row == fail_row);
+  assign raise_applied = apply_valid && (apply_row == raise_row_reg);
+  assign snap_applied  = apply_valid && (apply_row == snap_row_reg[1]);
+  assign evict_applied = apply_valid && (apply_row == evict_row);
+  assign head_applied  = apply_valid && (apply_row == row_reg[head_reg]);
 
   // Register a failed read at D3
   always @(posedge clk) begin
@@ -111,7 +126,7 @@ module akg_data_retire #(
     raise_tag_reg   <= fail_tag;
     raise_any_reg   <= fail_scrub;
     raise_rmw_reg   <= fail_rmw;
-    raise_clean_reg <= fail_clean && !(apply_valid && (apply_row == fail_row));
+    raise_clean_reg <= fail_clean && !fail_applied;
   end
 
   // Drop stale scrub retires
@@ -144,8 +159,7 @@ module akg_data_retire #(
 
   always @(posedge clk) begin
     if (!rst_n) last_valid_reg <= 1'b0;
-    else last_valid_reg <= done_valid && !done_retry && clean_reg[head_reg] &&
-        !(apply_valid && (apply_row == row_reg[head_reg]));
+    else last_valid_reg <= done_valid && !done_retry && clean_reg[head_reg] && !head_applied;
   end
 
   always @(posedge clk) begin
@@ -159,12 +173,13 @@ module akg_data_retire #(
 
   // Drop evictions of clean failed lines
   // A failure still at D3 counts too.
-  assign raise_drop = raise_reg && raise_rmw_reg && raise_clean_reg &&
-      (raise_row_reg == evict_row) && (raise_tag_reg == evict_tag);
+  assign raise_flag = raise_rmw_reg && raise_clean_reg;
+  assign raise_flagged = raise_reg && raise_flag;
+  assign raise_drop = raise_flagged && (raise_row_reg == evict_row) && (raise_tag_reg == evict_tag);
+  assign raise_snap = raise_flagged && (raise_row_reg == snap_row_reg[1]) &&
+      (raise_tag_reg == snap_tag_reg[1]);
   assign queued_drop = (|drop_match) || raise_drop || last_drop;
-  assign snap_drop = ((|snap_match) || last_snap || (raise_reg && raise_rmw_reg &&
-      raise_clean_reg && (raise_row_reg == snap_row_reg[1]) &&
-      (raise_tag_reg == snap_tag_reg[1]))) && !(apply_valid && (apply_row == snap_row_reg[1]));
+  assign snap_drop = ((|snap_match) || last_snap || raise_snap) && !snap_applied;
 
   // Drop an eviction of a line whose fill raises its clean retire now
   wire fill_drop;
@@ -190,7 +205,7 @@ module akg_data_retire #(
   assign reissue_drop = defer_drop_reg[reissue_idx] || (late_reg[reissue_idx] && fail_fill &&
       (late_entry_reg[reissue_idx] == fail_fill_entry) && fail_clean);
   assign evict_drop = (reissue_valid ? reissue_drop : (queued_drop || fill_drop)) &&
-      !(apply_valid && (apply_row == evict_row));
+      !evict_applied;
 
   always @(posedge clk) begin
     if (!rst_n) snap_valid_reg <= 2'b00;
@@ -224,8 +239,7 @@ module akg_data_retire #(
   always @(posedge clk) begin
     for (i = 0; i < WQ_DEPTH; i = i + 1) begin
       if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0])) begin
-        defer_drop_reg[i] <= (snap_drop || (snap_fill_now && fail_clean)) &&
-            !(apply_valid && (apply_row == snap_row_reg[1]));
+        defer_drop_reg[i] <= (snap_drop || (snap_fill_now && fail_clean)) && !snap_applied;
         late_entry_reg[i] <= snap_fill_entry;
       end else if (apply_valid && apply_slots[i])
         defer_drop_reg[i] <= 1'b0;
@@ -248,7 +262,7 @@ module akg_data_retire #(
   // Merge retires by row
   // The head is left alone, because it is offered to the tag pipe or already in flight.
   assign merge_sel = match_reg & ~head_sel;
-  assign raise_clean_now = raise_clean_reg && !(apply_valid && (apply_row == raise_row_reg));
+  assign raise_clean_now = raise_clean_reg && !raise_applied;
   assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
   assign pop = (done_valid && !done_retry) ||
       (valid_reg[head_reg] && void_reg[head_reg] && !inflight_reg);
@@ -288,8 +302,8 @@ module akg_data_retire #(
         if (!raise_any_reg) tag_reg[i] <= raise_tag_reg;
         if (write_match[i] || fill_match[i]) clean_reg[i] <= 1'b0;
         else if (!raise_any_reg && (tag_reg[i] != raise_tag_reg))
-          clean_reg[i] <= raise_rmw_reg && raise_clean_reg;
-        else if (raise_rmw_reg && raise_clean_reg) clean_reg[i] <= 1'b1;
+          clean_reg[i] <= raise_flag;
+        else if (raise_flag) clean_reg[i] <= 1'b1;
       end else if (push && (tail_reg == i[DEPTH_W-1:0])) begin
         row_reg[i]   <= raise_row_reg;
         tag_reg[i]   <= raise_tag_reg;
