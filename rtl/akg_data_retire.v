@@ -60,6 +60,12 @@ module akg_data_retire #(
     output wire throttle
 );
 
+  // Entry fields, packed for updates
+  localparam ENTRY_W     = ROW_W + TAG_W + 3;
+  localparam FIELD_CLEAN = ROW_W + TAG_W;
+  localparam FIELD_VOID  = ROW_W + TAG_W + 1;
+  localparam FIELD_ANY   = ROW_W + TAG_W + 2;
+
   reg [DEPTH-1:0] valid_reg;
   reg [DEPTH-1:0] any_reg;
   reg [DEPTH-1:0] void_reg;
@@ -67,6 +73,13 @@ module akg_data_retire #(
   reg [ROW_W-1:0] row_reg[0:DEPTH-1];
   reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
   reg [DEPTH_W-1:0] head_reg;
+  reg head_valid_reg;
+  reg [ENTRY_W-1:0] head_entry_reg;
+  wire head_any;
+  wire head_void;
+  wire head_clean;
+  wire [ROW_W-1:0] head_row;
+  wire [TAG_W-1:0] head_tag;
   reg [DEPTH_W-1:0] tail_reg;
   reg [DEPTH_W:0] count_reg;
   reg raise_reg;
@@ -97,6 +110,7 @@ module akg_data_retire #(
   wire snap_drop;
   wire queued_drop;
   wire [DEPTH-1:0] head_sel;
+  wire [DEPTH-1:0] succ_sel;
   wire [DEPTH-1:0] merge_sel;
   wire raise_clean_now;
   wire push;
@@ -106,14 +120,55 @@ module akg_data_retire #(
   wire snap_applied;
   wire evict_applied;
   wire head_applied;
+  wire [ENTRY_W-1:0] raise_entry;
+  reg [DEPTH-1:0] valid_next;
+  reg [ENTRY_W-1:0] entry_next[0:DEPTH-1];
+  wire [DEPTH_W-1:0] succ_idx;
+  wire [ENTRY_W-1:0] succ_entry;
+  wire succ_place;
+  wire succ_filled;
+  wire succ_written;
+  wire head_place;
+  wire head_written;
   integer i;
+
+  // Update one entry
+  // Only a write that lands in the array clears the flag. A failed read-modify-write that joins
+  // an entry for the same line keeps the entry's flag, because it changed nothing. A fill
+  // replaces the failed line, so a waiting entry for its row is voided and popped without an
+  // offer.
+  function [ENTRY_W-1:0] update_entry;
+    input [ENTRY_W-1:0] entry;
+    input [ENTRY_W-1:0] raised;
+    input               raised_flag;
+    input               merge;
+    input               place;
+    input               written;
+    input               voiding;
+    begin
+      update_entry = entry;
+      if (merge) begin
+        update_entry[FIELD_ANY]  = entry[FIELD_ANY] || raised[FIELD_ANY];
+        update_entry[FIELD_VOID] = 1'b0;
+        if (!raised[FIELD_ANY]) update_entry[TAG_W-1:0] = raised[TAG_W-1:0];
+        if (written) update_entry[FIELD_CLEAN] = 1'b0;
+        else if (!raised[FIELD_ANY] && (entry[TAG_W-1:0] != raised[TAG_W-1:0]))
+          update_entry[FIELD_CLEAN] = raised_flag;
+        else if (raised_flag) update_entry[FIELD_CLEAN] = 1'b1;
+      end else if (place) update_entry = raised;
+      else if (written) begin
+        update_entry[FIELD_CLEAN] = 1'b0;
+        if (voiding) update_entry[FIELD_VOID] = 1'b1;
+      end
+    end
+  endfunction
 
   // Test rows against the write landing now
   assign fail_applied  = apply_valid && (apply_row == fail_row);
   assign raise_applied = apply_valid && (apply_row == raise_row_reg);
   assign snap_applied  = apply_valid && (apply_row == snap_row_reg[1]);
   assign evict_applied = apply_valid && (apply_row == evict_row);
-  assign head_applied  = apply_valid && (apply_row == row_reg[head_reg]);
+  assign head_applied  = apply_valid && (apply_row == head_row);
 
   // Register a failed read at D3
   always @(posedge clk) begin
@@ -159,12 +214,12 @@ module akg_data_retire #(
 
   always @(posedge clk) begin
     if (!rst_n) last_valid_reg <= 1'b0;
-    else last_valid_reg <= done_valid && !done_retry && clean_reg[head_reg] && !head_applied;
+    else last_valid_reg <= done_valid && !done_retry && head_clean && !head_applied;
   end
 
   always @(posedge clk) begin
-    last_row_reg <= row_reg[head_reg];
-    last_tag_reg <= tag_reg[head_reg];
+    last_row_reg <= head_row;
+    last_tag_reg <= head_tag;
   end
 
   assign last_drop = last_valid_reg && (last_row_reg == evict_row) && (last_tag_reg == evict_tag);
@@ -249,23 +304,24 @@ module akg_data_retire #(
   end
 
   // Match the failed row a cycle ahead
-  // The match is corrected for this cycle's push and pop, so the merge decision at D3 starts at
-  // registers.
+  // The match is corrected for this cycle's push and pop, and the next cycle's head is left out
+  // of it, so the merge decision at D3 starts at registers.
   assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
+  assign succ_sel = {head_sel[DEPTH-2:0], head_sel[DEPTH-1]};
   assign tail_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg;
   assign same_row = (fail_row == raise_row_reg);
 
   always @(posedge clk) begin
-    match_reg <= (fail_match | (tail_sel & {DEPTH{push && same_row}})) & ~(head_sel &{DEPTH{pop}});
+    match_reg <= (fail_match | (tail_sel & {DEPTH{push && same_row}})) & ~head_sel &
+        ~(succ_sel & {DEPTH{pop}});
   end
 
   // Merge retires by row
   // The head is left alone, because it is offered to the tag pipe or already in flight.
-  assign merge_sel = match_reg & ~head_sel;
+  assign merge_sel = match_reg;
   assign raise_clean_now = raise_clean_reg && !raise_applied;
   assign push = raise_valid && (merge_sel == {DEPTH{1'b0}});
-  assign pop = (done_valid && !done_retry) ||
-      (valid_reg[head_reg] && void_reg[head_reg] && !inflight_reg);
+  assign pop = (done_valid && !done_retry) || (head_valid_reg && head_void && !inflight_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -275,14 +331,9 @@ module akg_data_retire #(
       count_reg <= {(DEPTH_W + 1) {1'b0}};
       inflight_reg <= 1'b0;
     end else begin
-      if (push) begin
-        valid_reg[tail_reg] <= 1'b1;
-        tail_reg <= tail_reg + 1'b1;
-      end
-      if (pop) begin
-        valid_reg[head_reg] <= 1'b0;
-        head_reg <= head_reg + 1'b1;
-      end
+      valid_reg <= valid_next;
+      if (push) tail_reg <= tail_reg + 1'b1;
+      if (pop) head_reg <= succ_idx;
       count_reg <= count_reg + {{DEPTH_W{1'b0}}, push} - {{DEPTH_W{1'b0}}, pop};
       if (done_valid) inflight_reg <= 1'b0;
       else if (rt_valid && rt_ready) inflight_reg <= 1'b1;
@@ -290,31 +341,62 @@ module akg_data_retire #(
   end
 
   // Update entry fields
-  // Only a write that lands in the array clears the flag. A failed read-modify-write that joins
-  // an entry for the same line keeps the entry's flag, because it changed nothing. A fill
-  // replaces the failed line, so a waiting entry for its row is voided and popped without an
-  // offer. The head is never voided, because the tag pipe may hold it.
+  // A push writes raise_entry whole. The head is never voided, because the tag pipe may hold it.
+  assign raise_entry = {raise_any_reg, 1'b0, raise_rmw_reg && raise_clean_now, raise_row_reg,
+      raise_tag_reg};
+
+  always @* begin
+    valid_next = valid_reg;
+    if (push) valid_next[tail_reg] = 1'b1;
+    if (pop) valid_next[head_reg] = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1)
+      entry_next[i] = update_entry(
+          {any_reg[i], void_reg[i], clean_reg[i], row_reg[i], tag_reg[i]}, raise_entry,
+          raise_flag, raise_valid && merge_sel[i], push && tail_sel[i],
+          write_match[i] || fill_match[i], fill_match[i] && !head_sel[i]);
+  end
+
   always @(posedge clk) begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (raise_valid && merge_sel[i]) begin
-        any_reg[i]  <= any_reg[i] || raise_any_reg;
-        void_reg[i] <= 1'b0;
-        if (!raise_any_reg) tag_reg[i] <= raise_tag_reg;
-        if (write_match[i] || fill_match[i]) clean_reg[i] <= 1'b0;
-        else if (!raise_any_reg && (tag_reg[i] != raise_tag_reg))
-          clean_reg[i] <= raise_flag;
-        else if (raise_flag) clean_reg[i] <= 1'b1;
-      end else if (push && (tail_reg == i[DEPTH_W-1:0])) begin
-        row_reg[i]   <= raise_row_reg;
-        tag_reg[i]   <= raise_tag_reg;
-        any_reg[i]   <= raise_any_reg;
-        void_reg[i]  <= 1'b0;
-        clean_reg[i] <= raise_rmw_reg && raise_clean_now;
-      end else if (write_match[i] || fill_match[i]) begin
-        clean_reg[i] <= 1'b0;
-        if (fill_match[i] && !head_sel[i]) void_reg[i] <= 1'b1;
-      end
-    end
+    for (i = 0; i < DEPTH; i = i + 1)
+      {any_reg[i], void_reg[i], clean_reg[i], row_reg[i], tag_reg[i]} <= entry_next[i];
+  end
+
+  // Keep a copy of the head entry
+  // The outputs and the head's own tests read this copy, which keeps the select by head_reg off
+  // the paths into the tag pipe. The copy takes the update of the entry that is head next cycle,
+  // applied to that entry's registers, so the late terms pass through no select. No raise merges
+  // into the head, and the head is never voided.
+  assign succ_idx = head_reg + 1'b1;
+  assign succ_entry = {any_reg[succ_idx], void_reg[succ_idx], clean_reg[succ_idx],
+      row_reg[succ_idx], tag_reg[succ_idx]};
+  assign succ_place = push && (tail_reg == succ_idx);
+  assign succ_filled = valid_reg[succ_idx] && fill_valid && (row_reg[succ_idx] == fill_row);
+  assign succ_written = succ_filled ||
+      (valid_reg[succ_idx] && apply_valid && (apply_row == row_reg[succ_idx]));
+  assign head_any = head_entry_reg[FIELD_ANY];
+  assign head_void = head_entry_reg[FIELD_VOID];
+  assign head_clean = head_entry_reg[FIELD_CLEAN];
+  assign head_row = head_entry_reg[TAG_W+:ROW_W];
+  assign head_tag = head_entry_reg[TAG_W-1:0];
+  assign head_place = push && (tail_reg == head_reg);
+  assign head_written = head_valid_reg &&
+      (head_applied || (fill_valid && (head_row == fill_row)));
+
+  always @(posedge clk) begin
+    if (!rst_n) head_valid_reg <= 1'b0;
+    else if (pop) head_valid_reg <= valid_reg[succ_idx] || succ_place;
+    else head_valid_reg <= head_valid_reg || head_place;
+  end
+
+  // Follow head_reg to entry 0 in reset
+  always @(posedge clk) begin
+    if (!rst_n) head_entry_reg <= entry_next[0];
+    else if (pop)
+      head_entry_reg <= update_entry(succ_entry, raise_entry, raise_flag,
+          raise_valid && merge_sel[succ_idx], succ_place, succ_written, succ_filled);
+    else
+      head_entry_reg <= update_entry(head_entry_reg, raise_entry, raise_flag, 1'b0, head_place,
+          head_written, 1'b0);
   end
 
   // Wait for undecided writes to the head's row
@@ -338,11 +420,11 @@ module akg_data_retire #(
       pend_wait_reg <= {PEND_WAIT_W{1'b0}};
       offered_reg <= 1'b0;
     end else begin
-      pend_reg <= pend_hit || (pend_write && (pend_write_row == row_reg[head_reg])) ||
-          (pend_write_reg && (pend_write_row_reg == row_reg[head_reg]));
+      pend_reg <= pend_hit || (pend_write && (pend_write_row == head_row)) ||
+          (pend_write_reg && (pend_write_row_reg == head_row));
       pend_write_reg <= pend_write;
-      pend_fresh_reg <= valid_reg[head_reg] && !pop;
-      if (pop || !valid_reg[head_reg]) pend_wait_reg <= {PEND_WAIT_W{1'b0}};
+      pend_fresh_reg <= head_valid_reg && !pop;
+      if (pop || !head_valid_reg) pend_wait_reg <= {PEND_WAIT_W{1'b0}};
       else if (pend_hold && pend_fresh_reg) pend_wait_reg <= pend_wait_reg + 1'b1;
       offered_reg <= rt_valid && !rt_ready;
     end
@@ -355,11 +437,11 @@ module akg_data_retire #(
   assign pend_hold = !offered_reg && (!pend_fresh_reg || (pend_reg && !(&pend_wait_reg)));
 
   // Offer the head
-  assign rt_valid = valid_reg[head_reg] && !void_reg[head_reg] && !inflight_reg && !pend_hold;
-  assign rt_row   = row_reg[head_reg];
-  assign rt_tag   = tag_reg[head_reg];
-  assign rt_any   = any_reg[head_reg];
-  assign rt_clean = clean_reg[head_reg] && !pend_reg;
+  assign rt_valid = head_valid_reg && !head_void && !inflight_reg && !pend_hold;
+  assign rt_row   = head_row;
+  assign rt_tag   = head_tag;
+  assign rt_any   = head_any;
+  assign rt_clean = head_clean && !pend_reg;
   assign throttle = (count_reg >= THROTTLE[DEPTH_W:0]);
 
 endmodule

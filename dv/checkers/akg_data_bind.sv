@@ -55,6 +55,11 @@ bind akg_data akg_data_chk #(
     .rt_head_flag(u_retire.valid_reg[u_retire.head_reg] && u_retire.clean_reg[u_retire.head_reg]),
     .rt_head_written((apply_valid && (merge_row == rt_row)) || (ext_valid && ext_fill &&
         (ext_row == rt_row))),
+    .rt_head_copy({u_retire.head_valid_reg, u_retire.head_entry_reg}),
+    .rt_head_entry({u_retire.valid_reg[u_retire.head_reg], u_retire.any_reg[u_retire.head_reg],
+        u_retire.void_reg[u_retire.head_reg], u_retire.clean_reg[u_retire.head_reg],
+        u_retire.row_reg[u_retire.head_reg], u_retire.tag_reg[u_retire.head_reg]}),
+    .rt_head_merge(|(u_retire.merge_sel & u_retire.head_sel)),
     .evict_d0(ext_valid && ext_evict && !ext_defer),
     .evict_d0_row(ext_row),
     .evict_d0_tag(tp_dop_tag),

@@ -57,6 +57,9 @@ module akg_data_chk #(
     input wire dt_rt_clean,
     input wire rt_head_flag,
     input wire rt_head_written,
+    input wire [ROW_W+TAG_W+3:0] rt_head_copy,
+    input wire [ROW_W+TAG_W+3:0] rt_head_entry,
+    input wire rt_head_merge,
     input wire evict_d0,
     input wire [ROW_W-1:0] evict_d0_row,
     input wire [TAG_W-1:0] evict_d0_tag,
@@ -130,6 +133,15 @@ module akg_data_chk #(
   // Check that only an applied write or a fill clears the flag of the head retire
   a_rt_flag_applied :
   assert property (rt_head_flag && !rt_pop && !rt_head_written |=> rt_head_flag);
+
+  // Check the head copy against the head entry
+  // Case equality lets an entry that was never written match its copy.
+  a_rt_head_copy :
+  assert property (rt_head_copy === rt_head_entry);
+
+  // Check that no raise merges into the head
+  a_rt_no_head_merge :
+  assert property (!rt_head_merge);
 
   // Check that an eviction committed just before a clean retire's T4 is dropped
   a_evict_before_retire :
