@@ -136,7 +136,8 @@ module akg_data_retire #(
   // Only a write that lands in the array clears the flag. A failed read-modify-write that joins
   // an entry for the same line keeps the entry's flag, because it changed nothing. A fill
   // replaces the failed line, so a waiting entry for its row is voided and popped without an
-  // offer.
+  // offer. The raised fields come in as arguments, because an always @* block that calls the
+  // function does not wake on module signals read inside it.
   function [ENTRY_W-1:0] update_entry;
     input [ENTRY_W-1:0] entry;
     input [ENTRY_W-1:0] raised;
