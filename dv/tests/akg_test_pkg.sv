@@ -19,6 +19,7 @@ package akg_test_pkg;
   // Tests of design review findings
   `include "errors/akg_full_write_tests.svh"
   `include "directed/akg_review_tests.svh"
+  `include "errors/akg_partial_merge_tests.svh"
 
   `include "akg_tests.svh"
 endpackage
