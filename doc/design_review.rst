@@ -324,8 +324,8 @@ exist yet says so.
      - data corruption
      - A target that writes part of a flagged word gets SLVERR and is not applied, as for a word
        that the line buffer holds uncorrectable.
-     - no test aims at a partial-word merge into a fill without a fetch; ``full_write_flip``
-       merges only whole words
+     - ``full_write_partial_merge``, which fails on the design because the line is still
+       written back with poison after that write gets SLVERR (README known issues)
    * - 44
      - A partial write merged into such a fill is applied and answered OKAY, and the retire then
        writes the line back with poison, so that write's data and memory's good copy of the other
