@@ -17,7 +17,6 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
   int unsigned tag_scan = 0;
   bit tag_watch = 0;
 
-
   // Totals for the report
   int unsigned overflow_refusals = 0;
   int unsigned tag_refusals = 0;
