@@ -70,9 +70,18 @@ Results
      - pass
      - 33 s
      - ``make formal-wbuf_live``
+   * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order
+     - akg_data
+     - k-induction
+     - unbounded
+     - pass
+     - 54 s
+     - ``make formal-data_land``
 
 The run times were measured on the final RTL of this release with two proofs running at a time,
-and the whole target took about three minutes. The harnesses include the buffer RAMs' check-bit encoders and decoders. The two inductive proofs close at induction depths of 6 and 4 cycles.
+and the whole target took about three minutes. The harnesses include the buffer RAMs' check-bit
+encoders and decoders. The three inductive proofs close at induction depths of 6, 4 and 10
+cycles. The write landing proof was timed alone, on a loaded machine.
 
 Replacement unit
 ----------------
@@ -175,6 +184,53 @@ fill request is never low while it waits (``akg_inv_chk.a_fill_order`` and ``a_f
 Likewise a write-back entry sends its AW behind at most ``WBUFS`` - 1 others and AWVALID is never
 low while it waits (``a_aw_order`` and ``a_aw_busy``).
 
+Write landing
+-------------
+
+The write landing proof drives ``akg_data`` alone at the formal size, which gives 32 rows. Every
+input is free except for the rules below, so ops of any kind, row, halves and response reach D0,
+and the write data, write-back buffer data, fill line and their error flags take any value. The
+two bank RAMs are cut at their read data by the ``cutpoint`` command, so a read returns any row
+with any check-bit errors and the array contents are not modelled. The proof therefore holds
+whatever the array holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption on the neighbours
+     - asserted in the simulator by
+   * - No data op is sent before ``dt_init_done``.
+     - ``akg_data_chk.a_no_op_before_init``
+   * - The fill descriptor arrives exactly two cycles after a FILL op, with that op's response.
+     - ``akg_data_chk.a_fill_desc_timing``, ``a_fill_desc_resp``
+   * - No data op reaches D0 five cycles after a ``dt_hold_req`` pulse, because the tag pipe
+       holds T0 in the cycle after the pulse.
+     - ``akg_tagpipe_chk.a_hold_bubble``
+   * - A retire is granted only while one is offered and completes four cycles after its grant,
+       and a retried retire carries no data op.
+     - ``akg_tagpipe_chk.a_retire_needs_valid``, ``a_retire_done``, ``a_retire_done_granted``,
+       ``a_retire_retry_quiet``
+   * - A write-back completion is held, with its slot and response, until it is taken.
+     - ``akg_data_chk.a_cmp_held``
+
+The proof asserts the two properties that ``akg_data_chk`` checks in the simulator. A head of the
+work queue that is ready to land waits at most 6 cycles, so the wait count of ``a_land_bound``
+stays below 7. A blocked head raises ``dt_hold_req`` in the next cycle unless a bubble is already
+owed, and a bubble arrives five cycles after its request. A wait of 6 cycles is reached, so the
+bound is exact and far below the 96 cycles of ``LAND_BOUND`` in the checker.
+
+For the order, each entry pushed into the work queue carries its commit cycle, which is the push
+cycle for an op at D0 and the cycle of the read three cycles earlier for a rewrite. Writes that
+land on one row must carry increasing commit cycles, as in ``a_land_order``, and no entry lands
+twice. The harness follows two pushes to one row, chosen freely, from their push to their land or
+to the reuse of their entry.
+
+The proof is made inductive by asserting the work queue's pointers and head registers, the fill
+queue's count and head state, that every WRITE or landing FILL in D1 to D3 and every fill not yet
+finished owns its own waiting queue entry, that no credit of the bubble requester is older than
+five cycles, and that the fill and work queue counts stay within the margin that their throttles
+leave. The last two imply ``a_fill_no_overflow`` and ``a_wq_no_overflow``.
+
 Simulator assertions
 --------------------
 
@@ -205,9 +261,8 @@ assertion failure.
 Limits
 ------
 
-The write queue of ``akg_data`` is not proved: its progress depends on the tag pipeline's
-bubbles, and the unit with its two data banks and sixteen 576-bit queue entries is too large for
-a bounded proof of useful depth within the time budget. The tag pipeline itself is not proved,
-so the rules above are checked for it only in simulation. The uniqueness proof is bounded at 32
-cycles, which covers an MSHR's allocation, fetch, fill and reuse and a write-back entry's
-allocation, write and reuse.
+The write landing proof covers the order and the bound of the work queue in ``akg_data`` only,
+and leaves the array data, the returns and the retire queue to the simulator. The tag pipeline
+itself is not proved, so the rules above are checked for it only in simulation. The uniqueness
+proof is bounded at 32 cycles, which covers an MSHR's allocation, fetch, fill and reuse and a
+write-back entry's allocation, write and reuse.
