@@ -75,7 +75,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 54 s
+     - 50 s
      - ``make formal-data_land``
 
 The run times were measured on the final RTL of this release with two proofs running at a time,
@@ -187,31 +187,21 @@ low while it waits (``a_aw_order`` and ``a_aw_busy``).
 Write landing
 -------------
 
-The write landing proof drives ``akg_data`` alone at the formal size, which gives 32 rows. Every
-input is free except for the rules below, so ops of any kind, row, halves and response reach D0,
-and the write data, write-back buffer data, fill line and their error flags take any value. The
+The write landing proof drives ``akg_data`` alone at the formal size, which gives 32 rows. The
 two bank RAMs are cut at their read data by the ``cutpoint`` command, so a read returns any row
-with any check-bit errors and the array contents are not modelled. The proof therefore holds
-whatever the array holds.
+with any check-bit errors and the proof holds whatever the array holds. Every input is free
+except for one rule of the tag pipe, on which the bound and the queue margins rest. Ops of any
+kind, row, halves and response reach D0, and the fill descriptors, the retire handshake, the
+write-back completions and all data and error flags take any value at any time.
 
 .. list-table::
    :header-rows: 1
 
    * - assumption on the neighbours
      - asserted in the simulator by
-   * - No data op is sent before ``dt_init_done``.
-     - ``akg_data_chk.a_no_op_before_init``
-   * - The fill descriptor arrives exactly two cycles after a FILL op, with that op's response.
-     - ``akg_data_chk.a_fill_desc_timing``, ``a_fill_desc_resp``
    * - No data op reaches D0 five cycles after a ``dt_hold_req`` pulse, because the tag pipe
        holds T0 in the cycle after the pulse.
      - ``akg_tagpipe_chk.a_hold_bubble``
-   * - A retire is granted only while one is offered and completes four cycles after its grant,
-       and a retried retire carries no data op.
-     - ``akg_tagpipe_chk.a_retire_needs_valid``, ``a_retire_done``, ``a_retire_done_granted``,
-       ``a_retire_retry_quiet``
-   * - A write-back completion is held, with its slot and response, until it is taken.
-     - ``akg_data_chk.a_cmp_held``
 
 The proof asserts the two properties that ``akg_data_chk`` checks in the simulator. A head of the
 work queue that is ready to land waits at most 6 cycles, so the wait count of ``a_land_bound``
@@ -229,7 +219,7 @@ The proof is made inductive by asserting the work queue's pointers and head regi
 queue's count and head state, that every WRITE or landing FILL in D1 to D3 and every fill not yet
 finished owns its own waiting queue entry, that no credit of the bubble requester is older than
 five cycles, and that the fill and work queue counts stay within the margin that their throttles
-leave. The last two imply ``a_fill_no_overflow`` and ``a_wq_no_overflow``.
+leave. The last of these implies ``a_fill_no_overflow`` and ``a_wq_no_overflow``.
 
 Simulator assertions
 --------------------

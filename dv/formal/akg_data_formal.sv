@@ -13,9 +13,11 @@ module akg_data_formal #(
     input wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
     input wire [63:0] fe_wdb_rd_strb,
     input wire [1:0] fe_wdb_rd_ue,
+    input wire ms_dt_fill_valid,
     input wire [2:0] ms_dt_fill_ntgt,
     input wire [3:0] ms_dt_fill_tgt_write,
     input wire [4*`AKG_SLOT_W-1:0] ms_dt_fill_tgt_slot,
+    input wire [1:0] ms_dt_fill_resp,
     input wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data,
     input wire [7:0] ms_dt_fill_ue,
     input wire ms_dt_fill_nofetch,
@@ -48,7 +50,11 @@ module akg_data_formal #(
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
   localparam ROW_W = SET_W + WAY_W;
+  localparam WQ_DEPTH = 16;
   localparam WQ_W = 4;
+  localparam FILL_DEPTH = 8;
+  localparam FILL_W = 3;
+  localparam SOURCES = 4 + FILL_DEPTH;
 
   // Reset in the first cycle
   reg init_reg = 1'b1;
@@ -58,10 +64,6 @@ module akg_data_formal #(
 
   wire dt_init_done;
   wire dt_hold_req;
-  wire dt_wb_cmp_ready;
-  wire dt_rt_valid;
-  reg ms_dt_fill_valid;
-  reg [1:0] ms_dt_fill_resp;
 
   akg_data #(
       .WAYS (WAYS),
@@ -118,11 +120,11 @@ module akg_data_formal #(
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
-      .dt_wb_cmp_ready(dt_wb_cmp_ready),
+      .dt_wb_cmp_ready(),
       .dt_err_valid(),
       .dt_err_code(),
       .dt_err_addr(),
-      .dt_rt_valid(dt_rt_valid),
+      .dt_rt_valid(),
       .dt_rt_set(),
       .dt_rt_way(),
       .dt_rt_tag(),
@@ -133,56 +135,17 @@ module akg_data_formal #(
       .tp_rt_done_retry(tp_rt_done_retry)
   );
 
-  // Deliver the fill descriptor two cycles after a FILL op
-  reg [1:0] fill_op_reg;
-  reg [1:0] fill_resp_reg[0:1];
-
-  always @(posedge clk) begin
-    if (!rst_n) fill_op_reg <= 2'b00;
-    else fill_op_reg <= {fill_op_reg[0], tp_dop_valid && (tp_dop_kind == `AKG_DOP_FILL)};
-    fill_resp_reg[0] <= tp_dop_resp;
-    fill_resp_reg[1] <= fill_resp_reg[0];
-  end
-
-  always @* begin
-    ms_dt_fill_valid = fill_op_reg[1];
-    ms_dt_fill_resp  = fill_resp_reg[1];
-  end
-
-  // Record the recent bubble requests, retire grants and completion offers
+  // Record the recent bubble requests
   reg [BUBBLE_DELAY-1:0] hold_history_reg;
-  reg [3:0] retire_history_reg;
-  reg cmp_waiting_reg;
-  reg [`AKG_SLOT_W-1:0] cmp_slot_reg;
-  reg [1:0] cmp_resp_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_history_reg <= {BUBBLE_DELAY{1'b0}};
-      retire_history_reg <= 4'b0000;
-      cmp_waiting_reg <= 1'b0;
-    end else begin
-      hold_history_reg <= {hold_history_reg[BUBBLE_DELAY-2:0], dt_hold_req};
-      retire_history_reg <= {retire_history_reg[2:0], tp_rt_ready};
-      cmp_waiting_reg <= wb_dt_cmp_valid && !dt_wb_cmp_ready;
-    end
-    cmp_slot_reg <= wb_dt_cmp_slot;
-    cmp_resp_reg <= wb_dt_cmp_resp;
+    if (!rst_n) hold_history_reg <= {BUBBLE_DELAY{1'b0}};
+    else hold_history_reg <= {hold_history_reg[BUBBLE_DELAY-2:0], dt_hold_req};
   end
 
-  // Keep the rules of the tag pipe and the write-back buffer
+  // Keep the one rule of the tag pipe that the proof needs
   // A bubble request holds T0 in the next cycle, so no data op reaches D0 five cycles after it.
-  always @* begin
-    if (rst_n) begin
-      if (tp_dop_valid) assume (dt_init_done);
-      if (hold_history_reg[BUBBLE_DELAY-1]) assume (!tp_dop_valid);
-      if (tp_rt_ready) assume (dt_rt_valid);
-      assume (tp_rt_done_valid == retire_history_reg[3]);
-      if (tp_rt_done_retry) assume (!tp_dop_valid);
-      if (cmp_waiting_reg)
-        assume (wb_dt_cmp_valid && wb_dt_cmp_slot == cmp_slot_reg && wb_dt_cmp_resp == cmp_resp_reg);
-    end
-  end
+  always @* if (rst_n && hold_history_reg[BUBBLE_DELAY-1]) assume (!tp_dop_valid);
 
   // Count the cycles a ready head waits
   wire head_ready = u_data.wq_head_ready;
@@ -196,7 +159,8 @@ module akg_data_formal #(
 
   // Follow two pushes to one row
   // An entry's commit time is its push cycle, or three cycles before it for a rewrite. Only the
-  // order of the two times matters, so the age of the first saturates at four.
+  // order of the two times matters, so the age of the first saturates at four. A tracked push is
+  // forgotten once its entry is pushed again, as the checker then overwrites its commit time.
   wire push = u_data.wq_push_valid;
   wire push_rewrite = u_data.wq_push_rewrite;
   wire [WQ_W-1:0] push_idx = u_data.wq_tail_idx;
@@ -209,7 +173,7 @@ module akg_data_formal #(
   reg first_live_reg;
   reg first_landed_reg;
   reg [WQ_W-1:0] first_idx_reg;
-  reg [ROW_W-1:0] row_reg;
+  reg [ROW_W-1:0] pair_row_reg;
   reg [2:0] first_age_reg;
   reg second_valid_reg;
   reg second_live_reg;
@@ -220,7 +184,7 @@ module akg_data_formal #(
 
   wire first_take = push && pick_first && !first_valid_reg;
   wire second_take = push && pick_second && first_valid_reg && !second_valid_reg &&
-      (push_row == row_reg);
+      (push_row == pair_row_reg);
   wire first_lands = land && first_live_reg && (land_idx == first_idx_reg);
   wire second_lands = land && second_live_reg && (land_idx == second_idx_reg);
 
@@ -237,7 +201,7 @@ module akg_data_formal #(
         first_valid_reg <= 1'b1;
         first_live_reg <= 1'b1;
         first_idx_reg <= push_idx;
-        row_reg <= push_row;
+        pair_row_reg <= push_row;
         first_age_reg <= push_age + 3'd1;
       end else begin
         if (first_age_reg < 3'd4) first_age_reg <= first_age_reg + 3'd1;
@@ -258,10 +222,10 @@ module akg_data_formal #(
   end
 
   // Locate the work queue entries
-  wire [15:0] valid_reg = u_data.u_wq.valid_reg;
-  wire [15:0] valid_now = u_data.u_wq.valid_now;
-  wire [15:0] head_sel = u_data.u_wq.head_sel_reg;
-  wire [15:0] tail_base = u_data.u_wq.tail_base_reg;
+  wire [WQ_DEPTH-1:0] valid_reg = u_data.u_wq.valid_reg;
+  wire [WQ_DEPTH-1:0] valid_now = u_data.u_wq.valid_now;
+  wire [WQ_DEPTH-1:0] head_sel = u_data.u_wq.head_sel_reg;
+  wire [WQ_DEPTH-1:0] tail_base = u_data.u_wq.tail_base_reg;
   wire [WQ_W-1:0] head_index = u_data.u_wq.head_index;
   reg [WQ_W-1:0] tail_base_index;
   reg [WQ_W:0] base_count;
@@ -275,7 +239,8 @@ module akg_data_formal #(
 
   always @* begin
     tail_base_index = {WQ_W{1'b0}};
-    for (i = 0; i < 16; i = i + 1) if (tail_base[i]) tail_base_index = tail_base_index | i[WQ_W-1:0];
+    for (i = 0; i < WQ_DEPTH; i = i + 1)
+      if (tail_base[i]) tail_base_index = tail_base_index | i[WQ_W-1:0];
     base_count = {u_data.u_wq.tail_wrap_reg, tail_base_index} -
         {u_data.u_wq.head_wrap_reg, head_index};
     first_place = first_idx_reg - head_index;
@@ -290,19 +255,22 @@ module akg_data_formal #(
     end
   end
 
-  // Hold the queue, head and credit invariants
+  // Check the queue, head and credit invariants
   always @* begin
     if (rst_n) begin
-      assert (head_sel != 16'd0 && (head_sel & (head_sel - 16'd1)) == 16'd0);
-      assert (tail_base != 16'd0 && (tail_base & (tail_base - 16'd1)) == 16'd0);
+      assert (head_sel != {WQ_DEPTH{1'b0}});
+      assert ((head_sel & (head_sel - 1'b1)) == {WQ_DEPTH{1'b0}});
+      assert (tail_base != {WQ_DEPTH{1'b0}});
+      assert ((tail_base & (tail_base - 1'b1)) == {WQ_DEPTH{1'b0}});
       assert (u_data.u_wq.data_sel_reg == head_sel);
-      assert (base_count <= 5'd16);
-      if (u_data.u_wq.push_reg) assert (base_count < 5'd16);
-      for (i = 0; i < 16; i = i + 1) begin
+      assert (base_count <= WQ_DEPTH);
+      if (u_data.u_wq.push_reg) assert (base_count < WQ_DEPTH);
+      for (i = 0; i < WQ_DEPTH; i = i + 1) begin
         place = i[WQ_W-1:0] - head_index;
         assert (valid_reg[i] == ({1'b0, place} < base_count));
         if (valid_now[i] && u_data.u_wq.defer_now[i])
-          assert (u_data.u_wq.kind_reg[i] == `AKG_DOP_READ || u_data.u_wq.kind_reg[i] == `AKG_DOP_WRITE ||
+          assert (u_data.u_wq.kind_reg[i] == `AKG_DOP_READ ||
+              u_data.u_wq.kind_reg[i] == `AKG_DOP_WRITE ||
               u_data.u_wq.kind_reg[i] == `AKG_DOP_EVICT);
       end
       assert (u_data.u_wq.head_valid_reg == |(valid_reg & head_sel));
@@ -318,7 +286,8 @@ module akg_data_formal #(
         assert (u_data.u_wq.head_half_reg == u_data.u_wq.half_reg[head_index]);
         assert (u_data.u_wq.head_half_full_reg == u_data.u_wq.half_full_reg[head_index]);
       end
-      if (!dt_init_done) assert (valid_reg == 16'd0 && !u_data.u_wq.push_reg && !dt_hold_req);
+      if (!dt_init_done)
+        assert (valid_reg == {WQ_DEPTH{1'b0}} && !u_data.u_wq.push_reg && !dt_hold_req);
       assert (u_data.u_hold.credit_reg <= requests);
       assert (u_data.wq_count <= 5'd8 + {1'b0, run});
     end
@@ -327,52 +296,56 @@ module akg_data_formal #(
   // Tie every pending data update to a waiting queue entry
   // A WRITE or landing FILL in D1 to D3, and every fill that has not finished, owns an entry that
   // is valid and neither deferred, ready nor cancelled.
-  wire [15:0] open_entries = valid_now & ~u_data.u_wq.defer_now & ~u_data.u_wq.ready_now &
+  wire [WQ_DEPTH-1:0] open_entries = valid_now & ~u_data.u_wq.defer_now & ~u_data.u_wq.ready_now &
       ~u_data.u_wq.cancel_now;
-  wire [7:0] fill_head_sel = u_data.u_fill.head_sel_reg;
-  wire [2:0] fill_head = u_data.u_fill.head_index;
-  wire [3:0] fill_count = u_data.u_fill.count_now;
-  reg [2:0] fill_place;
-  reg [11:0] source_valid;
-  reg [WQ_W-1:0] source_idx[0:11];
+  wire [FILL_DEPTH-1:0] fill_head_sel = u_data.u_fill.head_sel_reg;
+  wire [FILL_W-1:0] fill_head = u_data.u_fill.head_index;
+  wire [FILL_W:0] fill_count = u_data.u_fill.count_now;
+  reg [FILL_W-1:0] fill_place;
+  wire d1_fill = u_data.d1_valid_reg && (u_data.d1_kind_reg == `AKG_DOP_FILL);
+  wire d2_fill = u_data.d2_valid_reg && (u_data.d2_kind_reg == `AKG_DOP_FILL);
+  wire [FILL_W+1:0] fills_held = {1'b0, fill_count} + {{(FILL_W + 1) {1'b0}}, d1_fill} +
+      {{(FILL_W + 1) {1'b0}}, d2_fill};
+  reg [SOURCES-1:0] source_valid;
+  reg [WQ_W-1:0] source_idx[0:SOURCES-1];
   integer j;
 
   // List the sources
   always @* begin
-    source_valid[0] = u_data.d1_valid_reg && (u_data.d1_kind_reg == `AKG_DOP_WRITE ||
-        (u_data.d1_kind_reg == `AKG_DOP_FILL && u_data.d1_land_reg));
+    source_valid[0] = (u_data.d1_valid_reg && (u_data.d1_kind_reg == `AKG_DOP_WRITE)) ||
+        (d1_fill && u_data.d1_land_reg);
     source_idx[0] = u_data.d1_land_idx_reg;
-    source_valid[1] = u_data.d2_valid_reg && (u_data.d2_kind_reg == `AKG_DOP_WRITE ||
-        (u_data.d2_kind_reg == `AKG_DOP_FILL && u_data.d2_land_reg));
+    source_valid[1] = u_data.d2_write || (d2_fill && u_data.d2_land_reg);
     source_idx[1] = u_data.d2_land_idx_reg;
     source_valid[2] = u_data.merge_valid && !u_data.merge_rewrite;
     source_idx[2] = u_data.merge_idx;
     source_valid[3] = u_data.u_fill.done_valid_reg;
     source_idx[3] = u_data.u_fill.done_idx_reg;
-    for (i = 0; i < 8; i = i + 1) begin
-      fill_place = i[2:0] - fill_head;
+    for (i = 0; i < FILL_DEPTH; i = i + 1) begin
+      fill_place = i[FILL_W-1:0] - fill_head;
       source_valid[4+i] = {1'b0, fill_place} < fill_count && u_data.u_fill.land_reg[i] &&
-          !(fill_place == 3'd0 && u_data.u_fill.done_reg);
+          !(fill_place == {FILL_W{1'b0}} && u_data.u_fill.done_reg);
       source_idx[4+i] = u_data.u_fill.land_idx_reg[i];
     end
   end
 
   always @* begin
     if (rst_n) begin
-      assert (fill_head_sel != 8'd0 && (fill_head_sel & (fill_head_sel - 8'd1)) == 8'd0);
-      assert ({1'b0, fill_count} + {4'd0, u_data.d1_valid_reg && u_data.d1_kind_reg == `AKG_DOP_FILL} +
-          {4'd0, u_data.d2_valid_reg && u_data.d2_kind_reg == `AKG_DOP_FILL} <= 5'd2 + {1'b0, run});
+      assert (fill_head_sel != {FILL_DEPTH{1'b0}} &&
+          (fill_head_sel & (fill_head_sel - 1'b1)) == {FILL_DEPTH{1'b0}});
+      assert (fills_held <= 5'd2 + {1'b0, run});
       assert (u_data.u_fill.head_valid_reg == (fill_count != 4'd0));
       if (fill_count == 4'd0)
         assert (!u_data.u_fill.done_reg && u_data.u_fill.inflight_reg == 2'd0 &&
             u_data.u_fill.track_reg == 3'd0 && !u_data.u_fill.retire_reg);
       assert (u_data.u_fill.inflight_reg == {1'b0, u_data.u_fill.track_reg[0]} +
           {1'b0, u_data.u_fill.track_reg[1]} + {1'b0, u_data.u_fill.track_reg[2]});
-      if (u_data.u_fill.done_reg) assert (u_data.u_fill.track_reg == 3'd0 && !u_data.u_fill.walking);
+      if (u_data.u_fill.done_reg)
+        assert (u_data.u_fill.track_reg == 3'd0 && !u_data.u_fill.walking);
       if (u_data.u_fill.retire_reg) assert (u_data.u_fill.done_reg);
-      for (i = 0; i < 12; i = i + 1) begin
+      for (i = 0; i < SOURCES; i = i + 1) begin
         if (source_valid[i]) assert (open_entries[source_idx[i]]);
-        for (j = i + 1; j < 12; j = j + 1)
+        for (j = i + 1; j < SOURCES; j = j + 1)
           if (source_valid[i] && source_valid[j]) assert (source_idx[i] != source_idx[j]);
       end
     end
@@ -394,11 +367,12 @@ module akg_data_formal #(
       if (first_live_reg && first_landed_reg) assert (!valid_now[first_idx_reg]);
       if (second_live_reg && second_landed_reg) assert (!valid_now[second_idx_reg]);
       if (first_live_reg && !first_landed_reg && valid_now[first_idx_reg])
-        assert (u_data.u_wq.row_now[first_idx_reg] == row_reg);
+        assert (u_data.u_wq.row_now[first_idx_reg] == pair_row_reg);
       if (second_live_reg && !second_landed_reg && valid_now[second_idx_reg])
-        assert (u_data.u_wq.row_now[second_idx_reg] == row_reg);
+        assert (u_data.u_wq.row_now[second_idx_reg] == pair_row_reg);
       if (second_valid_reg) assert (first_valid_reg);
-      if (second_landed_reg && first_live_reg) assert (first_landed_reg || !valid_now[first_idx_reg]);
+      if (second_landed_reg && first_live_reg)
+        assert (first_landed_reg || !valid_now[first_idx_reg]);
       if (first_live_reg && second_live_reg && !first_landed_reg && !second_landed_reg &&
           valid_now[first_idx_reg] && valid_now[second_idx_reg]) begin
         assert (first_place < second_place);
@@ -409,17 +383,17 @@ module akg_data_formal #(
     end
   end
 
-  // Land a ready head within LAND_BOUND cycles and the writes to a row in commit order
+  // Bound the wait of a ready head and land the writes to a row in commit order
   always @* begin
     if (rst_n) begin
       assert (wait_reg < LAND_BOUND);
       if (first_lands) begin
-        assert (land_row == row_reg);
+        assert (land_row == pair_row_reg);
         assert (!first_landed_reg);
         if (second_landed_reg) assert (second_earlier_reg);
       end
       if (second_lands) begin
-        assert (land_row == row_reg);
+        assert (land_row == pair_row_reg);
         assert (!second_landed_reg);
         if (first_landed_reg) assert (second_later_reg);
       end
