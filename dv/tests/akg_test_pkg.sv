@@ -20,5 +20,8 @@ package akg_test_pkg;
   `include "errors/akg_full_write_tests.svh"
   `include "directed/akg_review_tests.svh"
 
+  // Requests and register writes that meet
+  `include "directed/akg_meet_tests.svh"
+
   `include "akg_tests.svh"
 endpackage

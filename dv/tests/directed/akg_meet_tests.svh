@@ -1,0 +1,289 @@
+// Register writes that meet events
+
+typedef enum int {
+  MEET_HIT,
+  MEET_COUNT,
+  MEET_CAPTURE,
+  MEET_OVERFLOW,
+  MEET_IRQ
+} akg_meet_kind_e;
+
+// Placement of APB transfers and stimuli at chosen edges. Every edge below is a cycle count as the
+// clocking blocks sample it. A write takes effect at the edge that samples its access phase, and a
+// read returns the value held in its setup phase, so a read sampled at edge d shows every update
+// made up to edge d - 2.
+class akg_meet_test extends akg_error_log_test;
+  localparam bit [11:0] IRQ_ENABLE_ADDR = 12'h018;
+
+  int unsigned send_lead;
+  bit [39:0] hit_line;
+  bit [39:0] next_bad = 40'h51_0000_0000;
+  longint unsigned irq_high;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "meet";
+  endfunction
+
+  task wait_edge(longint unsigned edge_);
+    while (env.sys.cb.cycle < edge_) @(env.sys.cb);
+  endtask
+
+  // Make one APB transfer whose access phase is sampled at the given edge, or as soon after it as
+  // the port allows, and return the edge it got
+  task apb_at(longint unsigned edge_, bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+              output bit [31:0] rdata, output longint unsigned done);
+    bit slverr;
+    wait_edge(edge_ - 3);
+    if (write) env.apb.write(addr, wdata, slverr, strb);
+    else env.apb.read(addr, rdata, slverr);
+    done = env.apb.done_cycle;
+    expect_true(!slverr, $sformatf("%s: APB %s of %03h answered PSLVERR", name, pick(write, "write", "read"), addr));
+  endtask
+
+  task send_at(longint unsigned edge_, akg_axi_burst b);
+    wait_edge(edge_);
+    send(b);
+  endtask
+
+  function string pick(bit condition, string yes, string no);
+    if (condition) return yes;
+    return no;
+  endfunction
+
+  // Record the first edge after the given one that samples irq high
+  task watch_irq(longint unsigned from, longint unsigned last);
+    irq_high = 0;
+    while (env.sys.cb.cycle < last) begin
+      @(env.apb_monitor.vif.mon_cb);
+      if (irq_high == 0 && env.apb_monitor.vif.mon_cb.cycle > from && env.apb_monitor.vif.mon_cb.irq === 1'b1)
+        irq_high = env.apb_monitor.vif.mon_cb.cycle;
+    end
+  endtask
+
+  // Stimuli
+
+  function akg_axi_burst stimulus(akg_meet_kind_e kind);
+    if (kind == MEET_HIT) return line_op(0, hit_line, -1, 0);
+    next_bad += 40'h1040;
+    return malformed(0, BAD_BURST_RSVD, next_bad);
+  endfunction
+
+  // Send a stimulus at a base edge and make one APB transfer sampled `offset` edges after the
+  // burst's address edge. The distance actually reached is returned.
+  task round(akg_axi_burst b, int offset, bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+             output bit [31:0] rdata, output int distance);
+    longint unsigned base;
+    longint unsigned done;
+    base = env.sys.cb.cycle + 10;
+    fork
+      send_at(base, b);
+      apb_at(longint'(base) + send_lead + offset, write, addr, wdata, strb, rdata, done);
+    join
+    env.axi.wait_done(b, 5000);
+    distance = int'(longint'(done) - longint'(b.addr_cycle));
+    idle(12);
+  endtask
+
+  // Measure how many edges a burst sent right after an edge takes to its address handshake
+  task measure_send_lead();
+    akg_axi_burst b;
+    longint unsigned base;
+    b = line_op(0, hit_line, -1, 0);
+    base = env.sys.cb.cycle + 10;
+    send_at(base, b);
+    env.axi.wait_done(b, 5000);
+    send_lead = int'(b.addr_cycle - base);
+    idle(12);
+    akg_report::info($sformatf("%s: address handshake %0d edges after the send", name, send_lead));
+  endtask
+
+  // Register state for each kind
+
+  function bit [11:0] register_of(akg_meet_kind_e kind);
+    case (kind)
+      MEET_HIT: return AKG_SLC_CNT_HIT_OFFSET(0);
+      MEET_COUNT: return ERR_COUNT0;
+      MEET_CAPTURE, MEET_OVERFLOW: return ERR_STATUS;
+      default: return IRQ_STATUS;
+    endcase
+  endfunction
+
+  function bit [31:0] mask_of(akg_meet_kind_e kind);
+    case (kind)
+      MEET_HIT: return 32'hFFFF_FFFF;
+      MEET_COUNT: return 32'hFFFF_0000;
+      MEET_CAPTURE: return AKG_SLC_ERR_STATUS_VALID_MASK;
+      MEET_OVERFLOW: return AKG_SLC_ERR_STATUS_OVERFLOW_MASK;
+      default: return AKG_SLC_IRQ_ERROR_MASK;
+    endcase
+  endfunction
+
+  // Leave the register as a round expects to find it
+  task prepare(akg_meet_kind_e kind, bit calibrating);
+    bit [31:0] value;
+    case (kind)
+      MEET_HIT, MEET_COUNT: begin
+        reg_read(register_of(kind), value);
+        if ((value & mask_of(kind)) == 0) run_one(stimulus(kind));
+      end
+      MEET_CAPTURE: begin
+        reg_write(ERR_STATUS, AKG_SLC_ERR_STATUS_VALID_MASK);
+        if (!calibrating) begin
+          run_one(stimulus(kind));
+          idle(8);
+        end
+      end
+      MEET_OVERFLOW: begin
+        reg_write(ERR_STATUS, AKG_SLC_ERR_STATUS_VALID_MASK);
+        run_one(stimulus(kind));
+        idle(8);
+      end
+      default: reg_write(IRQ_STATUS, AKG_SLC_IRQ_ERROR_MASK);
+    endcase
+  endtask
+
+  // Find the edge, counted from the address handshake, at which the event updates the register.
+  // Reads sampled at each distance show whether the update has been made.
+  task calibrate(akg_meet_kind_e kind, output int update);
+    akg_axi_burst b;
+    bit [31:0] earlier;
+    bit [31:0] later;
+    int distance;
+    int first_seen;
+    int last_unseen;
+    first_seen = 1000;
+    last_unseen = -1000;
+    for (int offset = 0; offset <= 14; offset++) begin
+      prepare(kind, 1);
+      reg_read(register_of(kind), earlier);
+      b = stimulus(kind);
+      round(b, offset, 0, register_of(kind), 0, 0, later, distance);
+      if (((later ^ earlier) & mask_of(kind)) != 0) begin
+        if (distance < first_seen) first_seen = distance;
+      end else if (distance > last_unseen) last_unseen = distance;
+    end
+    update = first_seen - 2;
+    expect_true(first_seen == last_unseen + 1,
+                $sformatf("%s: %s: reads first show the event at distance %0d but miss it up to %0d", name,
+                          kind.name(), first_seen, last_unseen));
+    akg_report::info($sformatf("%s: %s: update %0d edges after the address handshake", name, kind.name(), update));
+  endtask
+
+  // Clear the register at each distance around the update and check what survives
+  task sweep(akg_meet_kind_e kind, int update);
+    akg_axi_burst b;
+    bit [31:0] unused;
+    bit [31:0] value;
+    bit [31:0] addr_lo;
+    bit [31:0] addr_hi;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit kept;
+    int distance;
+    bit seen[int];
+    data = 32'hFFFF_FFFF;
+    strb = 4'hF;
+    if (kind == MEET_HIT || kind == MEET_COUNT) strb = 4'($urandom);
+    if (kind == MEET_HIT || kind == MEET_COUNT) data = $urandom;
+    if (kind == MEET_CAPTURE) data = AKG_SLC_ERR_STATUS_VALID_MASK;
+    if (kind == MEET_IRQ) data = AKG_SLC_IRQ_ERROR_MASK;
+    for (int offset = update - 4; offset <= update + 4; offset++) begin
+      prepare(kind, 0);
+      b = stimulus(kind);
+      if (kind == MEET_IRQ) begin
+        reg_write(IRQ_ENABLE_ADDR, AKG_SLC_IRQ_ERROR_MASK);
+        fork
+          watch_irq(env.sys.cb.cycle, env.sys.cb.cycle + 150);
+          round(b, offset, 1, register_of(kind), data, strb, unused, distance);
+        join
+        reg_write(IRQ_ENABLE_ADDR, 0);
+      end else round(b, offset, 1, register_of(kind), data, strb, unused, distance);
+      seen[distance] = 1;
+      kept = distance <= update;
+      reg_read(register_of(kind), value);
+      case (kind)
+        MEET_HIT, MEET_COUNT:
+          expect_true(value == (kept ? 32'h1 << (kind == MEET_COUNT ? 16 : 0) : 32'h0),
+                      $sformatf("%s: %s cleared %0d edges after the address, event at %0d: reads %08h, expected the event %s",
+                                name, kind.name(), distance, update, value, pick(kept, "counted once", "cleared")));
+        MEET_CAPTURE: begin
+          reg_read(ERR_ADDR_LO, addr_lo);
+          reg_read(ERR_ADDR_HI, addr_hi);
+          if (kept)
+            expect_true(value == (AKG_SLC_ERR_STATUS_VALID_MASK | MALFORMED) && {addr_hi[7:0], addr_lo} == b.addr,
+                        $sformatf("%s: VALID cleared %0d edges after the address, error at %0d: ERR_STATUS %08h ERR_ADDR %010h, expected the error captured in full at %010h",
+                                  name, distance, update, value, {addr_hi[7:0], addr_lo}, b.addr));
+          else
+            expect_true(value == 0 && {addr_hi[7:0], addr_lo} == 0,
+                        $sformatf("%s: VALID cleared %0d edges after the address, error at %0d: ERR_STATUS %08h ERR_ADDR %010h, expected an empty log",
+                                  name, distance, update, value, {addr_hi[7:0], addr_lo}));
+        end
+        default: begin
+          // The pin gives the edge of the cause in every round, one edge after IRQ_STATUS
+          expect_true(irq_high != 0, $sformatf("%s: ERROR enabled but irq never rose", name));
+          kept = distance <= int'(longint'(irq_high) - 2 - longint'(b.addr_cycle));
+          expect_true(int'(longint'(irq_high) - 2 - longint'(b.addr_cycle)) == update,
+                      $sformatf("%s: irq puts the cause at %0d edges after the address, IRQ_STATUS reads at %0d", name,
+                                longint'(irq_high) - 2 - longint'(b.addr_cycle), update));
+          expect_true(value[0] == kept,
+                      $sformatf("%s: IRQ_STATUS.ERROR cleared %0d edges after the address, cause at %0d: reads %08h, expected %0d",
+                                name, distance, update, value, kept));
+        end
+      endcase
+    end
+    expect_true(seen.exists(update) && seen.exists(update + 1),
+                $sformatf("%s: %s: no round cleared at the edge of the event and the one after", name, kind.name()));
+  endtask
+
+endclass
+
+// A clearing write in the cycle an event counts: HIT, ERR_COUNT, ERR_STATUS and IRQ_STATUS
+class akg_test_clear_meets_event extends akg_meet_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "clear_meets_event";
+  endfunction
+
+  virtual task body();
+    bit present;
+    int update;
+    int overflow_update;
+    akg_meet_kind_e kinds[$];
+    log_present(present);
+    if (!present) return;
+    hit_line = fresh_line(fresh_set());
+    write_line(hit_line);
+    read_line(hit_line);
+    clear_log();
+    reg_write(AKG_SLC_CNT_HIT_OFFSET(0), 0);
+    measure_send_lead();
+
+    // Counters restart from an event in the cycle of the clear
+    kinds = '{MEET_HIT, MEET_COUNT, MEET_IRQ};
+    foreach (kinds[i]) begin
+      calibrate(kinds[i], update);
+      sweep(kinds[i], update);
+      akg_report::info($sformatf("%s: %s swept", name, kinds[i].name()));
+    end
+
+    // An error in the cycle of the VALID clear is captured after it
+    calibrate(MEET_CAPTURE, update);
+    calibrate(MEET_OVERFLOW, overflow_update);
+    expect_true(update == overflow_update,
+                $sformatf("%s: an error is captured %0d edges after its address but sets OVERFLOW after %0d", name,
+                          update, overflow_update));
+    sweep(MEET_CAPTURE, overflow_update);
+    akg_report::info($sformatf("%s: MEET_CAPTURE swept", name));
+    clear_log();
+  endtask
+endclass
+
+// Return the test of the given name, or null
+function automatic akg_test akg_create_meet_test(string name, akg_env env);
+  akg_test_clear_meets_event clear_meets_event;
+  case (name)
+    "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
+    default: return null;
+  endcase
+endfunction
