@@ -279,11 +279,299 @@ class akg_test_clear_meets_event extends akg_meet_test;
   endtask
 endclass
 
+// Failed-line table state, changed by inserts and clears at edges
+typedef struct {
+  bit [3:0] valid;
+  bit [39:0] line[4];
+  bit overflow;
+  bit [39:0] drop;
+} akg_flt_state_t;
+
+// FLT_CLEAR writes that meet a line entering the table or dropped from it
+class akg_test_flt_clear_meets_insert extends akg_meet_test;
+  akg_flt_state_t table_;
+  int insert_update;
+  int drop_update;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "flt_clear_meets_insert";
+  endfunction
+
+  // Apply a clear and then the inserts of one edge, as the table does
+  function void apply_clear(ref akg_flt_state_t state, input bit [8:0] bits);
+    state.valid &= ~bits[3:0];
+    for (int i = 0; i < 4; i++) if (bits[i]) state.line[i] = 0;
+    if (bits[8]) begin
+      state.overflow = 0;
+      state.drop = 0;
+    end
+  endfunction
+
+  function void apply_insert(ref akg_flt_state_t state, input bit [39:0] line);
+    for (int i = 0; i < 4; i++) begin
+      if (!state.valid[i]) begin
+        state.valid[i] = 1;
+        state.line[i] = line;
+        return;
+      end
+    end
+    if (!state.overflow) state.drop = line;
+    state.overflow = 1;
+  endfunction
+
+  task read_table(output akg_flt_state_t state);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [31:0] status;
+    reg_read(FLT_STATUS, status);
+    state.valid = status[3:0];
+    state.overflow = status[8];
+    for (int i = 0; i < 4; i++) begin
+      reg_read(FLT_LINE0_LO + 12'(8 * i), lo);
+      reg_read(FLT_LINE0_LO + 12'(8 * i) + 12'h4, hi);
+      state.line[i] = {hi[7:0], lo};
+    end
+    reg_read(FLT_DROP_LO, lo);
+    reg_read(FLT_DROP_HI, hi);
+    state.drop = {hi[7:0], lo};
+  endtask
+
+  function string describe(akg_flt_state_t state);
+    return $sformatf("entries %04b (%010h %010h %010h %010h) overflow %0d drop %010h", state.valid, state.line[0],
+                     state.line[1], state.line[2], state.line[3], state.overflow, state.drop);
+  endfunction
+
+  task expect_table(akg_flt_state_t expected, string what);
+    akg_flt_state_t state;
+    read_table(state);
+    expect_true(state == expected,
+                $sformatf("%s: %s: table holds %s, expected %s", name, what, describe(state), describe(expected)));
+    table_ = state;
+  endtask
+
+  // Dirty a fresh line that the next miss in its set evicts, and make memory refuse its write-backs.
+  // Partition 0 allocates in group 0 only, whose bottom way a new line keeps.
+  task failing_line(output bit [39:0] line);
+    line = fresh_line(fresh_set());
+    write_line(line);
+    env.mem.b_error_line[line[39:6]] = RESP_SLVERR;
+  endtask
+
+  function int unsigned writes_to(bit [39:0] line);
+    int unsigned count = 0;
+    foreach (wback_line[i]) if (wback_line[i] == line[39:6]) count++;
+    return count;
+  endfunction
+
+  function int unsigned refusals_of(bit [39:0] line);
+    int unsigned count = 0;
+    foreach (env.mem.write_errors[i]) if (env.mem.write_errors[i].line == line[39:6]) count++;
+    return count;
+  endfunction
+
+  function longint unsigned last_refusal(bit [39:0] line);
+    longint unsigned edge_ = 0;
+    foreach (env.mem.write_errors[i]) if (env.mem.write_errors[i].line == line[39:6]) edge_ = env.mem.write_errors[i].cycle;
+    return edge_;
+  endfunction
+
+  // Evict the lines, let memory refuse each first write-back, and hold the second ones
+  task hold_second(bit [39:0] lines[$]);
+    int unsigned waited;
+    bit done;
+    env.mem.hold_writes = 1;
+    foreach (lines[i]) read_line(fresh_line(env.set_of(lines[i])));
+    waited = 0;
+    do begin
+      idle(1);
+      waited++;
+      done = 1;
+      foreach (lines[i]) if (writes_to(lines[i]) == 0) done = 0;
+    end while (!done && waited < 2000);
+    idle(40);
+    env.mem.hold_writes = 0;
+    do begin
+      idle(1);
+      waited++;
+      done = 1;
+      foreach (lines[i]) if (refusals_of(lines[i]) == 0) done = 0;
+      if (done) env.mem.hold_writes = 1;
+    end while (!done && waited < 4000);
+    do begin
+      idle(1);
+      waited++;
+      done = 1;
+      foreach (lines[i]) if (writes_to(lines[i]) < 2) done = 0;
+    end while (!done && waited < 6000);
+    idle(60);
+    expect_true(done, $sformatf("%s: write-backs of %p never reached memory twice", name, lines));
+  endtask
+
+  // Let memory answer every held write from the edge after the given one
+  task release_at(longint unsigned edge_);
+    wait_edge(edge_);
+    @(negedge env.mem.vif.clk);
+    env.mem.hold_writes = 0;
+  endtask
+
+  // Release the held write-backs and make one FLT transfer sampled `offset` edges after the
+  // release edge plus two, where the first response is expected
+  task release_round(int offset, bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                     output longint unsigned done);
+    longint unsigned base;
+    base = env.sys.cb.cycle + 10;
+    fork
+      release_at(base);
+      apb_at(longint'(base) + 2 + offset, write, addr, wdata, 4'hF, rdata, done);
+    join
+    idle(30);
+  endtask
+
+  // Find the edges after the second refusal at which an insert and a drop show in FLT_STATUS
+  task calibrate_table(bit full, output int update);
+    bit [39:0] line;
+    bit [31:0] status;
+    bit [31:0] earlier;
+    longint unsigned done;
+    int distance;
+    int first_seen;
+    int last_unseen;
+    first_seen = 1000;
+    last_unseen = -1000;
+    for (int offset = 0; offset <= 12; offset++) begin
+      failing_line(line);
+      hold_second('{line});
+      reg_read(FLT_STATUS, earlier);
+      release_round(offset, 0, FLT_STATUS, 0, status, done);
+      distance = int'(longint'(done) - longint'(last_refusal(line)));
+      if (status != earlier) begin
+        if (distance < first_seen) first_seen = distance;
+      end else if (distance > last_unseen) last_unseen = distance;
+      reg_write(FLT_CLEAR, full ? 32'h100 : 32'h0F);
+    end
+    update = first_seen - 2;
+    expect_true(first_seen == last_unseen + 1,
+                $sformatf("%s: reads first show the %s at distance %0d but miss it up to %0d", name,
+                          pick(full, "drop", "insert"), first_seen, last_unseen));
+    akg_report::info($sformatf("%s: %s %0d edges after the refusal", name, pick(full, "drop", "insert"), update));
+  endtask
+
+  // Fill the table with lines that fail
+  task fill_table();
+    bit [39:0] line;
+    bit [31:0] status;
+    reg_read(FLT_STATUS, status);
+    while (status[3:0] != 4'hF) begin
+      failing_line(line);
+      fail_write_back(line);
+      reg_read(FLT_STATUS, status);
+    end
+    read_table(table_);
+  endtask
+
+  // Clear one entry of a full table in the cycles around a new line's insert
+  task entry_rounds();
+    bit [39:0] line;
+    bit [31:0] unused;
+    longint unsigned done;
+    longint unsigned insert_edge;
+    int entry;
+    bit seen[longint];
+    akg_flt_state_t expected;
+    for (int offset = insert_update - 3; offset <= insert_update + 3; offset++) begin
+      fill_table();
+      entry = $urandom_range(3);
+      failing_line(line);
+      hold_second('{line});
+      release_round(offset, 1, FLT_CLEAR, 32'(1 << entry), unused, done);
+      insert_edge = last_refusal(line) + insert_update;
+      seen[longint'(done) - longint'(insert_edge)] = 1;
+      expected = table_;
+      if (done <= insert_edge) begin
+        apply_clear(expected, 9'(1 << entry));
+        apply_insert(expected, line_of(line));
+      end else begin
+        apply_insert(expected, line_of(line));
+        apply_clear(expected, 9'(1 << entry));
+      end
+      expect_table(expected, $sformatf("entry %0d cleared %0d edges from the insert", entry,
+                                       longint'(done) - longint'(insert_edge)));
+      if (table_.overflow) reg_write(FLT_CLEAR, 32'h100);
+    end
+    expect_true(seen.exists(0) && seen.exists(1), $sformatf("%s: no entry clear met the insert or followed it by one edge", name));
+  endtask
+
+  // Clear the overflow in the cycles around the second of two drops
+  task overflow_rounds();
+    bit [39:0] lines[$];
+    bit [39:0] line;
+    bit [39:0] order[$];
+    bit [31:0] unused;
+    longint unsigned done;
+    longint unsigned edges[$];
+    bit seen[longint];
+    akg_flt_state_t expected;
+    for (int offset = drop_update - 2; offset <= drop_update + 4; offset++) begin
+      fill_table();
+      lines.delete();
+      repeat (2) begin
+        failing_line(line);
+        lines.push_back(line);
+      end
+      hold_second(lines);
+      release_round(offset, 1, FLT_CLEAR, 32'h100, unused, done);
+
+      // Put the drops in the order memory answered
+      edges.delete();
+      order.delete();
+      foreach (lines[i]) edges.push_back(last_refusal(lines[i]) + drop_update);
+      if (edges[0] <= edges[1]) order = '{lines[0], lines[1]};
+      else begin
+        order = '{lines[1], lines[0]};
+        edges = '{edges[1], edges[0]};
+      end
+      seen[longint'(done) - longint'(edges[1])] = 1;
+      expected = table_;
+      if (done <= edges[0]) apply_clear(expected, 9'h100);
+      apply_insert(expected, line_of(order[0]));
+      if (done > edges[0] && done <= edges[1]) apply_clear(expected, 9'h100);
+      apply_insert(expected, line_of(order[1]));
+      if (done > edges[1]) apply_clear(expected, 9'h100);
+      expect_table(expected, $sformatf("overflow cleared %0d edges from the second drop (drops %0d edges apart)",
+                                       longint'(done) - longint'(edges[1]), edges[1] - edges[0]));
+      if (table_.overflow) reg_write(FLT_CLEAR, 32'h100);
+    end
+    expect_true(seen.exists(0) && seen.exists(1) && seen.exists(-1),
+                $sformatf("%s: no overflow clear met the second drop or the edges beside it", name));
+  endtask
+
+  virtual task body();
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    env.mem.fixed_latency = 20;
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
+    calibrate_table(0, insert_update);
+    fill_table();
+    calibrate_table(1, drop_update);
+    entry_rounds();
+    akg_report::info($sformatf("%s: entry clears swept", name));
+    overflow_rounds();
+    akg_report::info($sformatf("%s: overflow clears swept", name));
+    reg_write(FLT_CLEAR, 32'h10F);
+    clear_log();
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_clear_meets_event clear_meets_event;
+  akg_test_flt_clear_meets_insert flt_clear_meets_insert;
   case (name)
     "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
+    "flt_clear_meets_insert": begin flt_clear_meets_insert = new(env); return flt_clear_meets_insert; end
     default: return null;
   endcase
 endfunction
