@@ -565,13 +565,190 @@ class akg_test_flt_clear_meets_insert extends akg_meet_test;
   endtask
 endclass
 
+// Maintenance commands that meet writes and other commands
+class akg_maint_meet_test extends akg_meet_test;
+  longint unsigned start_edge;
+
+  function new(akg_env env);
+    super.new(env);
+  endfunction
+
+  task maint_prepare(bit [39:0] base, int unsigned lines);
+    reg_write(AKG_SLC_MAINT_BASE_LO_OFFSET, base[31:0]);
+    reg_write(AKG_SLC_MAINT_BASE_HI_OFFSET, 32'(base[39:32]));
+    reg_write(AKG_SLC_MAINT_LINES_OFFSET, lines);
+    reg_write(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK);
+  endtask
+
+  // Poll MAINT_STATUS until DONE and return the edge of the read that saw it
+  task maint_wait(string what, output longint unsigned done_edge);
+    bit [31:0] status;
+    longint unsigned start;
+    start = env.sys.cb.cycle;
+    done_edge = 0;
+    do begin
+      reg_read(AKG_SLC_MAINT_STATUS_OFFSET, status);
+      if (env.sys.cb.cycle - start > 100000) begin
+        akg_report::fail($sformatf("%s: %s: MAINT_STATUS %08h 100000 cycles after the command", name, what, status));
+        return;
+      end
+    end while (!status[1]);
+    done_edge = env.apb.done_cycle;
+    expect_true(!status[0], $sformatf("%s: %s: MAINT_STATUS %08h has BUSY with DONE", name, what, status));
+  endtask
+
+  task maint_run(int unsigned op, bit [39:0] base, int unsigned lines, int unsigned part, string what);
+    longint unsigned done_edge;
+    maint_prepare(base, lines);
+    reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(op, AKG_SLC_MAINT_SCOPE_RANGE, part));
+    maint_wait(what, done_edge);
+  endtask
+
+  function int unsigned writes_since(bit [39:0] line, int unsigned mark);
+    int unsigned count = 0;
+    for (int unsigned i = mark; i < wback_line.size(); i++) if (wback_line[i] == line[39:6]) count++;
+    return count;
+  endfunction
+endclass
+
+// Clean and clean-and-invalidate of a range while writes to its lines arrive
+class akg_test_clean_meets_writes extends akg_maint_meet_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "clean_meets_writes";
+  endfunction
+
+  function akg_axi_burst racing_write(bit [39:0] line);
+    akg_axi_burst b;
+    case ($urandom_range(2))
+      0: b = line_op(1, line, -1, 0);
+      1: b = make(1, line + 40'(8 * $urandom_range(7)), 0, 3, BURST_INCR, -1, 0);
+      default: b = make(1, line + 40'(32 * $urandom_range(1)), 0, 5, BURST_INCR, -1, 0);
+    endcase
+    return b;
+  endfunction
+
+  virtual task body();
+    int unsigned count;
+    int unsigned ops[2];
+    bit [39:0] base;
+    bit [39:0] lines[$];
+    bit [511:0] previous[$];
+    int unsigned offsets[$];
+    bit racing[$];
+    int unsigned mark;
+    int unsigned fetched[$];
+    int unsigned span;
+    longint unsigned done_edge;
+    akg_axi_burst b;
+    bit [511:0] got;
+    int unsigned with_write;
+    int unsigned without_write;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    with_write = 0;
+    without_write = 0;
+    count = 24;
+    ops = '{AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_OP_CLEAN_INVALIDATE};
+    base = env.line_addr($urandom_range(100, 4000) * 7, $urandom_range(env.sets - count - 1));
+    for (int i = 0; i < count; i++) lines.push_back(base + 40'(64 * i));
+
+    for (int round = 0; round < 12; round++) begin
+      int unsigned op;
+      op = ops[round % 2];
+      span = 4 * count * (1 + round / 4);
+
+      // Dirty every line of the range
+      foreach (lines[i]) begin
+        b = line_op(1, lines[i], -1, 0);
+        note_write(b);
+        send(b);
+      end
+      env.drain();
+
+      // Plan one write to two lines in three, spread over the command's walk
+      previous.delete();
+      offsets.delete();
+      racing.delete();
+      foreach (lines[i]) begin
+        previous.push_back(expected_line(lines[i]));
+        racing.push_back($urandom_range(2) != 0);
+        offsets.push_back($urandom_range(span));
+      end
+      maint_prepare(base, count);
+      mark = wback_line.size();
+      start_edge = env.sys.cb.cycle;
+      fork
+        reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(op, AKG_SLC_MAINT_SCOPE_RANGE, 0));
+        for (int unsigned t = 0; t <= span; t++) begin
+          foreach (lines[i]) begin
+            if (racing[i] && offsets[i] == t) begin
+              b = racing_write(lines[i]);
+              note_write(b);
+              send(b);
+            end
+          end
+          @(env.sys.cb);
+        end
+      join
+      maint_wait($sformatf("round %0d", round), done_edge);
+
+      // Memory holds every line as it was at its step, with or without the write
+      foreach (lines[i]) begin
+        got = env.mem.peek(lines[i][39:6]);
+        if (racing[i] && got != previous[i]) with_write++;
+        else if (racing[i]) without_write++;
+        if (racing[i])
+          expect_true(got == previous[i] || got == expected_line(lines[i]),
+                      $sformatf("%s: round %0d op %0d: line %010h in memory at DONE holds neither its data before the racing write nor after it",
+                                name, round, op, lines[i]));
+        else
+          expect_true(got == expected_line(lines[i]),
+                      $sformatf("%s: round %0d op %0d: line %010h in memory at DONE differs from its last write", name,
+                                round, op, lines[i]));
+        expect_true(writes_since(lines[i], mark) == 1,
+                    $sformatf("%s: round %0d op %0d: line %010h written back %0d times by the command, expected once", name,
+                              round, op, lines[i], writes_since(lines[i], mark)));
+      end
+      env.drain();
+
+      // A clean and invalidate on the idle slice must leave every write in memory
+      maint_run(AKG_SLC_MAINT_OP_CLEAN_INVALIDATE, base, count, 0, $sformatf("round %0d flush", round));
+      foreach (lines[i])
+        expect_true(env.mem.peek(lines[i][39:6]) == expected_line(lines[i]),
+                    $sformatf("%s: round %0d op %0d: line %010h in memory after the flush differs from its last write (racing %0d, written %0d edges after the command)",
+                              name, round, op, lines[i], racing[i], offsets[i]));
+
+      // Every line was dropped, so it is fetched again and reads its data
+      fetched.delete();
+      foreach (lines[i]) fetched.push_back(fetches_of(lines[i]));
+      foreach (lines[i]) check_line(lines[i], $sformatf("%s round %0d", name, round));
+      foreach (lines[i])
+        expect_true(fetches_of(lines[i]) == fetched[i] + 1,
+                    $sformatf("%s: round %0d: line %010h was not fetched again after the flush", name, round, lines[i]));
+      akg_report::info($sformatf("%s: round %0d, op %0d, %0d racing writes over %0d cycles, DONE read after %0d",
+                                 name, round, op, racing.sum() with (int'(item)), span, done_edge - start_edge));
+    end
+
+    // The writes must have met the walk from both sides
+    akg_report::info($sformatf("%s: %0d racing writes reached memory with the command and %0d after it", name,
+                               with_write, without_write));
+    expect_true(with_write > 0 && without_write > 0,
+                $sformatf("%s: the racing writes all came on one side of the steps", name));
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_clear_meets_event clear_meets_event;
   akg_test_flt_clear_meets_insert flt_clear_meets_insert;
+  akg_test_clean_meets_writes clean_meets_writes;
   case (name)
     "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
     "flt_clear_meets_insert": begin flt_clear_meets_insert = new(env); return flt_clear_meets_insert; end
+    "clean_meets_writes": begin clean_meets_writes = new(env); return clean_meets_writes; end
     default: return null;
   endcase
 endfunction
