@@ -41,6 +41,13 @@ class akg_meet_test extends akg_error_log_test;
     expect_true(!slverr, $sformatf("%s: APB %s of %03h answered PSLVERR", name, pick(write, "write", "read"), addr));
   endtask
 
+  // Let memory answer every held write from the edge after the given one
+  task release_at(longint unsigned edge_);
+    wait_edge(edge_);
+    @(negedge env.mem.vif.clk);
+    env.mem.hold_writes = 0;
+  endtask
+
   task send_at(longint unsigned edge_, akg_axi_burst b);
     wait_edge(edge_);
     send(b);
@@ -408,13 +415,6 @@ class akg_test_flt_clear_meets_insert extends akg_meet_test;
     expect_true(done, $sformatf("%s: write-backs of %p never reached memory twice", name, lines));
   endtask
 
-  // Let memory answer every held write from the edge after the given one
-  task release_at(longint unsigned edge_);
-    wait_edge(edge_);
-    @(negedge env.mem.vif.clk);
-    env.mem.hold_writes = 0;
-  endtask
-
   // Release the held write-backs and make one FLT transfer sampled `offset` edges after the
   // release edge plus two, where the first response is expected
   task release_round(int offset, bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
@@ -740,15 +740,252 @@ class akg_test_clean_meets_writes extends akg_maint_meet_test;
   endtask
 endclass
 
+// A partition's WBACK counter fed by a clean and by its own evictions together
+class akg_test_wback_count_meet extends akg_maint_meet_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "wback_count_meet";
+  endfunction
+
+  task read_counter(bit [11:0] addr, output bit [31:0] value);
+    reg_read(addr, value);
+  endtask
+
+  task expect_counter(bit [11:0] addr, int unsigned value, string what);
+    bit [31:0] got;
+    reg_read(addr, got);
+    expect_true(got == value, $sformatf("%s: %s reads %0d, expected %0d", name, what, got, value));
+  endtask
+
+  virtual task body();
+    int unsigned count;
+    bit [39:0] base;
+    int unsigned first_set;
+    int unsigned mark;
+    int unsigned writes;
+    int unsigned memory_writes;
+    int unsigned gap;
+    longint unsigned done_edge;
+    akg_axi_burst b;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    count = 64;
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
+    reg_write(AKG_SLC_GMASK_OFFSET(1), 2);
+
+    for (int round = 0; round < 4; round++) begin
+      first_set = $urandom_range(env.sets - count - 1);
+      base = env.line_addr(40 + round, first_set);
+
+      // One dirty line of partition 0 in group 0 and one of partition 1 in group 1 of every set
+      for (int i = 0; i < count; i++) begin
+        b = line_op(1, base + 40'(64 * i), -1, 0);
+        send(b);
+        b = line_op(1, env.line_addr(200 + 8 * round, first_set + i), -1, 1);
+        send(b);
+      end
+      env.drain();
+      for (int part = 0; part < 2; part++) begin
+        reg_write(AKG_SLC_CNT_HIT_OFFSET(part), 0);
+        reg_write(AKG_SLC_CNT_MISS_OFFSET(part), 0);
+        reg_write(AKG_SLC_CNT_EVICT_OFFSET(part), 0);
+        reg_write(AKG_SLC_CNT_WBACK_OFFSET(part), 0);
+      end
+
+      // Clean partition 0's lines into partition 1's WBACK while partition 1's writes evict its own dirty lines
+      maint_prepare(base, count);
+      mark = wback_line.size();
+      writes = 0;
+      gap = round;
+      fork
+        reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_RANGE, 1));
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int i = 0; i < count; i++) begin
+            b = line_op(1, env.line_addr(201 + 8 * round + pass, first_set + i), -1, 1);
+            send(b);
+            writes++;
+            repeat (gap + $urandom_range(2)) @(env.sys.cb);
+          end
+        end
+      join
+      maint_wait($sformatf("round %0d", round), done_edge);
+      env.drain();
+      idle(20);
+      memory_writes = wback_line.size() - mark;
+
+      // Every write-back is counted once, the clean's and the evictions' alike
+      expect_counter(AKG_SLC_CNT_WBACK_OFFSET(1), memory_writes, $sformatf("round %0d WBACK1", round));
+      expect_true(memory_writes == count + writes,
+                  $sformatf("%s: round %0d: memory took %0d write-backs, expected %0d from the clean and %0d evictions",
+                            name, round, memory_writes, count, writes));
+      expect_counter(AKG_SLC_CNT_EVICT_OFFSET(1), writes, $sformatf("round %0d EVICT1", round));
+      expect_counter(AKG_SLC_CNT_MISS_OFFSET(1), writes, $sformatf("round %0d MISS1", round));
+      expect_counter(AKG_SLC_CNT_HIT_OFFSET(1), 0, $sformatf("round %0d HIT1", round));
+      expect_counter(AKG_SLC_CNT_WBACK_OFFSET(0), 0, $sformatf("round %0d WBACK0", round));
+      expect_counter(AKG_SLC_CNT_EVICT_OFFSET(0), 0, $sformatf("round %0d EVICT0", round));
+      akg_report::info($sformatf("%s: round %0d: %0d write-backs from the clean and %0d from evictions, one write every %0d to %0d cycles",
+                                 name, round, count, writes, gap, gap + 2));
+    end
+  endtask
+endclass
+
+// A command written in the cycles around the end of the one before, and the MAINT_DONE cause
+// cleared around that end
+class akg_test_maint_meets_command extends akg_maint_meet_test;
+  localparam bit [31:0] EMPTY = 32'h10;
+  localparam bit [31:0] CLEAN = 32'h01;
+  localparam bit [31:0] SECOND = 32'h11;
+  int settle_edges;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "maint_meets_command";
+  endfunction
+
+  task apb_plain(longint unsigned edge_, bit [11:0] addr, bit [31:0] wdata, output bit slverr,
+                 output longint unsigned done);
+    wait_edge(edge_ - 3);
+    env.apb.write(addr, wdata, slverr);
+    done = env.apb.done_cycle;
+  endtask
+
+  // Write an empty command, then a second write `gap` edges later, and watch irq for the end of
+  // the first
+  task pair(longint unsigned gap, bit [11:0] addr, bit [31:0] wdata, output bit slverr, output int distance);
+    longint unsigned base;
+    longint unsigned first;
+    longint unsigned second;
+    bit unused;
+    base = env.sys.cb.cycle + 10;
+    fork
+      watch_irq(base, base + 80);
+      begin
+        apb_plain(base, AKG_SLC_MAINT_CMD_OFFSET, EMPTY, unused, first);
+        expect_true(!unused, $sformatf("%s: empty command refused on an idle engine", name));
+        apb_plain(base + gap, addr, wdata, slverr, second);
+      end
+    join
+    expect_true(irq_high != 0, $sformatf("%s: the empty command raised no MAINT_DONE", name));
+    distance = int'(longint'(second) - (longint'(irq_high) - 2));
+  endtask
+
+  // Run a clean of one line whose write-back memory holds, point MAINT_BASE at a second dirty line
+  // meanwhile, release the write-back and write a second clean `offset` edges after the first
+  // one's expected end. The first round measures that end.
+  task round_pair(int offset, output bit slverr, output int distance);
+    bit [39:0] first;
+    bit [39:0] second;
+    bit [31:0] value;
+    longint unsigned base;
+    longint unsigned done;
+    longint unsigned done_edge;
+    int unsigned mark;
+    bit unused;
+    first = fresh_line(fresh_set());
+    second = fresh_line(fresh_set());
+    write_line(first);
+    write_line(second);
+    reg_write(IRQ_STATUS, AKG_SLC_IRQ_ALL_MASK);
+    maint_prepare(first, 1);
+    mark = wback_line.size();
+    env.mem.hold_writes = 1;
+    reg_write(AKG_SLC_MAINT_CMD_OFFSET, CLEAN);
+    while (writes_since(first, mark) == 0) idle(1);
+    idle(40);
+    reg_write(AKG_SLC_MAINT_BASE_LO_OFFSET, second[31:0]);
+    reg_write(AKG_SLC_MAINT_BASE_HI_OFFSET, 32'(second[39:32]));
+    base = env.sys.cb.cycle + 10;
+    fork
+      watch_irq(base, base + 200);
+      release_at(base);
+      apb_plain(longint'(base) + (settle_edges < 0 ? 40 : settle_edges) + offset, AKG_SLC_MAINT_CMD_OFFSET,
+                SECOND, slverr, done);
+    join
+    expect_true(irq_high != 0, $sformatf("%s: the first clean raised no MAINT_DONE", name));
+    if (settle_edges < 0) begin
+      settle_edges = int'(longint'(irq_high) - 2 - longint'(base));
+      akg_report::info($sformatf("%s: the first clean ends %0d edges after the release", name, settle_edges));
+    end
+    distance = int'(longint'(done) - (longint'(irq_high) - 2));
+    idle(200);
+    reg_read(AKG_SLC_MAINT_CMD_OFFSET, value);
+    if (slverr)
+      expect_true(value == CLEAN && writes_since(second, mark) == 0 && writes_since(first, mark) == 1,
+                  $sformatf("%s: second clean refused %0d edges from the end of the first, but MAINT_CMD reads %08h and the lines were written back %0d and %0d times",
+                            name, distance, value, writes_since(first, mark), writes_since(second, mark)));
+    else begin
+      maint_wait($sformatf("clean written %0d edges from the end", distance), done_edge);
+      expect_true(value == SECOND && writes_since(second, mark) == 1 && writes_since(first, mark) == 1,
+                  $sformatf("%s: second clean accepted %0d edges from the end of the first, but MAINT_CMD reads %08h and the lines were written back %0d and %0d times",
+                            name, distance, value, writes_since(first, mark), writes_since(second, mark)));
+    end
+    reg_write(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK);
+  endtask
+
+  virtual task body();
+    bit [39:0] line;
+    bit slverr;
+    int distance;
+    bit [31:0] value;
+    int unsigned refused;
+    int unsigned accepted;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    line = fresh_line(fresh_set());
+    reg_write(IRQ_ENABLE_ADDR, AKG_SLC_IRQ_MAINT_DONE_MASK);
+
+    // MAINT_DONE cleared in the cycles around the cause
+    for (int gap = 3; gap <= 12; gap++) begin
+      reg_write(IRQ_STATUS, AKG_SLC_IRQ_ALL_MASK);
+      pair(gap, IRQ_STATUS, AKG_SLC_IRQ_MAINT_DONE_MASK, slverr, distance);
+      expect_true(!slverr, $sformatf("%s: IRQ_STATUS write answered PSLVERR", name));
+      reg_read(IRQ_STATUS, value);
+      expect_true(value[1] == (distance <= 0),
+                  $sformatf("%s: MAINT_DONE cleared %0d edges from the end of the command: IRQ_STATUS %08h, expected the cause %s",
+                            name, distance, value, pick(distance <= 0, "set again", "cleared")));
+      akg_report::info($sformatf("%s: MAINT_DONE cleared %0d edges from the end of the command", name, distance));
+    end
+
+    // A command written while busy is refused and starts nothing, one written after the end runs.
+    // The first command cleans a line whose write-back memory holds, so its end follows the release.
+    refused = 0;
+    accepted = 0;
+    env.mem.fixed_latency = 20;
+    settle_edges = -1;
+    for (int offset = -4; offset <= 6; offset++) begin
+      if (settle_edges < 0) round_pair(40, slverr, distance);
+      round_pair(offset, slverr, distance);
+      if (slverr) refused++;
+      else accepted++;
+      if (distance < 0) expect_true(slverr, $sformatf("%s: clean accepted %0d edges before the end of the command", name, -distance));
+      if (distance > 1) expect_true(!slverr, $sformatf("%s: clean refused %0d edges after the end of the command", name, distance));
+      akg_report::info($sformatf("%s: clean written %0d edges from the end of the command %s", name, distance,
+                                 pick(slverr, "refused", "accepted")));
+    end
+    expect_true(refused > 0 && accepted > 0, $sformatf("%s: every clean was %s", name, pick(refused > 0, "refused", "accepted")));
+    env.mem.fixed_latency = 0;
+    reg_write(IRQ_ENABLE_ADDR, 0);
+    reg_write(IRQ_STATUS, AKG_SLC_IRQ_ALL_MASK);
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_clear_meets_event clear_meets_event;
   akg_test_flt_clear_meets_insert flt_clear_meets_insert;
   akg_test_clean_meets_writes clean_meets_writes;
+  akg_test_wback_count_meet wback_count_meet;
+  akg_test_maint_meets_command maint_meets_command;
   case (name)
     "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
     "flt_clear_meets_insert": begin flt_clear_meets_insert = new(env); return flt_clear_meets_insert; end
     "clean_meets_writes": begin clean_meets_writes = new(env); return clean_meets_writes; end
+    "wback_count_meet": begin wback_count_meet = new(env); return wback_count_meet; end
+    "maint_meets_command": begin maint_meets_command = new(env); return maint_meets_command; end
     default: return null;
   endcase
 endfunction
