@@ -565,6 +565,120 @@ class akg_test_flt_clear_meets_insert extends akg_meet_test;
   endtask
 endclass
 
+// Reads of a line around its entry into the failed-line table and around the clear of that entry
+class akg_test_read_meets_failed_line extends akg_test_flt_clear_meets_insert;
+  function new(akg_env env);
+    super.new(env);
+    name = "read_meets_failed_line";
+  endfunction
+
+  // Send one read of the line at each of `count` edges from the first, with its own ID
+  task read_stream(bit [39:0] line, longint unsigned first, int unsigned count, ref akg_axi_burst reads[$]);
+    akg_axi_burst b;
+    reads.delete();
+    for (int k = 0; k < count; k++) begin
+      b = line_op(0, line, k, 0);
+      reads.push_back(b);
+    end
+    for (int k = 0; k < count; k++) send_at(first + longint'(k), reads[k]);
+    foreach (reads[k]) env.axi.wait_done(reads[k], 20000);
+  endtask
+
+  function bit refused_read(akg_axi_burst b);
+    return b.rresp[0] != RESP_OKAY || b.rresp[1] != RESP_OKAY;
+  endfunction
+
+  // Reads must turn from one answer to the other once, in the order their addresses were taken,
+  // and every beat of a read must carry the same answer
+  function void check_turn(akg_axi_burst reads[$], bit from_refused, longint unsigned edge_, string what);
+    akg_axi_burst sorted[$];
+    bit turned;
+    int unsigned before_count;
+    sorted = reads;
+    sorted.sort() with (item.addr_cycle);
+    turned = 0;
+    before_count = 0;
+    foreach (sorted[k]) begin
+      expect_true(sorted[k].rresp[0] == sorted[k].rresp[1] && sorted[k].rresp[0] != RESP_DECERR,
+                  $sformatf("%s: %s: read %0d edges from the event answered %p", name, what,
+                            longint'(sorted[k].addr_cycle) - longint'(edge_), sorted[k].rresp));
+      if (refused_read(sorted[k]) != from_refused) turned = 1;
+      else if (turned)
+        akg_report::fail($sformatf("%s: %s: read %0d edges from the event answered %p after a later answer had turned",
+                                   name, what, longint'(sorted[k].addr_cycle) - longint'(edge_), sorted[k].rresp));
+      else before_count++;
+    end
+    akg_report::info($sformatf("%s: %s: %0d of %0d reads before the turn", name, what, before_count, sorted.size()));
+  endfunction
+
+  virtual task body();
+    bit [39:0] line;
+    akg_axi_burst reads[$];
+    longint unsigned base;
+    longint unsigned refusal;
+    longint unsigned done;
+    int unsigned fetched;
+    int entry;
+    bit [31:0] unused;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    env.mem.fixed_latency = 20;
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
+    for (int round = 0; round < 4; round++) begin
+      // Reads meet the second refusal of the line's write-back
+      failing_line(line);
+      hold_second('{line});
+      fetched = fetches_of(line);
+      env.scoreboard.any_read_error = 1;
+      base = env.sys.cb.cycle + 12;
+      fork
+        release_at(base);
+        read_stream(line, base - 8 + longint'(round), 20, reads);
+      join
+      refusal = last_refusal(line);
+      expect_true(fetches_of(line) == fetched,
+                  $sformatf("%s: round %0d: line %010h fetched while it left for the failed-line table", name, round, line));
+      check_turn(reads, 0, refusal, $sformatf("round %0d insert", round));
+      foreach (reads[k])
+        if (reads[k].addr_cycle > refusal + 4)
+          expect_true(refused_read(reads[k]),
+                      $sformatf("%s: round %0d: read %0d edges after the second refusal answered %p, expected SLVERR",
+                                name, round, reads[k].addr_cycle - refusal, reads[k].rresp));
+
+      // Reads meet the clear of the line's entry
+      read_table(table_);
+      entry = -1;
+      for (int i = 0; i < 4; i++) if (table_.valid[i] && table_.line[i] == line_of(line)) entry = i;
+      expect_true(entry >= 0, $sformatf("%s: round %0d: line %010h is not in the table: %s", name, round, line,
+                                        describe(table_)));
+      if (entry < 0) continue;
+      base = env.sys.cb.cycle + 12;
+      fork
+        apb_at(base + 8 + longint'(round), 1, FLT_CLEAR, 32'(1 << entry), 4'hF, unused, done);
+        read_stream(line, base, 20, reads);
+      join
+      check_turn(reads, 1, done, $sformatf("round %0d clear", round));
+      foreach (reads[k]) begin
+        if (reads[k].addr_cycle + 3 <= done)
+          expect_true(refused_read(reads[k]),
+                      $sformatf("%s: round %0d: read %0d edges before the clear answered %p, expected SLVERR", name, round,
+                                done - reads[k].addr_cycle, reads[k].rresp));
+        if (reads[k].addr_cycle >= done + 6)
+          expect_true(!refused_read(reads[k]),
+                      $sformatf("%s: round %0d: read %0d edges after the clear answered %p, expected OKAY", name, round,
+                                reads[k].addr_cycle - done, reads[k].rresp));
+      end
+      expect_true(fetches_of(line) == fetched + 1,
+                  $sformatf("%s: round %0d: line %010h fetched %0d times after the clear, expected once", name, round, line,
+                            fetches_of(line) - fetched));
+      env.scoreboard.any_read_error = 0;
+    end
+    clear_log();
+  endtask
+endclass
+
 // Maintenance commands that meet writes and other commands
 class akg_maint_meet_test extends akg_meet_test;
   longint unsigned start_edge;
@@ -980,12 +1094,14 @@ function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_clean_meets_writes clean_meets_writes;
   akg_test_wback_count_meet wback_count_meet;
   akg_test_maint_meets_command maint_meets_command;
+  akg_test_read_meets_failed_line read_meets_failed_line;
   case (name)
     "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
     "flt_clear_meets_insert": begin flt_clear_meets_insert = new(env); return flt_clear_meets_insert; end
     "clean_meets_writes": begin clean_meets_writes = new(env); return clean_meets_writes; end
     "wback_count_meet": begin wback_count_meet = new(env); return wback_count_meet; end
     "maint_meets_command": begin maint_meets_command = new(env); return maint_meets_command; end
+    "read_meets_failed_line": begin read_meets_failed_line = new(env); return read_meets_failed_line; end
     default: return null;
   endcase
 endfunction
