@@ -1087,6 +1087,81 @@ class akg_test_maint_meets_command extends akg_maint_meet_test;
   endtask
 endclass
 
+// A group mask written just before and just after a partition command
+class akg_test_mask_meets_command extends akg_maint_meet_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "mask_meets_command";
+  endfunction
+
+  virtual task body();
+    int unsigned count;
+    int unsigned first_set;
+    bit [39:0] own[$];
+    bit [39:0] other[$];
+    int unsigned mark;
+    longint unsigned done_edge;
+    longint unsigned command_edge;
+    longint unsigned mask_edge;
+    bit [31:0] unused;
+    bit new_mask;
+    akg_axi_burst b;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    count = 32;
+    first_set = $urandom_range(env.sets - count - 1);
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
+    reg_write(AKG_SLC_GMASK_OFFSET(1), 2);
+    for (int i = 0; i < count; i++) begin
+      own.push_back(env.line_addr(300, first_set + i));
+      other.push_back(env.line_addr(301, first_set + i));
+    end
+
+    // Round 0 writes the new mask three edges before MAINT_CMD, the others 3 to 5 edges after it
+    for (int round = 0; round < 4; round++) begin
+      new_mask = round == 0;
+
+      // Partition 0 owns group 0 and partition 1 group 1, one dirty line each in every set
+      reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
+      for (int i = 0; i < count; i++) begin
+        b = line_op(1, own[i], -1, 0);
+        send(b);
+        b = line_op(1, other[i], -1, 1);
+        send(b);
+      end
+      env.drain();
+      reg_write(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK);
+      mark = wback_line.size();
+      command_edge = env.sys.cb.cycle + 12;
+      mask_edge = round == 0 ? command_edge - 3 : command_edge + 2 + longint'(round);
+      fork
+        apb_at(command_edge, 1, AKG_SLC_MAINT_CMD_OFFSET,
+               AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_PART, 0), 4'hF, unused, command_edge);
+        apb_at(mask_edge, 1, AKG_SLC_GMASK_OFFSET(0), 2, 4'hF, unused, mask_edge);
+      join
+      maint_wait($sformatf("round %0d", round), done_edge);
+
+      // The command cleans the ways of the mask it found when MAINT_CMD was written
+      for (int i = 0; i < count; i++) begin
+        expect_true(writes_since(own[i], mark) == (new_mask ? 0 : 1),
+                    $sformatf("%s: mask written %0d edges from MAINT_CMD: group 0 line %010h written back %0d times, expected %0d",
+                              name, longint'(mask_edge) - longint'(command_edge), own[i], writes_since(own[i], mark),
+                              new_mask ? 0 : 1));
+        expect_true(writes_since(other[i], mark) == (new_mask ? 1 : 0),
+                    $sformatf("%s: mask written %0d edges from MAINT_CMD: group 1 line %010h written back %0d times, expected %0d",
+                              name, longint'(mask_edge) - longint'(command_edge), other[i], writes_since(other[i], mark),
+                              new_mask ? 1 : 0));
+      end
+      akg_report::info($sformatf("%s: mask written %0d edges from MAINT_CMD, the command took %0d edges", name,
+                                 longint'(mask_edge) - longint'(command_edge), done_edge - command_edge));
+    end
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4));
+    reg_write(AKG_SLC_GMASK_OFFSET(1), 32'hF >> (4 - env.ways / 4));
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_clear_meets_event clear_meets_event;
@@ -1095,6 +1170,7 @@ function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_wback_count_meet wback_count_meet;
   akg_test_maint_meets_command maint_meets_command;
   akg_test_read_meets_failed_line read_meets_failed_line;
+  akg_test_mask_meets_command mask_meets_command;
   case (name)
     "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
     "flt_clear_meets_insert": begin flt_clear_meets_insert = new(env); return flt_clear_meets_insert; end
@@ -1102,6 +1178,7 @@ function automatic akg_test akg_create_meet_test(string name, akg_env env);
     "wback_count_meet": begin wback_count_meet = new(env); return wback_count_meet; end
     "maint_meets_command": begin maint_meets_command = new(env); return maint_meets_command; end
     "read_meets_failed_line": begin read_meets_failed_line = new(env); return read_meets_failed_line; end
+    "mask_meets_command": begin mask_meets_command = new(env); return mask_meets_command; end
     default: return null;
   endcase
 endfunction
