@@ -15,7 +15,7 @@ typedef enum int {
 class akg_meet_test extends akg_error_log_test;
   localparam bit [11:0] IRQ_ENABLE_ADDR = 12'h018;
 
-  int unsigned send_lead;
+  int send_lead;
   bit [39:0] hit_line;
   bit [39:0] next_bad = 40'h51_0000_0000;
   longint unsigned irq_high;
@@ -679,6 +679,145 @@ class akg_test_read_meets_failed_line extends akg_test_flt_clear_meets_insert;
   endtask
 endclass
 
+// Errors of two sources that reach the log in the same cycle
+class akg_test_errors_meet extends akg_meet_test;
+  int fill_update;
+  int malformed_update;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "errors_meet";
+  endfunction
+
+  // Let memory answer every held read from the edge after the given one
+  task release_reads_at(longint unsigned edge_);
+    wait_edge(edge_);
+    @(negedge env.mem.vif.clk);
+    env.mem.hold_reads = 0;
+  endtask
+
+  // Miss on a fresh line whose fetch memory refuses, and hold the answer
+  task held_fill(output bit [39:0] line, output akg_axi_burst b);
+    int unsigned fetched;
+    line = fresh_line(fresh_set());
+    env.mem.r_error_line[line[39:6]] = RESP_SLVERR;
+    env.mem.hold_reads = 1;
+    fetched = fetches_of(line);
+    b = line_op(0, line, -1, 0);
+    send(b);
+    while (fetches_of(line) == fetched) idle(1);
+    idle(30);
+  endtask
+
+  function longint unsigned refused_fetch(bit [39:0] line);
+    longint unsigned edge_ = 0;
+    foreach (env.mem.fetch_errors[i]) if (env.mem.fetch_errors[i].line == line[39:6]) edge_ = env.mem.fetch_errors[i].cycle;
+    return edge_;
+  endfunction
+
+  // Find the edge after the refused beat at which the capture updates
+  task calibrate_fill();
+    bit [39:0] line;
+    akg_axi_burst b;
+    bit [31:0] status;
+    longint unsigned base;
+    longint unsigned done;
+    int distance;
+    int first_seen;
+    int last_unseen;
+    first_seen = 1000;
+    last_unseen = -1000;
+    for (int offset = -2; offset <= 14; offset++) begin
+      reg_write(ERR_STATUS, AKG_SLC_ERR_STATUS_VALID_MASK);
+      held_fill(line, b);
+      base = env.sys.cb.cycle + 10;
+      fork
+        release_reads_at(base);
+        apb_at(longint'(base) + 2 + offset, 0, ERR_STATUS, 0, 0, status, done);
+      join
+      env.axi.wait_done(b, 5000);
+      distance = int'(longint'(done) - longint'(refused_fetch(line)));
+      akg_report::debug($sformatf("%s: release at %0d, refused beat at %0d, read at %0d", name, base,
+                                  refused_fetch(line), done));
+      if (status[8]) begin
+        if (distance < first_seen) first_seen = distance;
+      end else if (distance > last_unseen) last_unseen = distance;
+      idle(10);
+    end
+    fill_update = first_seen - 2;
+    expect_true(first_seen == last_unseen + 1,
+                $sformatf("%s: reads first show the fill error at distance %0d but miss it up to %0d", name, first_seen,
+                          last_unseen));
+    akg_report::info($sformatf("%s: a refused fetch is captured %0d edges after its first beat", name, fill_update));
+  endtask
+
+  virtual task body();
+    bit [39:0] line;
+    akg_axi_burst fill;
+    akg_axi_burst bad;
+    bit [31:0] status;
+    bit [31:0] addr_lo;
+    bit [31:0] addr_hi;
+    bit [31:0] count;
+    longint unsigned base;
+    longint unsigned fill_edge;
+    longint unsigned bad_edge;
+    int distance;
+    bit seen[int];
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    env.mem.fixed_latency = 20;
+    hit_line = fresh_line(fresh_set());
+    write_line(hit_line);
+    clear_log();
+    measure_send_lead();
+    calibrate(MEET_CAPTURE, malformed_update);
+    calibrate_fill();
+
+    // A malformed read (source 0) and a refused fetch (source 7) reach the log around one cycle
+    for (int offset = -3; offset <= 3; offset++) begin
+      clear_log();
+      held_fill(line, fill);
+      bad = stimulus(MEET_CAPTURE);
+      base = env.sys.cb.cycle + 10;
+      fork
+        release_reads_at(base);
+        send_at(longint'(base) + 2 + fill_update - malformed_update - send_lead + offset, bad);
+      join
+      env.axi.wait_done(fill, 5000);
+      env.axi.wait_done(bad, 5000);
+      idle(10);
+      fill_edge = refused_fetch(line) + longint'(fill_update);
+      bad_edge = bad.addr_cycle + longint'(malformed_update);
+      distance = int'(longint'(bad_edge) - longint'(fill_edge));
+      seen[distance] = 1;
+      reg_read(ERR_STATUS, status);
+      reg_read(ERR_ADDR_LO, addr_lo);
+      reg_read(ERR_ADDR_HI, addr_hi);
+      reg_read(ERR_COUNT0, count);
+      if (distance <= 0)
+        expect_true(status == (AKG_SLC_ERR_STATUS_VALID_MASK | AKG_SLC_ERR_STATUS_OVERFLOW_MASK | MALFORMED) &&
+                    {addr_hi[7:0], addr_lo} == bad.addr,
+                    $sformatf("%s: malformed read %0d edges from the fill error: ERR_STATUS %08h ERR_ADDR %010h, expected MALFORMED at %010h with OVERFLOW",
+                              name, distance, status, {addr_hi[7:0], addr_lo}, bad.addr));
+      else
+        expect_true(status == (AKG_SLC_ERR_STATUS_VALID_MASK | AKG_SLC_ERR_STATUS_OVERFLOW_MASK | FILL) &&
+                    {addr_hi[7:0], addr_lo} == line_of(line),
+                    $sformatf("%s: malformed read %0d edges from the fill error: ERR_STATUS %08h ERR_ADDR %010h, expected FILL at %010h with OVERFLOW",
+                              name, distance, status, {addr_hi[7:0], addr_lo}, line_of(line)));
+      expect_true(count == 32'h0001_0000, $sformatf("%s: ERR_COUNT0 %08h, expected one MALFORMED", name, count));
+      reg_read(ERR_COUNT0 + 12'h4, count);
+      expect_true(count == 32'h0000_0001, $sformatf("%s: ERR_COUNT1 %08h, expected one FILL", name, count));
+      env.mem.r_error_line.delete(line[39:6]);
+    end
+    expect_true(seen.exists(0) && seen.exists(1) && seen.exists(-1),
+                $sformatf("%s: the two errors never reached the log in one cycle and the cycles beside it", name));
+    clear_log();
+  endtask
+endclass
+
 // Maintenance commands that meet writes and other commands
 class akg_maint_meet_test extends akg_meet_test;
   longint unsigned start_edge;
@@ -1171,6 +1310,7 @@ function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_maint_meets_command maint_meets_command;
   akg_test_read_meets_failed_line read_meets_failed_line;
   akg_test_mask_meets_command mask_meets_command;
+  akg_test_errors_meet errors_meet;
   case (name)
     "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
     "flt_clear_meets_insert": begin flt_clear_meets_insert = new(env); return flt_clear_meets_insert; end
@@ -1179,6 +1319,7 @@ function automatic akg_test akg_create_meet_test(string name, akg_env env);
     "maint_meets_command": begin maint_meets_command = new(env); return maint_meets_command; end
     "read_meets_failed_line": begin read_meets_failed_line = new(env); return read_meets_failed_line; end
     "mask_meets_command": begin mask_meets_command = new(env); return mask_meets_command; end
+    "errors_meet": begin errors_meet = new(env); return errors_meet; end
     default: return null;
   endcase
 endfunction
