@@ -818,6 +818,182 @@ class akg_test_errors_meet extends akg_meet_test;
   endtask
 endclass
 
+// Writes that land around the patrol scrubber's read of a row with a single-bit error
+class akg_test_scrub_meets_write extends akg_meet_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "scrub_meets_write";
+  endfunction
+
+  task row_of(bit [39:0] addr, output int row);
+    int way;
+    find_way(addr, way);
+    row = way < 0 ? -1 : int'(env.set_of(addr) * env.ways) + way;
+  endtask
+
+  // Wait until the row holds the given value again, and return the edge
+  task wait_row(akg_ram_access bank, int row, bit [AKG_RAM_MAX_W-1:0] value, longint unsigned limit,
+                output longint unsigned edge_);
+    bit [AKG_RAM_MAX_W-1:0] now;
+    longint unsigned start;
+    start = env.sys.cb.cycle;
+    edge_ = 0;
+    forever begin
+      peek_row(bank, row, now);
+      if (now == value) break;
+      if (env.sys.cb.cycle - start > limit) return;
+      @(env.sys.cb);
+    end
+    edge_ = env.sys.cb.cycle;
+  endtask
+
+  // Record whether the scrubber's rewrite or the write changed each flipped row first
+  int scrub_first[int];
+  semaphore bank_port = new(1);
+
+  // The probe serves one access at a time, so every process peeks through here
+  task peek_row(akg_ram_access bank, int row, output bit [AKG_RAM_MAX_W-1:0] value);
+    bank_port.get();
+    bank.peek(row, value);
+    bank_port.put();
+  endtask
+
+  task watch_rows(akg_ram_access bank, int rows[$], bit [AKG_RAM_MAX_W-1:0] originals[$]);
+    bit [AKG_RAM_MAX_W-1:0] flipped[$];
+    bit [AKG_RAM_MAX_W-1:0] now;
+    foreach (rows[i]) begin
+      peek_row(bank, rows[i], now);
+      flipped.push_back(now);
+    end
+    repeat (40000) begin
+      @(env.sys.cb);
+      foreach (rows[i]) begin
+        if (scrub_first.exists(i)) continue;
+        peek_row(bank, rows[i], now);
+        if (now != flipped[i]) scrub_first[i] = now == originals[i];
+      end
+      if (scrub_first.size() == rows.size()) return;
+    end
+  endtask
+
+  virtual task body();
+    int unsigned pairs;
+    int unsigned pair_sets;
+    int unsigned first_set;
+    bit [39:0] anchors[$];
+    bit [39:0] targets[$];
+    int anchor_rows[$];
+    int target_rows[$];
+    bit [AKG_RAM_MAX_W-1:0] anchor_values[$];
+    bit [AKG_RAM_MAX_W-1:0] target_values[$];
+    bit [AKG_RAM_MAX_W-1:0] value;
+    int unsigned scrubbed;
+    int last_written;
+    bit [511:0] line;
+    longint unsigned fixed_edge;
+    int offset;
+    int row;
+    int unsigned counts[16];
+    akg_ram_access bank;
+    akg_axi_burst b;
+    akg_axi_burst writes[$];
+    bit present;
+    log_present(present);
+    if (!present) return;
+    bank = ram(bank_ram(0));
+    if (bank == null) return;
+
+    // Pairs of dirty lines 64 rows apart: an anchor that tells where the scrubber is, and a
+    // target 32 rows behind it whose row the write meets
+    pairs = 51;
+    pair_sets = 64 / env.ways;
+    first_set = 16;
+    for (int i = 0; i < pairs; i++) begin
+      anchors.push_back(env.line_addr(500, first_set + i * pair_sets));
+      targets.push_back(env.line_addr(500, first_set + i * pair_sets + pair_sets / 2));
+      write_line(anchors[i]);
+      write_line(targets[i]);
+    end
+    env.drain();
+    foreach (anchors[i]) begin
+      row_of(anchors[i], row);
+      anchor_rows.push_back(row);
+      row_of(targets[i], row);
+      target_rows.push_back(row);
+      if (anchor_rows[i] < 0 || target_rows[i] < 0) return;
+      bank.peek(anchor_rows[i], value);
+      anchor_values.push_back(value);
+      bank.peek(target_rows[i], value);
+      target_values.push_back(value);
+    end
+    clear_log();
+
+    // Find the scrubber at the first anchor, then put a single-bit error in every other row ahead
+    flip_word(bank_ram(0), anchor_rows[0], $urandom_range(3), 1, "first anchor");
+    wait_row(bank, anchor_rows[0], anchor_values[0], 4 * env.sets * env.ways + 2000, fixed_edge);
+    expect_true(fixed_edge != 0, $sformatf("%s: the scrubber never rewrote the first anchor", name));
+    if (fixed_edge == 0) return;
+    bank_port.get();
+    for (int i = 0; i < pairs; i++) begin
+      if (i > 0) flip_word(bank_ram(0), anchor_rows[i], $urandom_range(3), 1, $sformatf("anchor %0d", i));
+      flip_word(bank_ram(0), target_rows[i], $urandom_range(3), 1, $sformatf("target %0d", i));
+    end
+    bank_port.put();
+    fork
+      watch_rows(bank, target_rows, target_values);
+    join_none
+
+    // Write each target at its own distance from the scrubber's expected visit
+    for (int i = 0; i < pairs; i++) begin
+      if (i > 0) begin
+        wait_row(bank, anchor_rows[i], anchor_values[i], 4000, fixed_edge);
+        expect_true(fixed_edge != 0, $sformatf("%s: the scrubber never rewrote anchor %0d", name, i));
+        if (fixed_edge == 0) break;
+      end
+      offset = i - 40;
+      wait_edge(longint'(fixed_edge) + 4 * (target_rows[i] - anchor_rows[i]) + offset);
+      if (i % 2 == 0) b = make(1, targets[i] + 40'(8 * $urandom_range(3)), 0, 3, BURST_INCR, -1, 0);
+      else b = make(1, targets[i], 0, 5, BURST_INCR, -1, 0);
+      note_write(b);
+      send(b);
+      writes.push_back(b);
+    end
+    foreach (writes[i]) env.axi.wait_done(writes[i], 5000);
+    env.drain();
+    idle(200);
+
+    // Every target row must hold its write, never the scrubber's corrected copy of the old data
+    foreach (targets[i]) begin
+      peek_row(bank, target_rows[i], value);
+      line = expected_line(targets[i]);
+      for (int w = 0; w < 4; w++)
+        expect_true(value[72*w+:64] == line[64*w+:64],
+                    $sformatf("%s: target %0d (%010h) written %0d edges from the scrubber's visit: word %0d of its row holds %016h, expected %016h",
+                              name, i, targets[i], i - 40, w, value[72*w+:64], line[64*w+:64]));
+    end
+    read_counts(counts);
+    expect_true(counts[DATA_UE] == 0 && counts[DATA_CE] >= pairs && counts[DATA_CE] <= 2 * pairs,
+                $sformatf("%s: DATA_CE counted %0d and DATA_UE %0d for %0d anchors and %0d targets", name, counts[DATA_CE],
+                          counts[DATA_UE], pairs, pairs));
+    akg_report::info($sformatf("%s: %0d single-bit errors corrected, %0d of them in the targets", name, counts[DATA_CE],
+                               counts[DATA_CE] - pairs));
+
+    // The sweep must cross from writes that land first to rewrites that land first
+    scrubbed = 0;
+    last_written = -1000;
+    foreach (scrub_first[i]) begin
+      if (scrub_first[i]) scrubbed++;
+      else last_written = i - 40;
+    end
+    akg_report::info($sformatf("%s: the scrubber's rewrite came first in %0d of %0d targets, the last write first at distance %0d",
+                               name, scrubbed, scrub_first.size(), last_written));
+    expect_true(scrub_first.size() == pairs && scrubbed > 0 && scrubbed < pairs,
+                $sformatf("%s: the writes never crossed the scrubber's rewrite", name));
+    foreach (targets[i]) check_line(targets[i], $sformatf("%s target %0d", name, i));
+    clear_log();
+  endtask
+endclass
+
 // Maintenance commands that meet writes and other commands
 class akg_maint_meet_test extends akg_meet_test;
   longint unsigned start_edge;
@@ -1311,6 +1487,7 @@ function automatic akg_test akg_create_meet_test(string name, akg_env env);
   akg_test_read_meets_failed_line read_meets_failed_line;
   akg_test_mask_meets_command mask_meets_command;
   akg_test_errors_meet errors_meet;
+  akg_test_scrub_meets_write scrub_meets_write;
   case (name)
     "clear_meets_event": begin clear_meets_event = new(env); return clear_meets_event; end
     "flt_clear_meets_insert": begin flt_clear_meets_insert = new(env); return flt_clear_meets_insert; end
@@ -1320,6 +1497,7 @@ function automatic akg_test akg_create_meet_test(string name, akg_env env);
     "read_meets_failed_line": begin read_meets_failed_line = new(env); return read_meets_failed_line; end
     "mask_meets_command": begin mask_meets_command = new(env); return mask_meets_command; end
     "errors_meet": begin errors_meet = new(env); return errors_meet; end
+    "scrub_meets_write": begin scrub_meets_write = new(env); return scrub_meets_write; end
     default: return null;
   endcase
 endfunction
