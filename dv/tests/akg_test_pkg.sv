@@ -22,5 +22,9 @@ package akg_test_pkg;
   `include "errors/akg_partial_merge_tests.svh"
   `include "maint/akg_counter_event_tests.svh"
 
+  // Requests and register writes that meet
+  `include "directed/akg_meet_tests.svh"
+  `include "maint/akg_maint_meet_tests.svh"
+
   `include "akg_tests.svh"
 endpackage
