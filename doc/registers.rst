@@ -189,6 +189,8 @@ A write to MAINT_CMD is answered with PSLVERR and starts nothing in any of these
 * SCOPE is 1 and MAINT_SETWAY holds a set that is not below the number of sets or a way that is
   not below the number of ways.
 
+A write is judged against BUSY as a read of MAINT_STATUS in the same setup phase would return it,
+so a write whose setup phase comes while BUSY still reads 1 at the end of a command is refused.
 A refused write changes nothing, so MAINT_CMD still reads the last accepted command. A write with
 PSTRB bit 0 low is ignored without an error and starts nothing. A write that is accepted sets
 BUSY from the next cycle. A command written while the arrays are still being initialized waits
@@ -208,6 +210,8 @@ bits    field  reset  description
 ======  =====  =====  =========================================================================
 
 When a command completes, BUSY falls and DONE and IRQ_STATUS.MAINT_DONE rise in the same cycle.
+A command that completes in the cycle of a write of 1 to DONE leaves DONE set, so no completion
+is lost.
 Every accepted command completes. Starting a command leaves DONE as it is, so clear DONE before a
 command whose end you poll for. A command with OP 0, or a range command with MAINT_LINES 0,
 touches nothing and completes within eight cycles of the write, or of the end of initialization
@@ -348,7 +352,11 @@ FLT_CLEAR
 Offset 0x0C4, write-only, reads as zero. Writing 1 to a bit clears the matching state and writing
 0 leaves it. The clear takes effect at the end of the access phase, so the next read of
 FLT_STATUS shows it. A line dropped in the cycle of the overflow clear sets OVERFLOW again and is
-kept as the new dropped line.
+kept as the new dropped line. Accesses to a line already in flight when its entry is cleared may
+still be answered SLVERR for that entry, and the order between them and the clear is free. In the
+same way, operations in flight when a line is dropped may be served or refused, and once a read
+of FLT_STATUS returns OVERFLOW set, every later operation that does not hit is refused until the
+overflow is cleared.
 
 ======  ==========  ===================================================================
 bits    field       description

@@ -455,7 +455,11 @@ operation's read. A row with a single-bit error is rewritten with the corrected 
 same queue as any other pending write. The rewrite is dropped if an operation wrote the row after
 the scrub read or has a write to it pending, so stale data never overwrites newer data, and the
 next pass finds any error that is left. A row with an uncorrectable word raises a retire for
-whatever line the way holds, unless a write landed on the row after the scrub read. Note that a bit flipped in the array may
+whatever line the way holds when the retire is carried out. The retire is not raised if a write
+or a fill landed on the row between the scrub read and its decision at D3, and a fill that lands
+on the row later cancels the retire while it still waits behind another. A retire that goes
+ahead after a later write evicts the line as that write left it, and writes it back if it is
+dirty. Note that a bit flipped in the array may
 be corrected by the scrubber before any operation reads it, so the corrected-error event can
 precede the read.
 
