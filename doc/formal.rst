@@ -20,10 +20,8 @@ one holds in every reachable state. Work directories, traces and logs are placed
 ``build/formal/NAME``.
 
 The Yosys SystemVerilog front end gives the static local variable of a function that two
-processes call two drivers, which stops the model from being built. The proofs that contain
-``akg_wbuf`` therefore read a copy of ``rtl/akg_wbuf.v`` in ``build/formal/src`` whose two
-functions are declared ``automatic``. The copy is made by the make rule and differs from the RTL
-in those two words only.
+processes call two drivers, which stops the model from being built, so the functions of
+``akg_wbuf`` that two processes call are declared ``automatic`` in the RTL itself.
 
 Results
 -------
