@@ -164,8 +164,9 @@ review, with its reason.
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
 - **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
-  akg_wbuf with the tag pipe's rules as assumptions; the write landing bound of akg_data and the
-  maintenance engine are not proved.
+  akg_wbuf, and the write landing order and bound on akg_data, with the tag pipe's rules as
+  assumptions. The maintenance engine, the data unit's returns and its retire queue are not
+  proved.
 - **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
   retire waits and that is still undecided when the retire commits (in the tag pipe already, or
   after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
