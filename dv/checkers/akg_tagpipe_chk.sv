@@ -32,6 +32,15 @@ module akg_tagpipe_chk #(
     input wire tp_state_err_valid,
     input wire tp_flt_err_valid,
     input wire t4_commit,
+    input wire t4_front,
+    input wire t4_kill,
+    input wire t4_replay,
+    input wire t4_fill_hazard,
+    input wire t4_alloc,
+    input wire t4_noalloc,
+    input wire t4_replay_any,
+    input wire t4_clear,
+    input wire t4_need_mshr,
     input wire tag_err_raised,
     input wire state_err_raised,
     input wire flt_err_raised,
@@ -167,6 +176,14 @@ module akg_tagpipe_chk #(
   assert property (tp_rp_upd_valid |-> t4_commit || tp_fill_cmt_valid);
   a_state_alloc_on_mshr :
   assert property (tp_rp_upd_alloc |-> tp_ms_alloc_valid);
+
+  // Hold the T3 copies equal to the T4 terms they stand for
+  a_clear_copy :
+  assert property (t4_clear == (t4_front && !t4_kill && !t4_replay && !t4_fill_hazard));
+  a_need_mshr_copy :
+  assert property (t4_need_mshr == (t4_alloc || t4_noalloc));
+  a_commit_or_replay :
+  assert property (t4_commit == (t4_front && !t4_kill && !t4_replay_any));
 
   // A line matches at most one way, and never a reserved one
   a_one_way_matches :
