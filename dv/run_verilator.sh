@@ -18,18 +18,13 @@ trap 'stop_tree $$; exit 130' INT TERM
 start_all=$(date +%s)
 
 # Read the list and the testbenches it needs, the top-level ones first because they build longest
-lines=()
+read_test_list "$list"
 benches=()
-while IFS= read -r line; do
+for line in "${lines[@]}"; do
   parse_test_line "$line"
-  case $? in
-    1) continue ;;
-    2) echo "unparsed test line: $line"; exit 2 ;;
-  esac
-  lines+=("$line")
   bench=$(bench_of "$TEST_KIND" "$TEST_NAME" "$TEST_BUILD")
   [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
-done <"$list"
+done
 mapfile -t benches < <(printf '%s\n' "${benches[@]}" | grep '^top_'; printf '%s\n' "${benches[@]}" | grep -v '^top_')
 
 # Build the testbenches a few at a time
@@ -79,33 +74,6 @@ run_one() {
   echo "$TEST_OUTCOME" >"$out/$tag.outcome"
 }
 
-# Wait for one test to finish, then print and count it
-reap_one() {
-  local finished=
-  wait -n -p finished
-  [[ -n $finished ]] || { echo "runner: lost track of the running tests"; exit 2; }
-  [[ -n ${running_tag[$finished]:-} ]] || return 0
-  finish_one "${running_tag[$finished]}"
-  unset "running_tag[$finished]"
-}
-
 # Run the tests a few at a time, in list order
-declare -A running_tag=()
-for line in "${lines[@]}"; do
-  while ((${#running_tag[@]} >= jobs)); do reap_one; done
-  parse_test_line "$line"
-  tag=$TEST_TAG
-  rm -f "$out/$tag.report" "$out/$tag.outcome"
-  run_one "$line" &
-  running_tag[$!]=$tag
-done
-while ((${#running_tag[@]} > 0)); do reap_one; done
-
-echo "known failures: $RUNS_KNOWN (listed in the README's known issues)"
-echo "run time: $(( $(date +%s) - start_all )) s"
-echo "$RUNS_PASSED passed, $RUNS_FAILED failed"
-if ((RUNS_PASSED + RUNS_FAILED != ${#lines[@]})); then
-  echo "runner: $((RUNS_PASSED + RUNS_FAILED)) of ${#lines[@]} tests reported"
-  exit 2
-fi
-[[ $RUNS_UNKNOWN -eq 0 ]]
+run_pool lines "$jobs" run_one
+finish_list "${#lines[@]}" "run time: $(( $(date +%s) - start_all )) s"

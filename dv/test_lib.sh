@@ -31,6 +31,21 @@ parse_test_line() {
   [[ -n $TEST_NAME && $TEST_SEED =~ ^[0-9]+$ ]] && build_params "" "$TEST_BUILD" >/dev/null || return 2
 }
 
+# Read a test list into the array lines, leaving out blank and comment lines
+# A line that does not parse ends the runner with exit code 2.
+read_test_list() {
+  local line
+  lines=()
+  while IFS= read -r line; do
+    parse_test_line "$line"
+    case $? in
+      1) continue ;;
+      2) echo "unparsed test line: $line"; exit 2 ;;
+    esac
+    lines+=("$line")
+  done <"$1"
+}
+
 # Tell whether a test is listed as a known failure
 known_failure() {
   local known=dv/tests/known_failures.txt
@@ -153,4 +168,83 @@ finish_one() {
     outcome=fail
   fi
   count_outcome "$outcome"
+}
+
+# Run the list lines of the named array, up to JOBS at a time in list order
+# Usage: run_pool ARRAY JOBS COMMAND [GROUP]
+# COMMAND runs one list line and leaves its report and outcome in "$out". With GROUP, a function
+# that names the group of a line, the first test of each group runs before the others of that
+# group start, and should it fail, the next one of the group takes its place.
+run_pool() {
+  local -n pool_lines=$1
+  local jobs=$2 command=$3 group_of=${4:-}
+  local -a waiting=() groups=()
+  local -A group_state=() running_tag=() running_group=()
+  local index position picked group finished
+
+  # Name the group of every line once
+  for index in "${!pool_lines[@]}"; do
+    groups[index]=
+    [[ -n $group_of ]] && groups[index]=$("$group_of" "${pool_lines[index]}")
+  done
+
+  waiting=("${!pool_lines[@]}")
+  while ((${#waiting[@]} > 0 || ${#running_tag[@]} > 0)); do
+    # Start the first waiting test whose group is not still on its first test
+    if ((${#running_tag[@]} < jobs)); then
+      picked=-1
+      for position in "${!waiting[@]}"; do
+        group=${groups[${waiting[position]}]}
+        if [[ -z $group_of || ${group_state[$group]:-} != first ]]; then
+          picked=$position
+          break
+        fi
+      done
+      if ((picked >= 0)); then
+        index=${waiting[picked]}
+        waiting=("${waiting[@]:0:picked}" "${waiting[@]:picked+1}")
+        group=${groups[index]}
+        [[ -n $group_of && -z ${group_state[$group]:-} ]] && group_state[$group]=first
+        parse_test_line "${pool_lines[index]}"
+        rm -f "$out/$TEST_TAG".{report,outcome}
+        "$command" "${pool_lines[index]}" &
+        running_tag[$!]=$TEST_TAG
+        running_group[$!]=$group
+        continue
+      fi
+    fi
+
+    # Wait for a test to finish and report it
+    finished=
+    if ! wait -n -p finished && [[ -z $finished ]]; then
+      echo "runner: lost track of ${#running_tag[@]} running tests"
+      exit 2
+    fi
+    [[ -n ${running_tag[$finished]:-} ]] || continue
+    finish_one "${running_tag[$finished]}"
+    group=${running_group[$finished]}
+    if [[ -n $group_of && ${group_state[$group]:-} == first ]]; then
+      if [[ $(cat "$out/${running_tag[$finished]}.outcome" 2>/dev/null) == pass ]]; then
+        group_state[$group]=open
+      else
+        unset "group_state[$group]"
+      fi
+    fi
+    unset "running_tag[$finished]" "running_group[$finished]"
+  done
+}
+
+# Print the totals of a list of the given length and return the runner's exit code
+# Further arguments are printed as lines between the known failures and the totals.
+finish_list() {
+  local total=$1
+  shift
+  echo "known failures: $RUNS_KNOWN (listed in the README's known issues)"
+  (($# > 0)) && printf '%s\n' "$@"
+  echo "$RUNS_PASSED passed, $RUNS_FAILED failed"
+  if ((RUNS_PASSED + RUNS_FAILED != total)); then
+    echo "runner: $((RUNS_PASSED + RUNS_FAILED)) of $total tests reported"
+    return 2
+  fi
+  ((RUNS_UNKNOWN == 0))
 }
