@@ -16,15 +16,7 @@ source "$(dirname "$0")/../dv/test_lib.sh"
 trap 'stop_tree $$; exit 130' INT TERM
 
 # Read the list
-lines=()
-while IFS= read -r line; do
-  parse_test_line "$line"
-  case $? in
-    1) continue ;;
-    2) echo "unparsed test line: $line"; exit 2 ;;
-  esac
-  lines+=("$line")
-done <"$list"
+read_test_list "$list"
 
 # Simulate one test and leave its report and outcome beside its log
 # Every test keeps one simulation thread, so the cached image of a testbench does not depend on
@@ -78,61 +70,6 @@ done
 
 # Run the tests a few at a time, in list order
 # The first test of each image runs alone among its kind, so that its testbench is built once and
-# stored before any other test reads it. Should it fail, the next one of the image takes its place.
-declare -A image_state=()
-declare -A running_tag=()
-declare -A running_image=()
-waiting=("${!lines[@]}")
-while ((${#waiting[@]} > 0 || ${#running_tag[@]} > 0)); do
-  if ((${#running_tag[@]} < jobs)); then
-    picked=-1
-    for position in "${!waiting[@]}"; do
-      index=${waiting[$position]}
-      image=$(image_of "${lines[$index]}")
-      state=${image_state[$image]:-}
-      if [[ $state == ready || -z $state ]]; then
-        picked=$position
-        break
-      fi
-    done
-    if ((picked >= 0)); then
-      index=${waiting[$picked]}
-      unset "waiting[$picked]"
-      waiting=("${waiting[@]}")
-      image=$(image_of "${lines[$index]}")
-      [[ -z ${image_state[$image]:-} ]] && image_state[$image]=building
-      parse_test_line "${lines[$index]}"
-      rm -f "$out/$TEST_TAG".{report,outcome}
-      run_one "${lines[$index]}" &
-      running_tag[$!]=$TEST_TAG
-      running_image[$!]=$image
-      continue
-    fi
-  fi
-
-  # Wait for a test to finish and report it
-  finished=
-  if ! wait -n -p finished && [[ -z $finished ]]; then
-    echo "runner: lost track of ${#running_tag[@]} running tests"
-    exit 2
-  fi
-  [[ -n ${running_tag[$finished]:-} ]] || continue
-  finish_one "${running_tag[$finished]}"
-  image=${running_image[$finished]}
-  if [[ ${image_state[$image]} == building ]]; then
-    if [[ $(cat "$out/${running_tag[$finished]}.outcome" 2>/dev/null) == pass ]]; then
-      image_state[$image]=ready
-    else
-      unset "image_state[$image]"
-    fi
-  fi
-  unset "running_tag[$finished]" "running_image[$finished]"
-done
-
-echo "known failures: $RUNS_KNOWN (listed in the README's known issues)"
-echo "$RUNS_PASSED passed, $RUNS_FAILED failed"
-if ((RUNS_PASSED + RUNS_FAILED != ${#lines[@]})); then
-  echo "runner: $((RUNS_PASSED + RUNS_FAILED)) of ${#lines[@]} tests reported"
-  exit 2
-fi
-[[ $RUNS_UNKNOWN -eq 0 ]]
+# stored before any other test reads it.
+run_pool lines "$jobs" run_one image_of
+finish_list "${#lines[@]}"
