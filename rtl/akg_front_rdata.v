@@ -136,20 +136,7 @@ module akg_front_rdata (
     end
   endfunction
 
-  // Set every bit at and above the lowest set bit
-  function [SLOTS-1:0] fill_up;
-    input [SLOTS-1:0] vector;
-    integer span;
-    integer k;
-    begin
-      fill_up = vector;
-      for (span = 1; span < SLOTS; span = span * 2) begin
-        for (k = SLOTS - 1; k >= span; k = k - 1) fill_up[k] = fill_up[k] | fill_up[k-span];
-      end
-    end
-  endfunction
-
-  // Fill up a vector of twice the slot count
+  // Set every bit at and above the lowest set bit of a vector of twice the slot count
   function [2*SLOTS-1:0] fill_up_double;
     input [2*SLOTS-1:0] vector;
     integer span;
@@ -161,6 +148,34 @@ module akg_front_rdata (
           fill_up_double[k] = fill_up_double[k] | fill_up_double[k-span];
         end
       end
+    end
+  endfunction
+
+  // Find the lowest set bit by a tree of pairs
+  // A node takes the index of its upper half only when its lower half is empty and the upper
+  // one is not. An empty vector then gives index 0, so the RAM address equals the encoded
+  // one-hot pick in every cycle, idle ones included. The any bits of a level settle before the
+  // indexes reach it, which leaves one select per level on the index path. The result is
+  // {any, index}.
+  function [SLOT_W:0] lowest_slot;
+    input [SLOTS-1:0] vector;
+    reg [SLOTS-1:0] any;
+    reg [SLOTS*SLOT_W-1:0] index;
+    reg [SLOT_W-1:0] half_bit;
+    integer level;
+    integer k;
+    begin
+      any = vector;
+      index = {(SLOTS * SLOT_W) {1'b0}};
+      for (level = 0; level < SLOT_W; level = level + 1) begin
+        half_bit = {{(SLOT_W - 1) {1'b0}}, 1'b1} << level;
+        for (k = 0; k < (SLOTS >> (level + 1)); k = k + 1) begin
+          index[k*SLOT_W+:SLOT_W] = (!any[2*k] && any[2*k+1])
+              ? (index[(2*k+1)*SLOT_W+:SLOT_W] | half_bit) : index[2*k*SLOT_W+:SLOT_W];
+          any[k] = any[2*k] | any[2*k+1];
+        end
+      end
+      lowest_slot = {any[0], index[SLOT_W-1:0]};
     end
   endfunction
 
@@ -239,12 +254,11 @@ module akg_front_rdata (
       | (pick_above[2*SLOTS-1:SLOTS] & {SLOTS{!upper_any}});
 
   // Encode the RAM address from each set on its own
-  // The full set is searched a second time without the masked half, which keeps the address and
-  // the read enable, that drive every RAM tile, one prefix level shorter.
-  wire [SLOTS-1:0] eligible_fill = fill_up(eligible);
-  wire eligible_any = eligible_fill[SLOTS-1];
-  wire [SLOTS-1:0] upper_first = pick_first[SLOTS-1:0];
-  wire [SLOTS-1:0] eligible_first = eligible & ~{eligible_fill[SLOTS-2:0], 1'b0};
+  // The address and the read enable drive every RAM tile, so they come from index trees over
+  // both sets instead of from the one-hot pick. The masked set's any bit selects last.
+  wire [SLOT_W:0] upper_lowest = lowest_slot(upper);
+  wire [SLOT_W:0] eligible_lowest = lowest_slot(eligible);
+  wire eligible_any = eligible_lowest[SLOT_W];
 
   // Bypass a returning head line
   // A line already at the head of its ID skips the buffer only with no buffer read in flight,
@@ -263,7 +277,8 @@ module akg_front_rdata (
   wire ram_read = credit && eligible_any;
   wire ram_pick = !bypass && ram_read;
   wire ram_gate = credit && !bypass;
-  wire [SLOT_W-1:0] ram_idx = upper_any ? slot_index(upper_first) : slot_index(eligible_first);
+  wire [SLOT_W-1:0] ram_idx = upper_lowest[SLOT_W] ? upper_lowest[SLOT_W-1:0]
+      : eligible_lowest[SLOT_W-1:0];
   wire pick = bypass || ram_pick;
   wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_gate}});
 
