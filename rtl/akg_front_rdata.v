@@ -76,6 +76,7 @@ module akg_front_rdata (
   reg [3:0] resp_reg[0:SLOTS-1];
   reg [SLOTS-1:0] eligible_reg;
   reg [SLOTS-1:0] rr_mask_reg;
+  reg [SLOTS-1:0] upper_reg;
   reg [SLOTS-1:0] picked_reg;
   reg free_push_reg;
 
@@ -233,7 +234,9 @@ module akg_front_rdata (
   // Pick a drainable slot
   // A slot drains once its line is back and every older slot of its ID has been picked. The
   // eligible set is kept in its own register, equal to valid, head and ready together, so that
-  // the pick starts from flops.
+  // the pick starts from flops. The masked set (eligible and under the round-robin mask) is
+  // registered as well, for the one-hot pick only. The address search forms its own copy, so
+  // that synthesis cannot share the pick's prefix chain with the RAM address.
   wire [SLOTS-1:0] drain_head = valid_reg & head_reg;
   wire [SLOTS-1:0] eligible = eligible_reg;
   wire [SLOTS-1:0] upper = eligible & rr_mask_reg;
@@ -244,7 +247,7 @@ module akg_front_rdata (
   // Pick round robin among eligible slots
   // The masked and the full set are searched as one double-width vector, which gives the
   // one-hot pick without a wide select on the masked set's any bit.
-  wire [2*SLOTS-1:0] pick_vector = {eligible, upper};
+  wire [2*SLOTS-1:0] pick_vector = {eligible, upper_reg};
   wire [2*SLOTS-1:0] pick_fill = fill_up_double(pick_vector);
   wire [2*SLOTS-1:0] pick_above = {pick_fill[2*SLOTS-2:0], 1'b0};
   wire [2*SLOTS-1:0] pick_first = pick_vector & ~pick_above;
@@ -328,13 +331,14 @@ module akg_front_rdata (
   wire [SLOTS-1:0] next_head = slot_onehot(picked_succ) & {SLOTS{picked_has_succ}};
   assign free_idx = slot_index(picked_reg);
 
-  // Precompute the eligible set
+  // Precompute the eligible and masked sets
   // A slot written this cycle is not ready, so the written slot is simply cleared.
   wire [SLOTS-1:0] sd_onehot = slot_onehot(sd_slot_reg) & {SLOTS{sd_valid_reg}};
   wire [SLOTS-1:0] ret_onehot = slot_onehot(ret_slot) & {SLOTS{ret_valid}};
   wire [SLOTS-1:0] killed_onehot = slot_onehot(killed_slot) & {SLOTS{killed_valid}};
   wire [SLOTS-1:0] eligible_next = valid_reg & ~pick_onehot & ~sd_onehot & (head_reg | next_head)
       & (ready_reg | ret_onehot | killed_onehot);
+  wire [SLOTS-1:0] upper_next = eligible_next & (ram_read ? rr_mask_next : rr_mask_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -345,10 +349,12 @@ module akg_front_rdata (
       has_succ_reg <= {SLOTS{1'b0}};
       eligible_reg <= {SLOTS{1'b0}};
       rr_mask_reg <= {SLOTS{1'b1}};
+      upper_reg <= {SLOTS{1'b0}};
       picked_reg <= {SLOTS{1'b0}};
       free_push_reg <= 1'b0;
     end else begin
       eligible_reg <= eligible_next;
+      upper_reg <= upper_next;
       picked_reg <= pick_onehot;
       head_reg <= head_reg | next_head;
       free_push_reg <= pick;
