@@ -38,6 +38,8 @@ module akg_front_rdata (
 
   localparam SLOTS = `AKG_SLOTS;
   localparam SLOT_W = `AKG_SLOT_W;
+  localparam MEMBER_W = 3;
+  localparam GROUP_W = SLOT_W - MEMBER_W;
   localparam SID_W = `AKG_SID_W;
   localparam BEAT_W = `AKG_BEAT_W;
   localparam LINE_BITS = `AKG_LINE_BITS;
@@ -76,7 +78,6 @@ module akg_front_rdata (
   reg [3:0] resp_reg[0:SLOTS-1];
   reg [SLOTS-1:0] eligible_reg;
   reg [SLOTS-1:0] rr_mask_reg;
-  reg [SLOTS-1:0] upper_reg;
   reg [SLOTS-1:0] picked_reg;
   reg free_push_reg;
 
@@ -137,25 +138,9 @@ module akg_front_rdata (
     end
   endfunction
 
-  // Set every bit at and above the lowest set bit of a vector of twice the slot count
-  function [2*SLOTS-1:0] fill_up_double;
-    input [2*SLOTS-1:0] vector;
-    integer span;
-    integer k;
-    begin
-      fill_up_double = vector;
-      for (span = 1; span < 2 * SLOTS; span = span * 2) begin
-        for (k = 2 * SLOTS - 1; k >= span; k = k - 1) begin
-          fill_up_double[k] = fill_up_double[k] | fill_up_double[k-span];
-        end
-      end
-    end
-  endfunction
-
   // Find the lowest set bit by a tree of pairs
   // A node takes the index of its upper half only when its lower half is empty and the upper
-  // one is not. An empty vector then gives index 0, so the RAM address equals the encoded
-  // one-hot pick in every cycle, idle ones included. The any bits of a level settle before the
+  // one is not, so an empty vector gives index 0. The any bits of a level settle before the
   // indexes reach it, which leaves one select per level on the index path. The result is
   // {any, index}.
   function [SLOT_W:0] lowest_slot;
@@ -177,6 +162,30 @@ module akg_front_rdata (
         end
       end
       lowest_slot = {any[0], index[SLOT_W-1:0]};
+    end
+  endfunction
+
+  // Set every slot bit above an index
+  // The index is split into a group of eight and a member within it, so every bit is one AND-OR
+  // past two small decoders.
+  function [SLOTS-1:0] slots_above;
+    input [SLOT_W-1:0] index;
+    reg [(1<<GROUP_W)-1:0] group_above;
+    reg [(1<<GROUP_W)-1:0] group_at;
+    reg [(1<<MEMBER_W)-1:0] member_above;
+    integer k;
+    begin
+      for (k = 0; k < (1 << GROUP_W); k = k + 1) begin
+        group_above[k] = (k[GROUP_W-1:0] > index[SLOT_W-1:MEMBER_W]);
+        group_at[k] = (k[GROUP_W-1:0] == index[SLOT_W-1:MEMBER_W]);
+      end
+      for (k = 0; k < (1 << MEMBER_W); k = k + 1) begin
+        member_above[k] = (k[MEMBER_W-1:0] > index[MEMBER_W-1:0]);
+      end
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        slots_above[k] = group_above[k>>MEMBER_W]
+            || (group_at[k>>MEMBER_W] && member_above[k[MEMBER_W-1:0]]);
+      end
     end
   endfunction
 
@@ -234,9 +243,7 @@ module akg_front_rdata (
   // Pick a drainable slot
   // A slot drains once its line is back and every older slot of its ID has been picked. The
   // eligible set is kept in its own register, equal to valid, head and ready together, so that
-  // the pick starts from flops. The masked set (eligible and under the round-robin mask) is
-  // registered as well, for the one-hot pick only. The address search forms its own copy, so
-  // that synthesis cannot share the pick's prefix chain with the RAM address.
+  // the pick starts from flops.
   wire [SLOTS-1:0] drain_head = valid_reg & head_reg;
   wire [SLOTS-1:0] eligible = eligible_reg;
   wire [SLOTS-1:0] upper = eligible & rr_mask_reg;
@@ -245,22 +252,12 @@ module akg_front_rdata (
   wire credit = (in_flight < LQ_DEPTH);
 
   // Pick round robin among eligible slots
-  // The masked and the full set are searched as one double-width vector, which gives the
-  // one-hot pick without a wide select on the masked set's any bit.
-  wire [2*SLOTS-1:0] pick_vector = {eligible, upper_reg};
-  wire [2*SLOTS-1:0] pick_fill = fill_up_double(pick_vector);
-  wire [2*SLOTS-1:0] pick_above = {pick_fill[2*SLOTS-2:0], 1'b0};
-  wire [2*SLOTS-1:0] pick_first = pick_vector & ~pick_above;
-  wire upper_any = pick_fill[SLOTS-1];
-  wire [SLOTS-1:0] ram_onehot = pick_first[2*SLOTS-1:SLOTS] | pick_first[SLOTS-1:0];
-  wire [SLOTS-1:0] rr_mask_next = pick_above[SLOTS-1:0]
-      | (pick_above[2*SLOTS-1:SLOTS] & {SLOTS{!upper_any}});
-
-  // Encode the RAM address from each set on its own
-  // The address and the read enable drive every RAM tile, so they come from index trees over
-  // both sets instead of from the one-hot pick. The masked set's any bit selects last.
+  // The masked and the full set are searched by index trees, and the masked set's any bit
+  // selects last. The one-hot pick and the next mask are decoded from that index. A prefix
+  // over the slots would be shorter on paper, but synthesis maps it as a ripple chain.
   wire [SLOT_W:0] upper_lowest = lowest_slot(upper);
   wire [SLOT_W:0] eligible_lowest = lowest_slot(eligible);
+  wire upper_any = upper_lowest[SLOT_W];
   wire eligible_any = eligible_lowest[SLOT_W];
 
   // Bypass a returning head line
@@ -276,12 +273,13 @@ module akg_front_rdata (
   // The RAM reads and the round robin moves even in a bypass cycle, which keeps the bypass off
   // both. That row is dropped and its slot waits for the next turn. An eligible slot is never
   // being written.
-  // The pick vector is gated without the any bit, since it is zero with nothing eligible.
+  // The bypass is the latest term, so it gates the decoded pick last.
   wire ram_read = credit && eligible_any;
   wire ram_pick = !bypass && ram_read;
   wire ram_gate = credit && !bypass;
-  wire [SLOT_W-1:0] ram_idx = upper_lowest[SLOT_W] ? upper_lowest[SLOT_W-1:0]
-      : eligible_lowest[SLOT_W-1:0];
+  wire [SLOT_W-1:0] ram_idx = upper_any ? upper_lowest[SLOT_W-1:0] : eligible_lowest[SLOT_W-1:0];
+  wire [SLOTS-1:0] ram_onehot = slot_onehot(ram_idx) & {SLOTS{eligible_any}};
+  wire [SLOTS-1:0] rr_mask_next = slots_above(ram_idx);
   wire pick = bypass || ram_pick;
   wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_gate}});
 
@@ -331,14 +329,13 @@ module akg_front_rdata (
   wire [SLOTS-1:0] next_head = slot_onehot(picked_succ) & {SLOTS{picked_has_succ}};
   assign free_idx = slot_index(picked_reg);
 
-  // Precompute the eligible and masked sets
+  // Precompute the eligible set
   // A slot written this cycle is not ready, so the written slot is simply cleared.
   wire [SLOTS-1:0] sd_onehot = slot_onehot(sd_slot_reg) & {SLOTS{sd_valid_reg}};
   wire [SLOTS-1:0] ret_onehot = slot_onehot(ret_slot) & {SLOTS{ret_valid}};
   wire [SLOTS-1:0] killed_onehot = slot_onehot(killed_slot) & {SLOTS{killed_valid}};
   wire [SLOTS-1:0] eligible_next = valid_reg & ~pick_onehot & ~sd_onehot & (head_reg | next_head)
       & (ready_reg | ret_onehot | killed_onehot);
-  wire [SLOTS-1:0] upper_next = eligible_next & (ram_read ? rr_mask_next : rr_mask_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -349,12 +346,10 @@ module akg_front_rdata (
       has_succ_reg <= {SLOTS{1'b0}};
       eligible_reg <= {SLOTS{1'b0}};
       rr_mask_reg <= {SLOTS{1'b1}};
-      upper_reg <= {SLOTS{1'b0}};
       picked_reg <= {SLOTS{1'b0}};
       free_push_reg <= 1'b0;
     end else begin
       eligible_reg <= eligible_next;
-      upper_reg <= upper_next;
       picked_reg <= pick_onehot;
       head_reg <= head_reg | next_head;
       free_push_reg <= pick;
