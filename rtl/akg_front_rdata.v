@@ -38,6 +38,8 @@ module akg_front_rdata (
 
   localparam SLOTS = `AKG_SLOTS;
   localparam SLOT_W = `AKG_SLOT_W;
+  localparam MEMBER_W = 3;
+  localparam GROUP_W = SLOT_W - MEMBER_W;
   localparam SID_W = `AKG_SID_W;
   localparam BEAT_W = `AKG_BEAT_W;
   localparam LINE_BITS = `AKG_LINE_BITS;
@@ -136,30 +138,53 @@ module akg_front_rdata (
     end
   endfunction
 
-  // Set every bit at and above the lowest set bit
-  function [SLOTS-1:0] fill_up;
+  // Find the lowest set bit by a tree of pairs
+  // A node takes the index of its upper half only when its lower half is empty and the upper
+  // one is not, so an empty vector gives index 0. The any bits of a level settle before the
+  // indexes reach it, which leaves one select per level on the index path. The result is
+  // {any, index}.
+  function [SLOT_W:0] lowest_slot;
     input [SLOTS-1:0] vector;
-    integer span;
+    reg [SLOTS-1:0] any;
+    reg [SLOTS*SLOT_W-1:0] index;
+    reg [SLOT_W-1:0] half_bit;
+    integer level;
     integer k;
     begin
-      fill_up = vector;
-      for (span = 1; span < SLOTS; span = span * 2) begin
-        for (k = SLOTS - 1; k >= span; k = k - 1) fill_up[k] = fill_up[k] | fill_up[k-span];
+      any = vector;
+      index = {(SLOTS * SLOT_W) {1'b0}};
+      for (level = 0; level < SLOT_W; level = level + 1) begin
+        half_bit = {{(SLOT_W - 1) {1'b0}}, 1'b1} << level;
+        for (k = 0; k < (SLOTS >> (level + 1)); k = k + 1) begin
+          index[k*SLOT_W+:SLOT_W] = (!any[2*k] && any[2*k+1])
+              ? (index[(2*k+1)*SLOT_W+:SLOT_W] | half_bit) : index[2*k*SLOT_W+:SLOT_W];
+          any[k] = any[2*k] | any[2*k+1];
+        end
       end
+      lowest_slot = {any[0], index[SLOT_W-1:0]};
     end
   endfunction
 
-  // Fill up a vector of twice the slot count
-  function [2*SLOTS-1:0] fill_up_double;
-    input [2*SLOTS-1:0] vector;
-    integer span;
+  // Set every slot bit above an index
+  // The index is split into a group of eight and a member within it, so every bit is one AND-OR
+  // past two small decoders.
+  function [SLOTS-1:0] slots_above;
+    input [SLOT_W-1:0] index;
+    reg [(1<<GROUP_W)-1:0] group_above;
+    reg [(1<<GROUP_W)-1:0] group_at;
+    reg [(1<<MEMBER_W)-1:0] member_above;
     integer k;
     begin
-      fill_up_double = vector;
-      for (span = 1; span < 2 * SLOTS; span = span * 2) begin
-        for (k = 2 * SLOTS - 1; k >= span; k = k - 1) begin
-          fill_up_double[k] = fill_up_double[k] | fill_up_double[k-span];
-        end
+      for (k = 0; k < (1 << GROUP_W); k = k + 1) begin
+        group_above[k] = (k[GROUP_W-1:0] > index[SLOT_W-1:MEMBER_W]);
+        group_at[k] = (k[GROUP_W-1:0] == index[SLOT_W-1:MEMBER_W]);
+      end
+      for (k = 0; k < (1 << MEMBER_W); k = k + 1) begin
+        member_above[k] = (k[MEMBER_W-1:0] > index[MEMBER_W-1:0]);
+      end
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        slots_above[k] = group_above[k>>MEMBER_W]
+            || (group_at[k>>MEMBER_W] && member_above[k[MEMBER_W-1:0]]);
       end
     end
   endfunction
@@ -227,24 +252,13 @@ module akg_front_rdata (
   wire credit = (in_flight < LQ_DEPTH);
 
   // Pick round robin among eligible slots
-  // The masked and the full set are searched as one double-width vector, which gives the
-  // one-hot pick without a wide select on the masked set's any bit.
-  wire [2*SLOTS-1:0] pick_vector = {eligible, upper};
-  wire [2*SLOTS-1:0] pick_fill = fill_up_double(pick_vector);
-  wire [2*SLOTS-1:0] pick_above = {pick_fill[2*SLOTS-2:0], 1'b0};
-  wire [2*SLOTS-1:0] pick_first = pick_vector & ~pick_above;
-  wire upper_any = pick_fill[SLOTS-1];
-  wire [SLOTS-1:0] ram_onehot = pick_first[2*SLOTS-1:SLOTS] | pick_first[SLOTS-1:0];
-  wire [SLOTS-1:0] rr_mask_next = pick_above[SLOTS-1:0]
-      | (pick_above[2*SLOTS-1:SLOTS] & {SLOTS{!upper_any}});
-
-  // Encode the RAM address from each set on its own
-  // The full set is searched a second time without the masked half, which keeps the address and
-  // the read enable, that drive every RAM tile, one prefix level shorter.
-  wire [SLOTS-1:0] eligible_fill = fill_up(eligible);
-  wire eligible_any = eligible_fill[SLOTS-1];
-  wire [SLOTS-1:0] upper_first = pick_first[SLOTS-1:0];
-  wire [SLOTS-1:0] eligible_first = eligible & ~{eligible_fill[SLOTS-2:0], 1'b0};
+  // The masked and the full set are searched by index trees, and the masked set's any bit
+  // selects last. The one-hot pick and the next mask are decoded from that index. A prefix
+  // over the slots would be shorter on paper, but synthesis maps it as a ripple chain.
+  wire [SLOT_W:0] upper_lowest = lowest_slot(upper);
+  wire [SLOT_W:0] eligible_lowest = lowest_slot(eligible);
+  wire upper_any = upper_lowest[SLOT_W];
+  wire eligible_any = eligible_lowest[SLOT_W];
 
   // Bypass a returning head line
   // A line already at the head of its ID skips the buffer only with no buffer read in flight,
@@ -259,11 +273,13 @@ module akg_front_rdata (
   // The RAM reads and the round robin moves even in a bypass cycle, which keeps the bypass off
   // both. That row is dropped and its slot waits for the next turn. An eligible slot is never
   // being written.
-  // The pick vector is gated without the any bit, since it is zero with nothing eligible.
+  // The bypass is the latest term, so it gates the decoded pick last.
   wire ram_read = credit && eligible_any;
   wire ram_pick = !bypass && ram_read;
   wire ram_gate = credit && !bypass;
-  wire [SLOT_W-1:0] ram_idx = upper_any ? slot_index(upper_first) : slot_index(eligible_first);
+  wire [SLOT_W-1:0] ram_idx = upper_any ? upper_lowest[SLOT_W-1:0] : eligible_lowest[SLOT_W-1:0];
+  wire [SLOTS-1:0] ram_onehot = slot_onehot(ram_idx) & {SLOTS{eligible_any}};
+  wire [SLOTS-1:0] rr_mask_next = slots_above(ram_idx);
   wire pick = bypass || ram_pick;
   wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_gate}});
 
