@@ -144,10 +144,11 @@ is hidden behind the tag pipeline and does not change the read-hit latency.
 
 The RDB picks a slot to drain from a register that holds the eligible slots (valid, at the head of
 their ID and with their line back). It is loaded with the next state of those three flags, so the
-round robin starts from flops, and a checker asserts that it equals them. The masked and the full
-eligible set are searched as one vector of twice the slot count, which gives the one-hot pick and
-the next round-robin mask without a wide select. The RAM address and read enable come from the two
-sets searched apart, which is one level shorter. The line queue keeps its empty flag in a register
+round robin starts from flops, and a checker asserts that it equals them. The eligible set and its
+part under the round-robin mask are each searched by a tree that gives the index of the lowest set
+bit, and the masked set's index is taken when it has one. That index is the RAM address, and the
+one-hot pick and the next mask are decoded from it. Synthesis maps a prefix over the 64 slots as a
+ripple chain, so none is used. The line queue keeps its empty flag in a register
 beside its count, and the queue head and the arriving line are stepped by separate adders, so every
 queue write is chosen by that flag alone. The read splitter forms the beat count of a first op from
 the AR fields and that of a later op from the held burst, and picks between them last. A returning

@@ -83,6 +83,10 @@ module akg_tagpipe_chk #(
     else if (dt_hold_req) hold_asked_reg <= 1'b1;
   end
 
+  // Keep D0 free five cycles after a bubble request
+  a_hold_bubble :
+  assert property (dt_hold_req |-> ##5 !tp_dop_valid);
+
   // No bubble is owed to the data array before it has asked for one
   a_no_unasked_bubble :
   assert property (!hold_asked_reg |-> dt_hold_reg == '0);
