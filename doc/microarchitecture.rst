@@ -252,12 +252,15 @@ MSHR entries
 
 An entry is allocated at T4 with its reserved way and first target. A fetching entry sends one
 fetch on ``ms_fetch_*`` (a line-aligned INCR of two beats with ARID equal to the entry) and
-collects both beats in its line buffer. An entry allocated for a full-line write needs no fetch.
-When its line is complete (or at once without a fetch) the entry raises ``ms_fill_valid``. It takes
-merges until its fill is granted (``ms_t2_closed`` from then on) and holds at most four targets.
-The fill commits at T4, which frees the entry; the descriptor and the line reach akg_data on
-``ms_dt_fill_*`` exactly two cycles later. The line buffer row is not rewritten before it has been
-read for that fill.
+collects both beats in its line buffer. The fetch line is sent as two registered candidates, one
+for a fetch taken in the last cycle and one for none, with ``ms_fetch_taken`` to choose. The
+write-back buffer compares both candidates with its entries and uses ``ms_fetch_taken`` only to
+pick between the two results, because ``wb_fetch_ready`` depends on that compare in the same cycle.
+An entry allocated for a full-line write needs no fetch. When its line is complete (or at once
+without a fetch) the entry raises ``ms_fill_valid``. It takes merges until its fill is granted
+(``ms_t2_closed`` from then on) and holds at most four targets. The fill commits at T4, which frees
+the entry; the descriptor and the line reach akg_data on ``ms_dt_fill_*`` exactly two cycles later.
+The line buffer row is not rewritten before it has been read for that fill.
 
 Write-back entries
 ------------------
@@ -534,7 +537,11 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | ms_fetch_idx         | MSHR_W       | mshr    | wbuf        | Entry, used as ARID                                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| ms_fetch_line        | LINE_W       | mshr    | wbuf        | Line                                                                                     |
+| ms_fetch_taken       | 1            | mshr    | wbuf        | A fetch was taken in the last cycle (registered wb_fetch_ready)                          |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fetch_taken_line  | LINE_W       | mshr    | wbuf        | Line of the fetch when ms_fetch_taken is set                                             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| ms_fetch_kept_line   | LINE_W       | mshr    | wbuf        | Line of the fetch when ms_fetch_taken is clear                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_fetch_ready       | 1            | wbuf    | mshr        | Fetch accepted                                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -55,7 +55,9 @@ module akg_mshr #(
     output wire ms_dt_fill_nofetch,
     output wire ms_fetch_valid,
     output wire [MSHR_W-1:0] ms_fetch_idx,
-    output wire [`AKG_LINE_W-1:0] ms_fetch_line,
+    output wire ms_fetch_taken,
+    output wire [`AKG_LINE_W-1:0] ms_fetch_taken_line,
+    output wire [`AKG_LINE_W-1:0] ms_fetch_kept_line,
     input wire wb_fetch_ready,
     input wire wb_ms_r_valid,
     input wire [MSHR_W-1:0] wb_ms_r_idx,
@@ -339,11 +341,11 @@ module akg_mshr #(
   );
 
   // Register the fetch line
-  // The write-back buffer compares it with every write-back entry in the same
-  // cycle as its ready, so the ready arrives too late to select a whole line.
   // The line after a take and the line without one are both registered, and
-  // the registered ready picks between them. Without a take the output
-  // reloads only when it is empty, which is known early.
+  // the registered take picks between them. Without a take the output reloads
+  // only when it is empty, which is known early. The write-back buffer
+  // compares both candidates with its entries and applies the take after the
+  // compares, because its ready answers in the same cycle.
   // The allocation valid arrives late from the tag pipeline, so it only
   // selects the allocated line at the end. The index compare and the other
   // choices are formed from registers alongside it.
@@ -366,7 +368,9 @@ module akg_mshr #(
   end
 
   assign fetch_line = fetch_taken_reg ? fetch_taken_line_reg : fetch_kept_line_reg;
-  assign ms_fetch_line = fetch_line;
+  assign ms_fetch_taken = fetch_taken_reg;
+  assign ms_fetch_taken_line = fetch_taken_line_reg;
+  assign ms_fetch_kept_line = fetch_kept_line_reg;
 
   // Leave out the queue's load, which the line registers replace
   assign unused_load = &{1'b0, fetch_load};

@@ -192,7 +192,9 @@ module akg_slc #(
   wire [`AKG_LINE_BITS-1:0] ms_dt_fill_data;
   wire ms_fetch_valid;
   wire [MSHR_W-1:0] ms_fetch_idx;
-  wire [`AKG_LINE_W-1:0] ms_fetch_line;
+  wire ms_fetch_taken;
+  wire [`AKG_LINE_W-1:0] ms_fetch_taken_line;
+  wire [`AKG_LINE_W-1:0] ms_fetch_kept_line;
   wire wb_fetch_ready;
   wire wb_ms_r_valid;
   wire [MSHR_W-1:0] wb_ms_r_idx;
@@ -678,7 +680,9 @@ module akg_slc #(
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
-      .ms_fetch_line(ms_fetch_line),
+      .ms_fetch_taken(ms_fetch_taken),
+      .ms_fetch_taken_line(ms_fetch_taken_line),
+      .ms_fetch_kept_line(ms_fetch_kept_line),
       .wb_fetch_ready(wb_fetch_ready),
       .wb_ms_r_valid(wb_ms_r_valid),
       .wb_ms_r_idx(wb_ms_r_idx),
@@ -739,7 +743,9 @@ module akg_slc #(
       .tp_t1_line(tp_t1_line),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
-      .ms_fetch_line(ms_fetch_line),
+      .ms_fetch_taken(ms_fetch_taken),
+      .ms_fetch_taken_line(ms_fetch_taken_line),
+      .ms_fetch_kept_line(ms_fetch_kept_line),
       .wb_fetch_ready(wb_fetch_ready),
       .wb_ms_r_valid(wb_ms_r_valid),
       .wb_ms_r_idx(wb_ms_r_idx),

@@ -51,7 +51,9 @@ module akg_wbuf #(
     input wire [`AKG_LINE_W-1:0] tp_t1_line,
     input wire ms_fetch_valid,
     input wire [MSHR_W-1:0] ms_fetch_idx,
-    input wire [`AKG_LINE_W-1:0] ms_fetch_line,
+    input wire ms_fetch_taken,
+    input wire [`AKG_LINE_W-1:0] ms_fetch_taken_line,
+    input wire [`AKG_LINE_W-1:0] ms_fetch_kept_line,
     output wire wb_fetch_ready,
     output wire wb_ms_r_valid,
     output wire [MSHR_W-1:0] wb_ms_r_idx,
@@ -147,7 +149,8 @@ module akg_wbuf #(
   reg                       ar_valid_reg;
   reg     [     MSHR_W-1:0] ar_id_reg;
   reg     [     LINE_W-1:0] ar_line_reg;
-  reg     [      WBUFS-1:0] fetch_match;
+  reg     [      WBUFS-1:0] taken_match;
+  reg     [      WBUFS-1:0] kept_match;
 
   // Write address channel
   reg                       aw_valid_reg;
@@ -199,6 +202,7 @@ module akg_wbuf #(
   reg     [ `AKG_ERR_W-1:0] ram_err_code_reg;
   reg     [     WBUF_W-1:0] ram_err_row_reg;
 
+  wire    [     LINE_W-1:0] fetch_line;
   wire                      fetch_hazard;
   wire                      ar_load;
   wire                      ar_take;
@@ -452,13 +456,18 @@ module akg_wbuf #(
   end
 
   // Hold fetches behind writes
+  // The MSHR's registered take picks its fetch line, and the ready depends on
+  // the compare in the same cycle. Both candidate lines are therefore
+  // compared, and the take selects only between the two results.
   always @(*) begin
     for (i = 0; i < WBUFS; i = i + 1) begin
-      fetch_match[i] = valid_reg[i] && !done_reg[i] && (line_reg[i] == ms_fetch_line);
+      taken_match[i] = valid_reg[i] && !done_reg[i] && (line_reg[i] == ms_fetch_taken_line);
+      kept_match[i]  = valid_reg[i] && !done_reg[i] && (line_reg[i] == ms_fetch_kept_line);
     end
   end
 
-  assign fetch_hazard = |fetch_match;
+  assign fetch_line = ms_fetch_taken ? ms_fetch_taken_line : ms_fetch_kept_line;
+  assign fetch_hazard = ms_fetch_taken ? (|taken_match) : (|kept_match);
   assign ar_load = !ar_valid_reg || m_axi_arready;
   assign ar_take = run_reg && ar_load && !fetch_hazard;
 
@@ -473,7 +482,7 @@ module akg_wbuf #(
   always @(posedge clk) begin
     if (ar_load) begin
       ar_id_reg   <= ms_fetch_idx;
-      ar_line_reg <= ms_fetch_line;
+      ar_line_reg <= fetch_line;
     end
   end
 

@@ -72,7 +72,9 @@ module akg_miss_formal #(
   wire [LINE_W-1:0] ms_fill_line;
   wire ms_fetch_valid;
   wire [MSHR_W-1:0] ms_fetch_idx;
-  wire [LINE_W-1:0] ms_fetch_line;
+  wire ms_fetch_taken;
+  wire [LINE_W-1:0] ms_fetch_taken_line;
+  wire [LINE_W-1:0] ms_fetch_kept_line;
   wire wb_fetch_ready;
   wire wb_ms_r_valid;
   wire [MSHR_W-1:0] wb_ms_r_idx;
@@ -421,7 +423,9 @@ module akg_miss_formal #(
       .ms_err_addr(),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
-      .ms_fetch_line(ms_fetch_line),
+      .ms_fetch_taken(ms_fetch_taken),
+      .ms_fetch_taken_line(ms_fetch_taken_line),
+      .ms_fetch_kept_line(ms_fetch_kept_line),
       .wb_fetch_ready(wb_fetch_ready),
       .wb_ms_r_valid(wb_ms_r_valid),
       .wb_ms_r_idx(wb_ms_r_idx),
@@ -478,7 +482,9 @@ module akg_miss_formal #(
       .tp_t1_line(tp_t1_line),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
-      .ms_fetch_line(ms_fetch_line),
+      .ms_fetch_taken(ms_fetch_taken),
+      .ms_fetch_taken_line(ms_fetch_taken_line),
+      .ms_fetch_kept_line(ms_fetch_kept_line),
       .wb_fetch_ready(wb_fetch_ready),
       .wb_ms_r_valid(wb_ms_r_valid),
       .wb_ms_r_idx(wb_ms_r_idx),

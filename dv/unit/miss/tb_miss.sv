@@ -69,7 +69,9 @@ module tb_miss;
   logic [511:0] ms_dt_fill_data;
   logic ms_fetch_valid;
   logic [MSHR_W-1:0] ms_fetch_idx;
-  logic [LINE_W-1:0] ms_fetch_line;
+  logic ms_fetch_taken;
+  logic [LINE_W-1:0] ms_fetch_taken_line;
+  logic [LINE_W-1:0] ms_fetch_kept_line;
   logic wb_fetch_ready;
   logic wb_ms_r_valid;
   logic [MSHR_W-1:0] wb_ms_r_idx;
@@ -212,7 +214,9 @@ module tb_miss;
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
-      .ms_fetch_line(ms_fetch_line),
+      .ms_fetch_taken(ms_fetch_taken),
+      .ms_fetch_taken_line(ms_fetch_taken_line),
+      .ms_fetch_kept_line(ms_fetch_kept_line),
       .wb_fetch_ready(wb_fetch_ready),
       .wb_ms_r_valid(wb_ms_r_valid),
       .wb_ms_r_idx(wb_ms_r_idx),
@@ -272,7 +276,9 @@ module tb_miss;
       .tp_t1_line(tp_t1_line),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
-      .ms_fetch_line(ms_fetch_line),
+      .ms_fetch_taken(ms_fetch_taken),
+      .ms_fetch_taken_line(ms_fetch_taken_line),
+      .ms_fetch_kept_line(ms_fetch_kept_line),
       .wb_fetch_ready(wb_fetch_ready),
       .wb_ms_r_valid(wb_ms_r_valid),
       .wb_ms_r_idx(wb_ms_r_idx),
