@@ -34,6 +34,19 @@ module akg_mshr_queue #(
   reg  [WIDTH-1:0] out_data_next;
   reg  [WIDTH-1:0] head_data_reg;
   reg  [WIDTH-1:0] head_data_next;
+  reg  [PTR_W-1:0] head_load;
+  reg              out_valid_load;
+  reg  [WIDTH-1:0] out_data_load;
+  reg  [WIDTH-1:0] head_data_take;
+  reg  [WIDTH-1:0] head_data_bypass;
+  reg  [WIDTH-1:0] head_data_stay;
+  reg  [WIDTH-1:0] head_data_load;
+  reg  [PTR_W-1:0] head_idle;
+  reg  [PTR_W-1:0] tail_idle;
+  reg  [  PTR_W:0] count_idle;
+  reg              out_valid_idle;
+  reg  [WIDTH-1:0] out_data_idle;
+  reg  [WIDTH-1:0] head_data_idle;
 
   wire             load;
   wire             stored;
@@ -41,9 +54,10 @@ module akg_mshr_queue #(
   wire             room2;
   wire             push_any;
   wire             push_both;
-  wire             write0;
   wire             store_first;
   wire             store_second;
+  wire [WIDTH-1:0] first_stay;
+  wire [WIDTH-1:0] first_bypass;
   wire [WIDTH-1:0] first_data;
   wire [PTR_W-1:0] head_plus1;
   wire [PTR_W-1:0] tail_plus1;
@@ -64,8 +78,9 @@ module akg_mshr_queue #(
   assign room2        = count_reg < NEAR_FULL_COUNT;
   assign push_any     = push0_valid || push1_valid;
   assign push_both    = push0_valid && push1_valid;
-  assign write0       = push0_valid && !(load && !stored);
-  assign first_data   = (push1_valid && !write0) ? push1_data : push0_data;
+  assign first_stay   = (push1_valid && !push0_valid) ? push1_data : push0_data;
+  assign first_bypass = push1_valid ? push1_data : push0_data;
+  assign first_data   = (load && !stored) ? first_bypass : first_stay;
 
   // Step pointers ahead of pushes
   assign head_plus1   = head_reg + 1'b1;
@@ -75,9 +90,9 @@ module akg_mshr_queue #(
   assign count_plus1  = count_reg + 1'b1;
   assign count_plus2  = count_plus1 + 1'b1;
 
-  // Form both take outcomes
-  // The take arrives late from the consumer, and a push late from memory, so
-  // every sum is formed from registers and the valids only select.
+  // Form pointer outcomes
+  // A push arrives late from memory, so every sum is formed from registers and
+  // the valids only select.
   always @(*) begin
     count_hold = push_both ? count_plus2 : (push_any ? count_plus1 : count_reg);
     tail_hold  = push_both ? tail_plus2 : (push_any ? tail_plus1 : tail_reg);
@@ -90,19 +105,14 @@ module akg_mshr_queue #(
     end
   end
 
-  // Compute pointers and output
+  // Compute the loaded output
   always @(*) begin
-    head_next = (load && stored) ? head_plus1 : head_reg;
-    tail_next = load ? tail_load : tail_hold;
-    count_next = load ? count_load : count_hold;
-    out_valid_next = out_valid_reg;
-    out_data_next = out_data_reg;
-    if (load) begin
-      out_valid_next = stored || push_any;
-      if (stored) out_data_next = store_reg[head_reg];
-      else if (push0_valid) out_data_next = push0_data;
-      else if (push1_valid) out_data_next = push1_data;
-    end
+    head_load = stored ? head_plus1 : head_reg;
+    out_valid_load = stored || push_any;
+    if (stored) out_data_load = store_reg[head_reg];
+    else if (push0_valid) out_data_load = push0_data;
+    else if (push1_valid) out_data_load = push1_data;
+    else out_data_load = out_data_reg;
   end
 
   // Look up the next head
@@ -113,15 +123,51 @@ module akg_mshr_queue #(
   assign store_second = push_both && room2;
 
   always @(*) begin
-    if (load && stored) begin
-      if (store_first && tail_reg == head_plus1) head_data_next = first_data;
-      else if (store_second && tail_plus1 == head_plus1) head_data_next = push1_data;
-      else head_data_next = store_reg[head_plus1];
+    if (store_first && tail_reg == head_plus1) head_data_take = first_stay;
+    else if (store_second && tail_plus1 == head_plus1) head_data_take = push1_data;
+    else head_data_take = store_reg[head_plus1];
+
+    if (store_first && tail_reg == head_reg) head_data_bypass = first_bypass;
+    else if (store_second && tail_plus1 == head_reg) head_data_bypass = push1_data;
+    else head_data_bypass = store_reg[head_reg];
+
+    if (store_first && tail_reg == head_reg) head_data_stay = first_stay;
+    else if (store_second && tail_plus1 == head_reg) head_data_stay = push1_data;
+    else head_data_stay = store_reg[head_reg];
+
+    head_data_load = stored ? head_data_take : head_data_bypass;
+  end
+
+  // Choose the outcome without a take
+  // An empty output register loads whether or not the consumer is ready.
+  always @(*) begin
+    if (out_valid_reg) begin
+      head_idle      = head_reg;
+      tail_idle      = tail_hold;
+      count_idle     = count_hold;
+      out_valid_idle = out_valid_reg;
+      out_data_idle  = out_data_reg;
+      head_data_idle = head_data_stay;
     end else begin
-      if (store_first && tail_reg == head_reg) head_data_next = first_data;
-      else if (store_second && tail_plus1 == head_reg) head_data_next = push1_data;
-      else head_data_next = store_reg[head_reg];
+      head_idle      = head_load;
+      tail_idle      = tail_load;
+      count_idle     = count_load;
+      out_valid_idle = out_valid_load;
+      out_data_idle  = out_data_load;
+      head_data_idle = head_data_load;
     end
+  end
+
+  // Apply the take last
+  // The take arrives late from the consumer, so it only selects between
+  // outcomes formed from registers and pushes.
+  always @(*) begin
+    head_next      = out_ready ? head_load : head_idle;
+    tail_next      = out_ready ? tail_load : tail_idle;
+    count_next     = out_ready ? count_load : count_idle;
+    out_valid_next = out_ready ? out_valid_load : out_valid_idle;
+    out_data_next  = out_ready ? out_data_load : out_data_idle;
+    head_data_next = out_ready ? head_data_load : head_data_idle;
   end
 
   // Update control state
