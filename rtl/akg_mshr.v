@@ -163,6 +163,25 @@ module akg_mshr #(
   wire    [      WAY_W-1:0] fill_kept_way;
   reg     [`AKG_LINE_W-1:0] fill_line_reg;
   reg     [      WAY_W-1:0] fill_way_reg;
+  reg                       fill_fetched_dirty;
+  reg                       fill_fetched_noalloc;
+  reg     [            1:0] fill_fetched_resp;
+  wire                      merge_dirty;
+  wire                      merge_head;
+  wire                      merge_out;
+  wire                      merge_fetched;
+  wire                      beat_out;
+  wire    [            1:0] fill_beat_resp;
+  wire    [            1:0] fill_out_resp;
+  wire                      fill_old_dirty;
+  wire                      fill_old_noalloc;
+  wire    [            1:0] fill_old_resp;
+  wire                      fill_kept_dirty;
+  wire                      fill_kept_noalloc;
+  wire    [            1:0] fill_kept_resp;
+  reg                       fill_dirty_reg;
+  reg                       fill_noalloc_reg;
+  reg     [            1:0] fill_resp_reg;
   wire                      r_first;
   wire                      r_error;
   wire                      fill_push_fetched;
@@ -426,11 +445,54 @@ module akg_mshr #(
     fill_way_reg  <= fill_load_fetched ? fill_fetched_way : fill_kept_way;
   end
 
+  // Register the fill flags and response
+  // They reach the tag RAM write data in the grant cycle, so they follow the
+  // output entry in registers like its line instead of being read through
+  // its index. A merged write can set the dirty flag of a queued or fetched
+  // entry, and a beat can raise the response of the stale output entry once
+  // it is allocated again.
+  always @(*) begin
+    fill_fetched_dirty   = 1'b0;
+    fill_fetched_noalloc = 1'b0;
+    fill_fetched_resp    = `AKG_RESP_OKAY;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      fill_fetched_dirty   = fill_fetched_dirty | (beat_sel[i] & dirty_reg[i]);
+      fill_fetched_noalloc = fill_fetched_noalloc | (beat_sel[i] & noalloc_reg[i]);
+      fill_fetched_resp    = fill_fetched_resp | ({2{beat_sel[i]}} & resp_reg[i]);
+    end
+  end
+
+  assign merge_dirty = tp_ms_merge_valid && tp_ms_merge_write;
+  assign merge_head = merge_dirty && tp_ms_merge_idx == fill_head_idx;
+  assign merge_out = merge_dirty && tp_ms_merge_idx == ms_fill_idx;
+  assign merge_fetched = merge_dirty && tp_ms_merge_idx == wb_ms_r_idx;
+  assign beat_out = wb_ms_r_valid && wb_ms_r_idx == ms_fill_idx;
+  assign fill_beat_resp = (r_error && wb_ms_r_resp > fill_fetched_resp) ? wb_ms_r_resp : fill_fetched_resp;
+  assign fill_out_resp = (beat_out && r_error && wb_ms_r_resp > fill_resp_reg) ? wb_ms_r_resp : fill_resp_reg;
+  assign fill_old_dirty = fill_load_head ? (dirty_reg[fill_head_idx] || merge_head) : (fill_dirty_reg || merge_out);
+  assign fill_old_noalloc = fill_load_head ? noalloc_reg[fill_head_idx] : fill_noalloc_reg;
+  assign fill_old_resp = fill_load_head ? resp_reg[fill_head_idx] : fill_out_resp;
+  assign fill_kept_dirty = (tp_ms_alloc_valid && fill_take_alloc) ? tp_ms_alloc_write : fill_old_dirty;
+  assign fill_kept_noalloc = (tp_ms_alloc_valid && fill_take_alloc) ? tp_ms_alloc_noalloc : fill_old_noalloc;
+  assign fill_kept_resp = (tp_ms_alloc_valid && fill_take_alloc) ? `AKG_RESP_OKAY : fill_old_resp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_dirty_reg   <= 1'b0;
+      fill_noalloc_reg <= 1'b0;
+      fill_resp_reg    <= `AKG_RESP_OKAY;
+    end else begin
+      fill_dirty_reg   <= fill_load_fetched ? (fill_fetched_dirty || merge_fetched) : fill_kept_dirty;
+      fill_noalloc_reg <= fill_load_fetched ? fill_fetched_noalloc : fill_kept_noalloc;
+      fill_resp_reg    <= fill_load_fetched ? fill_beat_resp : fill_kept_resp;
+    end
+  end
+
   assign ms_fill_line    = fill_line_reg;
   assign ms_fill_way     = fill_way_reg;
-  assign ms_fill_dirty   = dirty_reg[ms_fill_idx];
-  assign ms_fill_resp    = resp_reg[ms_fill_idx];
-  assign ms_fill_noalloc = noalloc_reg[ms_fill_idx];
+  assign ms_fill_dirty   = fill_dirty_reg;
+  assign ms_fill_resp    = fill_resp_reg;
+  assign ms_fill_noalloc = fill_noalloc_reg;
 
   // Report the committing entry
   assign ms_cmt_promote  = promote_reg[tp_fill_cmt_idx];
