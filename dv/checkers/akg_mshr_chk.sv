@@ -20,6 +20,12 @@ module akg_mshr_chk #(
     input wire [MSHR_W-1:0] tp_ms_merge_idx,
     input wire              ms_fill_valid,
     input wire [MSHR_W-1:0] ms_fill_idx,
+    input wire              ms_fill_dirty,
+    input wire [       1:0] ms_fill_resp,
+    input wire              ms_fill_noalloc,
+    input wire              fill_entry_dirty,
+    input wire [       1:0] fill_entry_resp,
+    input wire              fill_entry_noalloc,
     input wire              tp_fill_grant,
     input wire              tp_fill_cmt_valid,
     input wire [MSHR_W-1:0] tp_fill_cmt_idx,
@@ -78,6 +84,12 @@ module akg_mshr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ms_fill_valid |-> valid_reg[ms_fill_idx] && !closed_reg[ms_fill_idx] &&
       !fetch_reg[ms_fill_idx]);
+
+  // Offer the output entry's own flags and response
+  a_fill_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_fill_valid |-> ms_fill_dirty == fill_entry_dirty && ms_fill_resp == fill_entry_resp &&
+      ms_fill_noalloc == fill_entry_noalloc);
 
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) tp_fill_grant |-> ms_fill_valid);

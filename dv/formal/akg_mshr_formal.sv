@@ -272,4 +272,13 @@ module akg_mshr_formal #(
     end
   end
 
+  // Keep the registered fill fields equal to those of the output entry
+  always @* begin
+    if (rst_n) begin
+      assert (u_mshr.ms_fill_dirty == u_mshr.dirty_reg[queue_out_idx]);
+      assert (u_mshr.ms_fill_resp == u_mshr.resp_reg[queue_out_idx]);
+      assert (u_mshr.ms_fill_noalloc == u_mshr.noalloc_reg[queue_out_idx]);
+    end
+  end
+
 endmodule
