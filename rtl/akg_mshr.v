@@ -193,6 +193,7 @@ module akg_mshr #(
   wire    [      MSHRS-1:0] alloc_sel;
   wire    [      MSHRS-1:0] merge_sel;
   wire    [      MSHRS-1:0] beat_sel;
+  wire    [      MSHRS-1:0] beat_entry;
   wire    [      MSHRS-1:0] grant_sel;
   integer                   i;
 
@@ -207,6 +208,7 @@ module akg_mshr #(
   assign alloc_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_alloc_valid} << tp_ms_alloc_idx;
   assign merge_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_merge_valid} << tp_ms_merge_idx;
   assign beat_sel = {{(MSHRS - 1) {1'b0}}, wb_ms_r_valid} << wb_ms_r_idx;
+  assign beat_entry = {{(MSHRS - 1) {1'b0}}, 1'b1} << wb_ms_r_idx;
   assign grant_sel = {{(MSHRS - 1) {1'b0}}, tp_fill_grant} << ms_fill_idx;
 
   // Update entry control state
@@ -418,14 +420,15 @@ module akg_mshr #(
   // the tag RAMs in its grant cycle. An entry is rewritten only when it is
   // allocated. Queued and fetched entries are in use, so only the output
   // entry, once granted and freed, can be allocated again.
-  // Read the fetched entry through the one-hot beat select, as the index
-  // comes straight from the read ID port.
+  // Read the fetched entry through a one-hot decode of the read ID, which
+  // comes straight from the port. The beat valid is left out of the decode
+  // and only selects at the end, because it arrives as late and fans out wide.
   always @(*) begin
     fill_fetched_line = {`AKG_LINE_W{1'b0}};
     fill_fetched_way  = {WAY_W{1'b0}};
     for (i = 0; i < MSHRS; i = i + 1) begin
-      fill_fetched_line = fill_fetched_line | ({`AKG_LINE_W{beat_sel[i]}} & line_reg[i]);
-      fill_fetched_way  = fill_fetched_way | ({WAY_W{beat_sel[i]}} & way_reg[i]);
+      fill_fetched_line = fill_fetched_line | ({`AKG_LINE_W{beat_entry[i]}} & line_reg[i]);
+      fill_fetched_way  = fill_fetched_way | ({WAY_W{beat_entry[i]}} & way_reg[i]);
     end
   end
 
@@ -456,9 +459,9 @@ module akg_mshr #(
     fill_fetched_noalloc = 1'b0;
     fill_fetched_resp    = `AKG_RESP_OKAY;
     for (i = 0; i < MSHRS; i = i + 1) begin
-      fill_fetched_dirty   = fill_fetched_dirty | (beat_sel[i] & dirty_reg[i]);
-      fill_fetched_noalloc = fill_fetched_noalloc | (beat_sel[i] & noalloc_reg[i]);
-      fill_fetched_resp    = fill_fetched_resp | ({2{beat_sel[i]}} & resp_reg[i]);
+      fill_fetched_dirty   = fill_fetched_dirty | (beat_entry[i] & dirty_reg[i]);
+      fill_fetched_noalloc = fill_fetched_noalloc | (beat_entry[i] & noalloc_reg[i]);
+      fill_fetched_resp    = fill_fetched_resp | ({2{beat_entry[i]}} & resp_reg[i]);
     end
   end
 
@@ -525,11 +528,12 @@ module akg_mshr #(
     end
   end
 
+  // Load the beat every cycle
+  // The registered beat flags decide whether it is written, so the late beat
+  // valid does not drive the enables of the whole row.
   always @(posedge clk) begin
-    if (wb_ms_r_valid) begin
-      beat_idx_reg <= wb_ms_r_idx;
-      beat_row_reg <= beat_row;
-    end
+    beat_idx_reg <= wb_ms_r_idx;
+    beat_row_reg <= beat_row;
   end
 
   // Store fetched beats
