@@ -183,6 +183,7 @@ module akg_mshr #(
   reg                       fill_noalloc_reg;
   reg     [            1:0] fill_resp_reg;
   wire                      r_first;
+  wire                      r_last;
   wire                      r_error;
   wire                      fill_push_fetched;
   wire                      fill_push_direct;
@@ -199,6 +200,7 @@ module akg_mshr #(
 
   // Decode beats
   assign r_first = wb_ms_r_valid && !wb_ms_r_last;
+  assign r_last = wb_ms_r_valid && wb_ms_r_last;
   assign r_error = wb_ms_r_resp[1];
   assign fill_push_fetched = wb_ms_r_valid && wb_ms_r_last && fetch_reg[wb_ms_r_idx];
   assign fill_push_direct = tp_ms_alloc_valid && !tp_ms_alloc_fetch;
@@ -434,8 +436,11 @@ module akg_mshr #(
 
   // The allocation valid and the fetched push both arrive late, so each
   // selects at the end and the other choices are formed from registers.
+  // The fetched entry is chosen on any last beat, without its fetch flag,
+  // because beats arrive only for fetching entries and reading the flag
+  // through the read ID would delay the wide selects.
   assign fill_load_head = fill_load && fill_head_valid;
-  assign fill_load_fetched = fill_load && !fill_head_valid && fill_push_fetched;
+  assign fill_load_fetched = fill_load && !fill_head_valid && r_last;
   assign fill_alloc_out = tp_ms_alloc_idx == ms_fill_idx;
   assign fill_take_alloc = !fill_load_head && ((fill_load && !tp_ms_alloc_fetch) || fill_alloc_out);
   assign fill_old_line = fill_load_head ? line_reg[fill_head_idx] : fill_line_reg;
