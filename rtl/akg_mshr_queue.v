@@ -37,11 +37,16 @@ module akg_mshr_queue #(
   reg  [PTR_W-1:0] head_load;
   reg              out_valid_load;
   reg  [WIDTH-1:0] out_data_load;
+  reg  [WIDTH-1:0] head_data_take;
+  reg  [WIDTH-1:0] head_data_bypass;
+  reg  [WIDTH-1:0] head_data_stay;
+  reg  [WIDTH-1:0] head_data_load;
   reg  [PTR_W-1:0] head_idle;
   reg  [PTR_W-1:0] tail_idle;
   reg  [  PTR_W:0] count_idle;
   reg              out_valid_idle;
   reg  [WIDTH-1:0] out_data_idle;
+  reg  [WIDTH-1:0] head_data_idle;
 
   wire             load;
   wire             stored;
@@ -54,10 +59,6 @@ module akg_mshr_queue #(
   wire [WIDTH-1:0] first_stay;
   wire [WIDTH-1:0] first_bypass;
   wire [WIDTH-1:0] first_data;
-  wire             head_step;
-  wire             head_first;
-  wire             head_second;
-  wire [WIDTH-1:0] head_stored;
   wire [PTR_W-1:0] head_plus1;
   wire [PTR_W-1:0] tail_plus1;
   wire [PTR_W-1:0] tail_plus2;
@@ -117,19 +118,24 @@ module akg_mshr_queue #(
   // Look up the next head
   // The entry is kept in a register so that a user can index its own tables
   // with it in the cycle of the take. A slot written in this cycle is taken
-  // from the push data. The pushes arrive late, so the slot and the stored
-  // entry are chosen first and the push valids select last.
+  // from the push data.
   assign store_first  = push_any && room;
   assign store_second = push_both && room2;
-  assign head_step    = load && stored;
-  assign head_first   = room && (head_step ? tail_reg == head_plus1 : tail_reg == head_reg);
-  assign head_second  = room2 && (head_step ? tail_plus1 == head_plus1 : tail_plus1 == head_reg);
-  assign head_stored  = head_step ? store_reg[head_plus1] : store_reg[head_reg];
 
   always @(*) begin
-    if (push_any && head_first) head_data_next = first_data;
-    else if (push_both && head_second) head_data_next = push1_data;
-    else head_data_next = head_stored;
+    if (store_first && tail_reg == head_plus1) head_data_take = first_stay;
+    else if (store_second && tail_plus1 == head_plus1) head_data_take = push1_data;
+    else head_data_take = store_reg[head_plus1];
+
+    if (store_first && tail_reg == head_reg) head_data_bypass = first_bypass;
+    else if (store_second && tail_plus1 == head_reg) head_data_bypass = push1_data;
+    else head_data_bypass = store_reg[head_reg];
+
+    if (store_first && tail_reg == head_reg) head_data_stay = first_stay;
+    else if (store_second && tail_plus1 == head_reg) head_data_stay = push1_data;
+    else head_data_stay = store_reg[head_reg];
+
+    head_data_load = stored ? head_data_take : head_data_bypass;
   end
 
   // Choose the outcome without a take
@@ -141,12 +147,14 @@ module akg_mshr_queue #(
       count_idle     = count_hold;
       out_valid_idle = out_valid_reg;
       out_data_idle  = out_data_reg;
+      head_data_idle = head_data_stay;
     end else begin
       head_idle      = head_load;
       tail_idle      = tail_load;
       count_idle     = count_load;
       out_valid_idle = out_valid_load;
       out_data_idle  = out_data_load;
+      head_data_idle = head_data_load;
     end
   end
 
@@ -159,6 +167,7 @@ module akg_mshr_queue #(
     count_next     = out_ready ? count_load : count_idle;
     out_valid_next = out_ready ? out_valid_load : out_valid_idle;
     out_data_next  = out_ready ? out_data_load : out_data_idle;
+    head_data_next = out_ready ? head_data_load : head_data_idle;
   end
 
   // Update control state
