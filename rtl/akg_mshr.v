@@ -55,7 +55,9 @@ module akg_mshr #(
     output wire ms_dt_fill_nofetch,
     output wire ms_fetch_valid,
     output wire [MSHR_W-1:0] ms_fetch_idx,
-    output wire [`AKG_LINE_W-1:0] ms_fetch_line,
+    output wire ms_fetch_taken,
+    output wire [`AKG_LINE_W-1:0] ms_fetch_taken_line,
+    output wire [`AKG_LINE_W-1:0] ms_fetch_kept_line,
     input wire wb_fetch_ready,
     input wire wb_ms_r_valid,
     input wire [MSHR_W-1:0] wb_ms_r_idx,
@@ -161,7 +163,27 @@ module akg_mshr #(
   wire    [      WAY_W-1:0] fill_kept_way;
   reg     [`AKG_LINE_W-1:0] fill_line_reg;
   reg     [      WAY_W-1:0] fill_way_reg;
+  reg                       fill_fetched_dirty;
+  reg                       fill_fetched_noalloc;
+  reg     [            1:0] fill_fetched_resp;
+  wire                      merge_dirty;
+  wire                      merge_head;
+  wire                      merge_out;
+  wire                      merge_fetched;
+  wire                      beat_out;
+  wire    [            1:0] fill_beat_resp;
+  wire    [            1:0] fill_out_resp;
+  wire                      fill_old_dirty;
+  wire                      fill_old_noalloc;
+  wire    [            1:0] fill_old_resp;
+  wire                      fill_kept_dirty;
+  wire                      fill_kept_noalloc;
+  wire    [            1:0] fill_kept_resp;
+  reg                       fill_dirty_reg;
+  reg                       fill_noalloc_reg;
+  reg     [            1:0] fill_resp_reg;
   wire                      r_first;
+  wire                      r_last;
   wire                      r_error;
   wire                      fill_push_fetched;
   wire                      fill_push_direct;
@@ -172,11 +194,13 @@ module akg_mshr #(
   wire    [      MSHRS-1:0] alloc_sel;
   wire    [      MSHRS-1:0] merge_sel;
   wire    [      MSHRS-1:0] beat_sel;
+  wire    [      MSHRS-1:0] beat_entry;
   wire    [      MSHRS-1:0] grant_sel;
   integer                   i;
 
   // Decode beats
   assign r_first = wb_ms_r_valid && !wb_ms_r_last;
+  assign r_last = wb_ms_r_valid && wb_ms_r_last;
   assign r_error = wb_ms_r_resp[1];
   assign fill_push_fetched = wb_ms_r_valid && wb_ms_r_last && fetch_reg[wb_ms_r_idx];
   assign fill_push_direct = tp_ms_alloc_valid && !tp_ms_alloc_fetch;
@@ -186,6 +210,7 @@ module akg_mshr #(
   assign alloc_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_alloc_valid} << tp_ms_alloc_idx;
   assign merge_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_merge_valid} << tp_ms_merge_idx;
   assign beat_sel = {{(MSHRS - 1) {1'b0}}, wb_ms_r_valid} << wb_ms_r_idx;
+  assign beat_entry = {{(MSHRS - 1) {1'b0}}, 1'b1} << wb_ms_r_idx;
   assign grant_sel = {{(MSHRS - 1) {1'b0}}, tp_fill_grant} << ms_fill_idx;
 
   // Update entry control state
@@ -339,11 +364,11 @@ module akg_mshr #(
   );
 
   // Register the fetch line
-  // The write-back buffer compares it with every write-back entry in the same
-  // cycle as its ready, so the ready arrives too late to select a whole line.
   // The line after a take and the line without one are both registered, and
-  // the registered ready picks between them. Without a take the output
-  // reloads only when it is empty, which is known early.
+  // the registered take picks between them. Without a take the output reloads
+  // only when it is empty, which is known early. The write-back buffer
+  // compares both candidates with its entries and applies the take after the
+  // compares, because its ready answers in the same cycle.
   // The allocation valid arrives late from the tag pipeline, so it only
   // selects the allocated line at the end. The index compare and the other
   // choices are formed from registers alongside it.
@@ -366,7 +391,9 @@ module akg_mshr #(
   end
 
   assign fetch_line = fetch_taken_reg ? fetch_taken_line_reg : fetch_kept_line_reg;
-  assign ms_fetch_line = fetch_line;
+  assign ms_fetch_taken = fetch_taken_reg;
+  assign ms_fetch_taken_line = fetch_taken_line_reg;
+  assign ms_fetch_kept_line = fetch_kept_line_reg;
 
   // Leave out the queue's load, which the line registers replace
   assign unused_load = &{1'b0, fetch_load};
@@ -395,21 +422,25 @@ module akg_mshr #(
   // the tag RAMs in its grant cycle. An entry is rewritten only when it is
   // allocated. Queued and fetched entries are in use, so only the output
   // entry, once granted and freed, can be allocated again.
-  // Read the fetched entry through the one-hot beat select, as the index
-  // comes straight from the read ID port.
+  // Read the fetched entry through a one-hot decode of the read ID, which
+  // comes straight from the port. The beat valid is left out of the decode
+  // and only selects at the end, because it arrives as late and fans out wide.
   always @(*) begin
     fill_fetched_line = {`AKG_LINE_W{1'b0}};
     fill_fetched_way  = {WAY_W{1'b0}};
     for (i = 0; i < MSHRS; i = i + 1) begin
-      fill_fetched_line = fill_fetched_line | ({`AKG_LINE_W{beat_sel[i]}} & line_reg[i]);
-      fill_fetched_way  = fill_fetched_way | ({WAY_W{beat_sel[i]}} & way_reg[i]);
+      fill_fetched_line = fill_fetched_line | ({`AKG_LINE_W{beat_entry[i]}} & line_reg[i]);
+      fill_fetched_way  = fill_fetched_way | ({WAY_W{beat_entry[i]}} & way_reg[i]);
     end
   end
 
   // The allocation valid and the fetched push both arrive late, so each
   // selects at the end and the other choices are formed from registers.
+  // The fetched entry is chosen on any last beat, without its fetch flag,
+  // because beats arrive only for fetching entries and reading the flag
+  // through the read ID would delay the wide selects.
   assign fill_load_head = fill_load && fill_head_valid;
-  assign fill_load_fetched = fill_load && !fill_head_valid && fill_push_fetched;
+  assign fill_load_fetched = fill_load && !fill_head_valid && r_last;
   assign fill_alloc_out = tp_ms_alloc_idx == ms_fill_idx;
   assign fill_take_alloc = !fill_load_head && ((fill_load && !tp_ms_alloc_fetch) || fill_alloc_out);
   assign fill_old_line = fill_load_head ? line_reg[fill_head_idx] : fill_line_reg;
@@ -422,11 +453,54 @@ module akg_mshr #(
     fill_way_reg  <= fill_load_fetched ? fill_fetched_way : fill_kept_way;
   end
 
+  // Register the fill flags and response
+  // They reach the tag RAM write data in the grant cycle, so they follow the
+  // output entry in registers like its line instead of being read through
+  // its index. A merged write can set the dirty flag of a queued or fetched
+  // entry, and a beat can raise the response of the stale output entry once
+  // it is allocated again.
+  always @(*) begin
+    fill_fetched_dirty   = 1'b0;
+    fill_fetched_noalloc = 1'b0;
+    fill_fetched_resp    = `AKG_RESP_OKAY;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      fill_fetched_dirty   = fill_fetched_dirty | (beat_entry[i] & dirty_reg[i]);
+      fill_fetched_noalloc = fill_fetched_noalloc | (beat_entry[i] & noalloc_reg[i]);
+      fill_fetched_resp    = fill_fetched_resp | ({2{beat_entry[i]}} & resp_reg[i]);
+    end
+  end
+
+  assign merge_dirty = tp_ms_merge_valid && tp_ms_merge_write;
+  assign merge_head = merge_dirty && tp_ms_merge_idx == fill_head_idx;
+  assign merge_out = merge_dirty && tp_ms_merge_idx == ms_fill_idx;
+  assign merge_fetched = merge_dirty && tp_ms_merge_idx == wb_ms_r_idx;
+  assign beat_out = wb_ms_r_valid && wb_ms_r_idx == ms_fill_idx;
+  assign fill_beat_resp = (r_error && wb_ms_r_resp > fill_fetched_resp) ? wb_ms_r_resp : fill_fetched_resp;
+  assign fill_out_resp = (beat_out && r_error && wb_ms_r_resp > fill_resp_reg) ? wb_ms_r_resp : fill_resp_reg;
+  assign fill_old_dirty = fill_load_head ? (dirty_reg[fill_head_idx] || merge_head) : (fill_dirty_reg || merge_out);
+  assign fill_old_noalloc = fill_load_head ? noalloc_reg[fill_head_idx] : fill_noalloc_reg;
+  assign fill_old_resp = fill_load_head ? resp_reg[fill_head_idx] : fill_out_resp;
+  assign fill_kept_dirty = (tp_ms_alloc_valid && fill_take_alloc) ? tp_ms_alloc_write : fill_old_dirty;
+  assign fill_kept_noalloc = (tp_ms_alloc_valid && fill_take_alloc) ? tp_ms_alloc_noalloc : fill_old_noalloc;
+  assign fill_kept_resp = (tp_ms_alloc_valid && fill_take_alloc) ? `AKG_RESP_OKAY : fill_old_resp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_dirty_reg   <= 1'b0;
+      fill_noalloc_reg <= 1'b0;
+      fill_resp_reg    <= `AKG_RESP_OKAY;
+    end else begin
+      fill_dirty_reg   <= fill_load_fetched ? (fill_fetched_dirty || merge_fetched) : fill_kept_dirty;
+      fill_noalloc_reg <= fill_load_fetched ? fill_fetched_noalloc : fill_kept_noalloc;
+      fill_resp_reg    <= fill_load_fetched ? fill_beat_resp : fill_kept_resp;
+    end
+  end
+
   assign ms_fill_line    = fill_line_reg;
   assign ms_fill_way     = fill_way_reg;
-  assign ms_fill_dirty   = dirty_reg[ms_fill_idx];
-  assign ms_fill_resp    = resp_reg[ms_fill_idx];
-  assign ms_fill_noalloc = noalloc_reg[ms_fill_idx];
+  assign ms_fill_dirty   = fill_dirty_reg;
+  assign ms_fill_resp    = fill_resp_reg;
+  assign ms_fill_noalloc = fill_noalloc_reg;
 
   // Report the committing entry
   assign ms_cmt_promote  = promote_reg[tp_fill_cmt_idx];
@@ -459,11 +533,12 @@ module akg_mshr #(
     end
   end
 
+  // Load the beat every cycle
+  // The registered beat flags decide whether it is written, so the late beat
+  // valid does not drive the enables of the whole row.
   always @(posedge clk) begin
-    if (wb_ms_r_valid) begin
-      beat_idx_reg <= wb_ms_r_idx;
-      beat_row_reg <= beat_row;
-    end
+    beat_idx_reg <= wb_ms_r_idx;
+    beat_row_reg <= beat_row;
   end
 
   // Store fetched beats

@@ -113,7 +113,9 @@ module akg_mshr_formal #(
       .ms_err_addr(),
       .ms_fetch_valid(ms_fetch_valid),
       .ms_fetch_idx(ms_fetch_idx),
-      .ms_fetch_line(),
+      .ms_fetch_taken(),
+      .ms_fetch_taken_line(),
+      .ms_fetch_kept_line(),
       .wb_fetch_ready(wb_fetch_ready),
       .wb_ms_r_valid(wb_ms_r_valid),
       .wb_ms_r_idx(wb_ms_r_idx),
@@ -267,6 +269,15 @@ module akg_mshr_formal #(
         assert (watch_out || piped[watch_reg] != 3'd0);
       if (pending_reg && !requested_reg) assert (age_reg + request_left < REQUEST_BOUND);
       if (pending_reg && u_mshr.valid_reg[watch_reg]) assert (age_reg + free_left < FREE_BOUND);
+    end
+  end
+
+  // Keep the registered fill fields equal to those of the output entry
+  always @* begin
+    if (rst_n) begin
+      assert (u_mshr.ms_fill_dirty == u_mshr.dirty_reg[queue_out_idx]);
+      assert (u_mshr.ms_fill_resp == u_mshr.resp_reg[queue_out_idx]);
+      assert (u_mshr.ms_fill_noalloc == u_mshr.noalloc_reg[queue_out_idx]);
     end
   end
 
