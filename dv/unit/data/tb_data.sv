@@ -236,6 +236,125 @@ module tb_data;
     if (scrub_drops == drops_before) env.fail("scrub rewrite of row 9 not dropped");
   endtask
 
+  // Compare one row of the array with the model
+  function automatic void check_row(string name, int row);
+    int errors = 0;
+    for (int w = 0; w < 8; w++) begin
+      bit [71:0] expect_code = encode_word(env.mem[row][w*64+:64]);
+      int distance = $countones(bank_row(w / 4, row) [(w%4)*72+:72] ^ expect_code);
+      if (distance != ((env.flips[row][w] == 2) ? 2 : 0)) begin
+        errors++;
+        env.fail($sformatf("%s: row %0d word %0d differs in %0d bits", name, row, w, distance));
+      end
+    end
+    if (errors == 0) env.passed++;
+  endfunction
+
+  // Issue a fill with two write targets and a read target, with the strobes given
+  // The strobes are replaced once the fill has been issued and before its targets are read, so
+  // the expectations are set again here from them.
+  task automatic refused_fill(int row, bit nofetch, bit [7:0] fill_ue, bit [63:0] strobes[2]);
+    spec_t s;
+    fill_t f;
+    line_t line;
+    bit [7:0] bad;
+    bit [1:0] bad_half;
+    bit applied;
+    int slot;
+
+    s = make_spec(FILL, row);
+    s.nofetch = nofetch;
+    s.fill_ue = fill_ue;
+    s.ntgt = 3;
+    s.nwr = 2;
+    s.full = 0;
+    s.tgt_wdb_ue = nofetch ? 4'b0001 : 4'b0000;
+    env.op_q.push_back(s);
+    while (env.op_q.size() > 0) env.step();
+
+    // Replay the merges as the specification states them
+    f = env.fill_q[$];
+    line = f.data;
+    bad = nofetch ? 8'hff : fill_ue;
+    applied = 0;
+    for (int t = 0; t < 2; t++) begin
+      bit [7:0] touched;
+      bit [7:0] covered;
+      slot = f.tgt_slot[t*6+:6];
+      if (!(nofetch && t == 0)) env.wdb_strb[slot] = strobes[t];
+      for (int w = 0; w < 8; w++) begin
+        touched[w] = |env.wdb_strb[slot][w*8+:8];
+        covered[w] = &env.wdb_strb[slot][w*8+:8];
+      end
+      if (env.wdb_ue[slot] != 0 || (touched & ~covered & bad) != 0) begin
+        env.exp_wr_resp[slot] = 2'b10;
+      end else begin
+        env.exp_wr_resp[slot] = 2'b00;
+        for (int b = 0; b < 64; b++)
+        if (env.wdb_strb[slot][b]) line[b*8+:8] = env.wdb_data[slot][b*8+:8];
+        bad &= ~covered;
+        applied = 1;
+      end
+    end
+    bad_half = {|bad[7:4], |bad[3:0]};
+    slot = f.tgt_slot[12+:6];
+    env.exp_rd_data[slot] = line;
+    env.exp_rd_resp[slot] = {bad_half[1] ? 2'b10 : 2'b00, bad_half[0] ? 2'b10 : 2'b00};
+    env.exp_rd_chk[slot] = ~bad_half;
+    env.mem[row] = line;
+    for (int w = 0; w < 8; w++) env.flips[row][w] = bad[w] ? 2 : 0;
+    env.drop_ok[row] = nofetch && bad != 0 && !applied;
+    env.drain($sformatf("fill of row %0d with a refused merge", row));
+    check_row("line after a refused merge", row);
+  endtask
+
+  // Test merged targets that write part of an uncorrectable word
+  // Such a target is answered SLVERR and changes neither the line, nor its bad words, nor the
+  // clean flag of the retire that a fill without a fetch raises. The testbench top holds the
+  // scrubber off.
+  task automatic test_refused_merges();
+    spec_t ops[$];
+    spec_t s;
+    bit [63:0] strobes[2];
+    env.rt_auto = 0;
+    env.flush_retires();
+
+    // Part of word 0 behind a failed full-line write
+    strobes[1] = 64'h0000_0000_0000_003f;
+    refused_fill(17, 1, 8'h00, strobes);
+    env.wait_retire_offer("refused part-word merge", 17);
+    s = make_spec(EVICT, 17);
+    s.expect_drop = 1;
+    ops.push_back(s);
+    env.run_ops("eviction of the line before its retire", ops);
+    env.expect_retire("a refused part-word merge leaves the retire clean", 17, 1);
+    env.flush_retires();
+
+    // Word 2 whole and part of word 5
+    strobes[1] = 64'h0000_0e00_00ff_0000;
+    refused_fill(18, 1, 8'h00, strobes);
+    env.wait_retire_offer("refused whole and part-word merge", 18);
+    ops.delete();
+    s.row = 18;
+    ops.push_back(s);
+    env.run_ops("eviction of the line before its retire", ops);
+    env.expect_retire("a refused whole and part-word merge leaves the retire clean", 18, 1);
+    env.flush_retires();
+
+    // Part of the bad word of a fetched line and whole good words, then a good merge
+    strobes[0] = 64'h0000_ff00_ff00_1c0f;
+    strobes[1] = 64'h0000_0000_00f0_0000;
+    refused_fill(19, 0, 8'h02, strobes);
+    env.expect_no_retire("a fetched fill raises no retire", 100);
+
+    // Rewrite the failed rows
+    ops.delete();
+    for (int r = 17; r < 20; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+    env.run_ops("rewrite the rows of the refused merges", ops);
+    env.flush_retires();
+    env.rt_auto = 1;
+  endtask
+
   initial begin
     int init_cycles;
     int errors;
@@ -269,6 +388,7 @@ module tb_data;
     env.test_retire();
     env.test_retire_window();
     env.test_nofetch();
+    test_refused_merges();
     release u_dut.u_scrub.enable;
     env.test_buffer_errors();
     test_scrub();
