@@ -265,8 +265,8 @@ module akg_data_fill #(
 
   // Track bad fill words
   // A target that covers a bad word whole makes it good. One that writes part of a bad word is
-  // answered SLVERR, because its bytes are stored under an uncorrectable code.
-  wire [7:0] touched;
+  // answered SLVERR and dropped whole, because the rest of that word cannot be trusted. A dropped
+  // target leaves the line, its bad words and the clean flag as they were.
   wire [7:0] covered;
   wire merge_apply;
   wire merge_fail;
@@ -276,14 +276,34 @@ module akg_data_fill #(
 
   generate
     for (w = 0; w < 8; w = w + 1) begin : g_word
-      assign touched[w] = |wdb_strb_reg[w*8+:8];
       assign covered[w] = &wdb_strb_reg[w*8+:8];
     end
   endgenerate
 
+  // Check for a part-word write a cycle ahead
+  // The result gates every line register's enable, so it is taken from the strobes as they
+  // arrive and registered beside them. A merge in that cycle hands its updated bad words on.
+  wire [7:0] arriving_touched;
+  wire [7:0] arriving_covered;
+  wire [7:0] bad_ahead;
+  reg part_fail_reg;
+
+  generate
+    for (w = 0; w < 8; w = w + 1) begin : g_arriving
+      assign arriving_touched[w] = |wdb_strb[w*8+:8];
+      assign arriving_covered[w] = &wdb_strb[w*8+:8];
+    end
+  endgenerate
+
+  assign bad_ahead = merge_apply ? bad_merged : head_bad_sel;
+
+  always @(posedge clk) begin
+    part_fail_reg <= (arriving_touched & ~arriving_covered & bad_ahead) != 8'h00;
+  end
+
   assign merge_tgt = track_tgt_reg[2];
-  assign merge_fail = merge && (wdb_ue_reg || ((touched & ~covered & head_bad_sel) != 8'h00));
-  assign merge_apply = merge && !wdb_ue_reg;
+  assign merge_fail = merge && (wdb_ue_reg || part_fail_reg);
+  assign merge_apply = merge && !merge_fail;
   assign bad_merged = head_bad_sel & ~covered;
 
   // Finish once every write has merged
