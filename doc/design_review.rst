@@ -322,10 +322,14 @@ exist yet says so.
      - A write merged into such a fill writes part of a word that no applied write covers, and the
        rest of the word would come from the line buffer's stale contents.
      - data corruption
-     - A target that writes part of a flagged word gets SLVERR and is not applied, as for a word
-       that the line buffer holds uncorrectable.
-     - ``full_write_partial_merge``, which fails on the design because the line is still
-       written back with poison after that write gets SLVERR (README known issues)
+     - A target that writes part of a flagged word gets SLVERR and changes nothing, as for a word
+       that the line buffer holds uncorrectable. It is applied neither to the line nor to its
+       flagged words, and it leaves the clean flag set, so the line is dropped without a
+       write-back.
+     - the data unit testbench (refused merges into a failed full-line write, of part of a word
+       and of a whole word with part of another, and into a fetched fill with a flagged word);
+       ``full_write_partial_merge``, which still fails because it counts the line's fetches only
+       after an early read that may already have fetched it (README known issues)
    * - 44
      - A partial write merged into such a fill is applied and answered OKAY, and the retire then
        writes the line back with poison, so that write's data and memory's good copy of the other

@@ -189,8 +189,9 @@ FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, appl
              With an error response, write nothing and return the response to every target.
              A word flagged in ``ms_dt_fill_ue`` is stored with two data bits inverted, so it reads
              as a double error, and a read target gets SLVERR on its half. A write target whose
-             WDB read has ``fe_wdb_rd_ue`` is not applied, and one that writes part of a flagged
-             word is answered SLVERR. A target that covers a flagged word whole makes it good.
+             WDB read has ``fe_wdb_rd_ue`` is not applied, and neither is one that writes part of
+             a flagged word. Both are answered SLVERR and leave the line, its flagged words and
+             the clean flag unchanged. A target that covers a flagged word whole makes it good.
              With ``ms_dt_fill_nofetch`` every word is flagged, because the line buffer holds
              nothing of the line, and a landing fill that keeps a flagged word after its merges
              raises a retire.
@@ -210,7 +211,10 @@ The write data of a fill target is registered once before it is merged, because 
 flag arrives late and gates the enable of every line register. A fill with write targets
 therefore returns its first target one cycle later than before. The return port is never given
 to queued returns in a fill's own D2 cycle, even when the fill's first target does not take it,
-because that decision comes late from the fill descriptor.
+because that decision comes late from the fill descriptor. Whether a target writes part of a
+flagged word also gates those enables, so it is decided a cycle early from the WDB strobes as
+they arrive and registered beside them. A merge applied in that cycle passes its updated flags
+on to the check.
 
 Retires and the scrubber
 ------------------------

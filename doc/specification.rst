@@ -348,7 +348,8 @@ Errors
      - SLVERR on the beats of the affected half-line
      - logged
    * - uncorrectable word in the MSHR line buffer
-     - SLVERR on the affected half-line to every read target of the fill
+     - SLVERR on the affected half-line to every read target of the fill, and SLVERR on B to a
+       write merged into the fill that writes only part of the word, which is then not applied
      - line filled, with each bad word stored as an uncorrectable codeword; logged
 
 Every buffer RAM (the read data buffer, the write data buffer, the write-back data and strobe
@@ -425,12 +426,13 @@ uncorrectable, the write is not applied and gets SLVERR on B. The fill still ins
 but it stores every 64-bit word that no applied write of the fill covers as an uncorrectable
 codeword. A read target of the fill, and any later read, therefore gets SLVERR on each R beat
 whose half-line holds such a word. A write merged into the fill is applied when its own row is
-good, and it gets SLVERR if it writes only part of such a word, because those bytes cannot be
-stored. Once the fill has merged its writes, akg_data raises a retire for the line as for a
-failed read-modify-write on a clean line. The line is invalidated without a write-back unless a
-write merged into the fill or another write to the line was applied before the retire commits,
-and in that case it is written back with ``m_axi_awuser[0]`` set. A write to the line that fails
-leaves the line clean. Memory therefore keeps its old copy unless an applied write needs the line
+good, unless it writes only part of such a word. That write gets SLVERR and changes nothing, not
+even the bytes it writes in other words, because the rest of the word cannot be read back. The
+line keeps its uncorrectable words, and the write does not count as applied below. Once the fill
+has merged its writes, akg_data raises a retire for the line as for a failed read-modify-write
+on a clean line. The line is invalidated without a write-back unless a write merged into the
+fill or another write to the line was applied before the retire commits, and in that case it is
+written back with ``m_axi_awuser[0]`` set. A write to the line that fails leaves the line clean. Memory therefore keeps its old copy unless an applied write needs the line
 written back. The event is logged once, as WDB_UE from the front write data buffer source, like
 any uncorrectable write data buffer row. A read of the line before the retire commits finds the
 uncorrectable words in the array and logs DATA_UE as any read does. An eviction of the line
