@@ -328,8 +328,7 @@ exist yet says so.
        write-back.
      - the data unit testbench (refused merges into a failed full-line write, of part of a word
        and of a whole word with part of another, and into a fetched fill with a flagged word);
-       ``full_write_partial_merge``, which still fails because it counts the line's fetches only
-       after an early read that may already have fetched it (README known issues)
+       ``full_write_partial_merge``
    * - 44
      - A partial write merged into such a fill is applied and answered OKAY, and the retire then
        writes the line back with poison, so that write's data and memory's good copy of the other

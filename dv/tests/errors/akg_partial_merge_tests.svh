@@ -108,6 +108,7 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
     int unsigned since_aw;
     int unsigned since_write;
     int unsigned since_fetch;
+    int unsigned since_read;
     int unsigned fills_before;
     int unsigned waited;
     longint unsigned alloc_cycle;
@@ -231,6 +232,7 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
     expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line %010h fetched", what, addr));
 
     // Read the line while its retire may still wait, then after it
+    since_read = env.mem.fetches.size();
     if (early_read) begin
       read = line_op(0, addr, 8'h63, 0);
       run_one(read);
@@ -254,10 +256,11 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
                                                                    fetch_count(addr, since_fetch)));
       end
       default: begin
-        // Nothing was applied, so the line was dropped and memory's copy comes back
+        // Nothing was applied, so the line was dropped and memory's copy comes back, fetched by
+        // the early read or by this one
         check_line(addr, what);
-        expect_true(fetch_count(addr, since_fetch) == 1, $sformatf("%s: read of %010h fetched %0d times", what, addr,
-                                                                   fetch_count(addr, since_fetch)));
+        expect_true(fetch_count(addr, since_read) == 1, $sformatf("%s: read of %010h fetched %0d times", what, addr,
+                                                                  fetch_count(addr, since_read)));
       end
     endcase
     check_line(neighbours[0], what);

@@ -503,6 +503,9 @@ package data_tb_pkg;
               wdb_strb[slots[t]] = {$urandom, $urandom};
               if ($urandom_range(3) == 0) wdb_strb[slots[t]][$urandom_range(7)*8+:8] = 8'hff;
               if (s.nofetch && (t == 0 || s.full == 3)) wdb_strb[slots[t]] = '1;
+              if (s.nofetch && t > 0 && s.full == 1)
+                for (int w = 0; w < 8; w++)
+                wdb_strb[slots[t]][w*8+:8] = {8{wdb_strb[slots[t]][w*8]}};
               wdb_ue[slots[t]] = {1'b0, s.tgt_wdb_ue[t]};
               f.tgt_write[t]   = 1;
               for (int w = 0; w < 8; w++) begin
@@ -510,8 +513,8 @@ package data_tb_pkg;
                 covered[w] = &wdb_strb[slots[t]][w*8+:8];
               end
               if (s.resp == 0 && s.tgt_wdb_ue[t]) tgt_err[t] = 1;
+              else if (s.resp == 0 && (touched & ~covered & bad) != 0) tgt_err[t] = 1;
               else if (s.resp == 0) begin
-                if ((touched & ~covered & bad) != 0) tgt_err[t] = 1;
                 bad &= ~covered;
                 applied = 1;
                 for (int b = 0; b < 64; b++)
@@ -1265,7 +1268,7 @@ package data_tb_pkg;
       s.nofetch = 1;
       s.ntgt = 3;
       s.nwr = 2;
-      s.full = 0;
+      s.full = 1;
       s.tgt_wdb_ue = 4'b0001;
       ops.push_back(s);
       ops.push_back(make_spec(EVICT, 27));
@@ -1276,7 +1279,7 @@ package data_tb_pkg;
       ops.delete();
       s = make_spec(FILL, 22);
       s.nofetch = 1;
-      s.full = 0;
+      s.full = 1;
       s.ntgt = 3;
       s.nwr = 2;
       s.tgt_wdb_ue = 4'b0001;

@@ -172,9 +172,10 @@ review, with its reason.
   after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
   write then fails. No test reaches this window, and every retire now starts at least one cycle
   later.
-- **A partial write merged into a full-line write whose buffered data is uncorrectable** is
-  answered OKAY, and the line is then written back with poison, so that write's data and memory's
-  good copy of the rest of the line read SLVERR afterwards (review row 44).
+- **A write of whole words merged into a full-line write whose buffered data is uncorrectable**
+  is answered OKAY, and the line is then written back with poison, so that write's data and
+  memory's good copy of the rest of the line read SLVERR afterwards (review row 44). A merged write
+  of part of a word is refused with SLVERR and changes nothing (row 43).
   `full_write_partial_merge` checks such a whole-word merge against the poisoned write-back that
   the specification states.
 - **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
