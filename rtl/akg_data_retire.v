@@ -111,6 +111,7 @@ module akg_data_retire #(
   wire queued_drop;
   wire [DEPTH-1:0] head_sel;
   wire [DEPTH-1:0] succ_sel;
+  wire [DEPTH-1:0] next_head_sel;
   wire [DEPTH-1:0] merge_sel;
   wire raise_clean_now;
   wire push;
@@ -306,15 +307,17 @@ module akg_data_retire #(
 
   // Match the failed row a cycle ahead
   // The match is corrected for this cycle's push and pop, and the next cycle's head is left out
-  // of it, so the merge decision at D3 starts at registers.
+  // of it, so the merge decision at D3 starts at registers. A push into a full queue that pops
+  // takes the popped head's slot, so the push term is kept apart from the head's own match.
   assign head_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
   assign succ_sel = {head_sel[DEPTH-2:0], head_sel[DEPTH-1]};
   assign tail_sel = {{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg;
+  assign next_head_sel = pop ? succ_sel : head_sel;
   assign same_row = (fail_row == raise_row_reg);
 
   always @(posedge clk) begin
-    match_reg <= (fail_match | (tail_sel & {DEPTH{push && same_row}})) & ~head_sel &
-        ~(succ_sel & {DEPTH{pop}});
+    match_reg <= ((fail_match & ~head_sel) | (tail_sel & {DEPTH{push && same_row}})) &
+        ~next_head_sel;
   end
 
   // Merge retires by row
@@ -346,10 +349,11 @@ module akg_data_retire #(
   assign raise_entry = {raise_any_reg, 1'b0, raise_rmw_reg && raise_clean_now, raise_row_reg,
       raise_tag_reg};
 
+  // Clear the popped head before the push, because a full queue that pops takes the push there
   always @* begin
     valid_next = valid_reg;
-    if (push) valid_next[tail_reg] = 1'b1;
     if (pop) valid_next[head_reg] = 1'b0;
+    if (push) valid_next[tail_reg] = 1'b1;
     for (i = 0; i < DEPTH; i = i + 1)
       entry_next[i] = update_entry(
           {any_reg[i], void_reg[i], clean_reg[i], row_reg[i], tag_reg[i]}, raise_entry,
