@@ -67,6 +67,7 @@ bind akg_data akg_data_chk #(
     .rt_push(u_retire.push),
     .rt_pop(u_retire.pop),
     .rt_count(u_retire.count_reg),
+    .rt_entry_valid(u_retire.valid_reg),
     .rt_inflight(u_retire.inflight_reg),
     .evict_reissue_late(d2_evict && d2_reissue_reg && u_retire.late_reg[d2_land_idx_reg]),
     .fill_raise(fill_raise)

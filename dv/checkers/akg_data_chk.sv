@@ -67,6 +67,7 @@ module akg_data_chk #(
     input wire rt_push,
     input wire rt_pop,
     input wire [$clog2(RT_DEPTH):0] rt_count,
+    input wire [RT_DEPTH-1:0] rt_entry_valid,
     input wire rt_inflight,
     input wire evict_reissue_late,
     input wire fill_raise
@@ -158,6 +159,10 @@ module akg_data_chk #(
   assert property (rt_push |-> (rt_count < RT_DEPTH) || rt_pop);
   a_rt_pop_nonempty :
   assert property (rt_pop |-> rt_count != 0);
+
+  // Check the retire count against the valid entries
+  a_rt_count_valid :
+  assert property (rt_count == $countones(rt_entry_valid));
   c_rt_queue_half :
   cover property (rt_count >= RT_DEPTH / 2);
 
