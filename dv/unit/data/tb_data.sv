@@ -8,6 +8,7 @@ module tb_data;
   localparam int SETS = 1 << SET_W;
   localparam int MSHRS = 4;
   localparam longint MAX_CYCLES = 200000;
+  localparam int RT_DEPTH = 16;
 
   logic clk = 0;
   always #5 clk = !clk;
@@ -236,6 +237,104 @@ module tb_data;
     if (scrub_drops == drops_before) env.fail("scrub rewrite of row 9 not dropped");
   endtask
 
+  // Note raises that meet a pop, and the rows of granted retires
+  int meet_count = -1;
+  bit granted_rows[int];
+
+  always @(negedge clk) begin
+    if (vif.rst_n && u_dut.u_retire.push && u_dut.u_retire.pop)
+      meet_count = u_dut.u_retire.count_reg;
+    if (vif.dt_rt_valid && vif.tp_rt_ready) granted_rows[{vif.dt_rt_set, vif.dt_rt_way}] = 1;
+  end
+
+  // Meet a pop with a raise while the retire queue holds queued entries
+  // The raise comes from a read of a new failing row that issues in the cycle after the head is
+  // granted, so it reaches D3 in the cycle of the head's done. A second read of that row follows
+  // in the next cycle and must merge into the new tail. The bubble due in that cycle is given one
+  // cycle late, which the unit takes as a late credit.
+  task automatic retire_meet(string name, int rows[$], int queued);
+    spec_t ops[$];
+    int meet_row = rows[queued];
+    int n = 0;
+    int late;
+    bit granted = 0;
+
+    granted_rows.delete();
+    meet_count = -1;
+    for (int i = 0; i < queued; i++) ops.push_back(make_spec(READ, rows[i]));
+    env.run_ops($sformatf("fill the retire queue to %0d", queued), ops);
+    if (u_dut.u_retire.count_reg != queued)
+      env.fail($sformatf("%0d retires queued, not %0d", u_dut.u_retire.count_reg, queued));
+
+    // Grant the head with the next cycle free for the read
+    while (!granted && n < 300) begin
+      env.step();
+      n++;
+      if (vif.dt_rt_valid && !vif.tp_rt_ready && env.owed == 0 && env.op_q.size() == 0 &&
+          !env.bubble_due.exists(env.cycle + 1)) begin
+        env.grant_retire();
+        env.op_q.push_back(make_spec(READ, meet_row));
+        env.op_q.push_back(make_spec(READ, meet_row));
+        if (env.bubble_due.exists(env.cycle + 2)) begin
+          late = env.bubble_due[env.cycle+2];
+          env.bubble_due.delete(env.cycle + 2);
+          if (env.bubble_due.exists(env.cycle + 3)) late += env.bubble_due[env.cycle+3];
+          env.bubble_due[env.cycle+3] = late;
+        end
+        granted = 1;
+      end
+    end
+    if (!granted) env.fail($sformatf("%s: head never offered", name));
+    env.drain($sformatf("reads of row %0d around the head's retire", meet_row));
+    if (meet_count != queued)
+      env.fail($sformatf("%s: raise met a pop with %0d queued, not %0d", name, meet_count, queued));
+    if (u_dut.u_retire.count_reg != queued)
+      env.fail($sformatf("%s: %0d retires queued after the second raise, not %0d", name,
+                         u_dut.u_retire.count_reg, queued));
+
+    // Take every queued retire
+    env.flush_retires(40 * queued);
+    for (int i = 0; i <= queued; i++)
+      if (!granted_rows.exists(rows[i]))
+        env.fail($sformatf("%s: row %0d never retired", name, rows[i]));
+    if (u_dut.u_retire.count_reg != 0 || vif.dt_rt_valid)
+      env.fail($sformatf("%s: %0d retires left queued", name, u_dut.u_retire.count_reg));
+    $display("[%0d] %s done: %0d passed, %0d failed", env.cycle, name, env.passed, env.failed);
+  endtask
+
+  // Fill the retire queue and meet a pop with a raise
+  // The tag pipe holds every retire until the queue is full. The testbench top holds the
+  // scrubber off.
+  task automatic test_retire_full();
+    spec_t ops[$];
+    int rows[$];
+    bit clean;
+
+    env.rt_auto = 0;
+    env.rt_retry_off = 1;
+    env.flush_retires();
+
+    // Pick rows without flips
+    for (int r = 0; r < ROWS && rows.size() < RT_DEPTH + 1; r++) begin
+      clean = 1;
+      for (int w = 0; w < 8; w++) if (env.flips[r][w] != 0) clean = 0;
+      if (clean) rows.push_back(r);
+    end
+    if (rows.size() <= RT_DEPTH) env.fail($sformatf("only %0d rows without flips", rows.size()));
+    foreach (rows[i]) env.inject(rows[i], $urandom_range(7), 2);
+    repeat (2) env.step();
+
+    retire_meet("raise and pop meet with the retire queue full", rows, RT_DEPTH);
+    retire_meet("raise and pop meet with one entry free", rows, RT_DEPTH - 1);
+
+    // Rewrite the failed rows
+    foreach (rows[i]) ops.push_back(make_spec(WRITE, rows[i], 3, 3));
+    env.run_ops("rewrite the failed rows", ops);
+    env.flush_retires();
+    env.rt_retry_off = 0;
+    env.rt_auto = 1;
+  endtask
+
   initial begin
     int init_cycles;
     int errors;
@@ -269,6 +368,7 @@ module tb_data;
     env.test_retire();
     env.test_retire_window();
     env.test_nofetch();
+    test_retire_full();
     release u_dut.u_scrub.enable;
     env.test_buffer_errors();
     test_scrub();
