@@ -1128,8 +1128,9 @@ package data_tb_pkg;
       if (vif.dt_rt_valid) fail("retire queue not empty");
 
       // Rewrite the failed rows
+      // A row left failed keeps raising scrubber retires ahead of the one test_scrub waits for.
       ops.delete();
-      for (int r = 5; r < 7; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      for (int r = 1; r < 7; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
       run_ops("rewrite the failed rows", ops);
       rt_auto = 1;
     endtask
