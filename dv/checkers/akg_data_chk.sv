@@ -159,12 +159,12 @@ module akg_data_chk #(
   assert property (rt_push |-> (rt_count < RT_DEPTH) || rt_pop);
   a_rt_pop_nonempty :
   assert property (rt_pop |-> rt_count != 0);
+  c_rt_queue_half :
+  cover property (rt_count >= RT_DEPTH / 2);
 
   // Check the retire count against the valid entries
   a_rt_count_valid :
   assert property (rt_count == $countones(rt_entry_valid));
-  c_rt_queue_half :
-  cover property (rt_count >= RT_DEPTH / 2);
 
   // Check outputs known out of reset
   a_known :
