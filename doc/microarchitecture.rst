@@ -227,7 +227,8 @@ it. It takes the raise port in a cycle whose D2 holds no READ, WRITE or scrub re
 leaves its queue only after the raise. An EVICT deferred while such a fill of its row and tag has
 not raised waits for that fill's flag, which arrives by the EVICT's reissue. The retire queue holds 16
 entries, one per row, and a raise for a row that already waits merges into its entry (never into
-the head, which is offered or in flight). The head is offered on ``dt_rt_*`` and held until
+the head, which is offered or in flight). A raise in the cycle that the head of a full queue leaves takes the head's slot as the
+new tail. The head is offered on ``dt_rt_*`` from a registered copy of its entry and held until
 ``tp_rt_ready``. Only one retire is in the tag pipe at a time, so ``dt_rt_clean`` always belongs
 to it, and the head leaves the queue at ``tp_rt_done_valid`` without ``tp_rt_done_retry``. With
 four entries or more, ``dt_hold_req`` is raised in every other cycle, which leaves T0 cycles for

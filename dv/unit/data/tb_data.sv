@@ -353,6 +353,8 @@ module tb_data;
     for (int r = 17; r < 20; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
     env.run_ops("rewrite the rows of the refused merges", ops);
     env.flush_retires();
+  endtask
+
   // Note raises that meet a pop, and the rows of granted retires
   int meet_count = -1;
   bit granted_rows[int];

@@ -156,7 +156,8 @@ review, with its reason.
   contents as undefined after the clear.
 - **The retire queue relies on merging and bubbles.** Retires of one row share an entry and four
   waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
-  failing rows could still fill the queue; an assertion reports it. A retire that retried for a
+  failing rows could still fill the queue, and a raise into the full queue is then lost unless
+  the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
   write-back entry keeps its claim until akg_data offers it again.
 - **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
   cycles.
