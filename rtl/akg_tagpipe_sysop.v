@@ -210,16 +210,47 @@ module akg_tagpipe_sysop #(
 
   assign t4_valid = t4_valid_reg;
 
+  // Find the lowest qualifying way by a tree of pairs
+  // Each node carries the index of its lowest qualifying way and that way's dirty bit, so the
+  // write-back decision waits for no carry chain or index decode. A node takes its upper half
+  // only when the lower half has no qualifying way. The result is {dirty, index}.
+  function [WAY_W:0] lowest_way;
+    input [WAYS-1:0] qual;
+    input [WAYS-1:0] dirty;
+    reg [WAYS-1:0] any;
+    reg [WAYS-1:0] node_dirty;
+    reg [WAYS*WAY_W-1:0] index;
+    reg [WAY_W-1:0] half_bit;
+    integer level;
+    integer k;
+    begin
+      any = qual;
+      node_dirty = dirty;
+      index = {(WAYS * WAY_W) {1'b0}};
+      for (level = 0; level < WAY_W; level = level + 1) begin
+        half_bit = {{(WAY_W - 1) {1'b0}}, 1'b1} << level;
+        for (k = 0; k < (WAYS >> (level + 1)); k = k + 1) begin
+          index[k*WAY_W+:WAY_W] = (!any[2*k] && any[2*k+1])
+              ? (index[(2*k+1)*WAY_W+:WAY_W] | half_bit) : index[2*k*WAY_W+:WAY_W];
+          node_dirty[k] = any[2*k] ? node_dirty[2*k] : node_dirty[2*k+1];
+          any[k] = any[2*k] | any[2*k+1];
+        end
+      end
+      lowest_way = {node_dirty[0], index[WAY_W-1:0]};
+    end
+  endfunction
+
   // Pick the lowest qualifying way of a step
-  assign pick = t4_qual & (~t4_qual + 1'b1);
+  wire [WAY_W:0] pick_lowest = lowest_way(t4_qual, t4_dirty);
+
   assign pick_any = |t4_qual;
-  assign pick_dirty = |(pick & t4_dirty);
+  assign pick_dirty = pick_any && pick_lowest[WAY_W];
+  assign pick = {{(WAYS - 1) {1'b0}}, pick_any} << pick_lowest[WAY_W-1:0];
 
   always @* begin
-    pick_way = {WAY_W{1'b0}};
+    pick_way = pick_lowest[WAY_W-1:0];
     pick_tag = {TAG_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (pick[w]) pick_way = pick_way | w[WAY_W-1:0];
       if (pick[w]) pick_tag = pick_tag | t4_way_tag[w*TAG_W+:TAG_W];
     end
   end
