@@ -399,13 +399,17 @@ module akg_mshr #(
   assign unused_load = &{1'b0, fetch_load};
 
   // Queue complete entries for their fill
+  // Any last beat pushes its entry, without its fetch flag, because reading
+  // the flag through the read ID from the port would sit ahead of the head
+  // select in the queue. Beats arrive only for fetching entries, which the
+  // checker asserts on every beat.
   akg_mshr_queue #(
       .DEPTH(MSHRS),
       .WIDTH(MSHR_W)
   ) u_fill_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push0_valid(fill_push_fetched),
+      .push0_valid(r_last),
       .push0_data(wb_ms_r_idx),
       .push1_valid(fill_push_direct),
       .push1_data(tp_ms_alloc_idx),
