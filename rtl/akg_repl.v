@@ -49,6 +49,8 @@ module akg_repl #(
 
   localparam [STATE_W-1:0] WAY_ORDER = way_order({STATE_W{1'b0}});
   localparam [SET_W-1:0] LAST_SET = SETS[SET_W-1:0] - 1'b1;
+  localparam [WAYS-1:0] WAY_BOTTOM = {GROUPS{4'b0001}};
+  localparam [WAYS-1:0] WAY_SECOND = {GROUPS{4'b0010}};
 
   // Check a group's permutation
   function perm_bad;
@@ -98,6 +100,8 @@ module akg_repl #(
   reg t4_valid_reg;
   reg [SET_W-1:0] t4_set_reg;
   reg [LOGIC_W-1:0] t4_state_reg;
+  reg [WAYS-1:0] t4_bottom_reg;
+  reg [WAYS-1:0] t4_second_reg;
   reg [GROUP_W-1:0] t4_group_reg;
 
   // Hold the last write. An op at T1 cannot read it from the RAM yet.
@@ -134,7 +138,6 @@ module akg_repl #(
   wire upd_commit = tp_rp_upd_valid && t4_valid_reg;
   wire [WAYS-1:0] upd_way_sel = {{(WAYS - 1) {1'b0}}, 1'b1} << tp_rp_upd_way;
   wire [GROUPS-1:0] upd_group_sel = {{(GROUPS - 1) {1'b0}}, 1'b1} << tp_rp_upd_way[WAY_W-1:2];
-  wire [POS_W-1:0] upd_way_pos = t4_pos[POS_W*tp_rp_upd_way+:POS_W];
   reg [POS_BITS-1:0] promoted_pos;
   wire [POS_BITS-1:0] upd_pos = tp_rp_upd_promote ? promoted_pos : t4_pos;
   wire [GROUP_W-1:0] upd_cnt = tp_rp_upd_alloc ? t4_cnt_next : t4_cnt;
@@ -255,24 +258,31 @@ module akg_repl #(
 
   // Forward the T4 update to T3
   // A promotion changes a group's bottom only when it moves the bottom way, and the way at
-  // position 1 then takes its place.
+  // position 1 then takes its place. The T4 bottom and second ways are registered beside the
+  // row, so the victim search starts from flops rather than from the wide position decode.
   wire t3_t4_hit = upd_commit && t3_t4_same_reg;
+  wire [WAYS-1:0] t4_bottom = t4_bottom_reg;
+  wire [WAYS-1:0] t4_second = t4_second_reg;
   reg [WAYS-1:0] t3_bottom;
-  reg [WAYS-1:0] t4_bottom;
-  reg [WAYS-1:0] t4_second;
+  reg [WAYS-1:0] t3_second;
+  reg [WAYS-1:0] upd_bottom;
+  reg [WAYS-1:0] upd_second;
   reg [WAYS-1:0] fwd_bottom;
+  reg [GROUPS-1:0] moved_group;
   integer g;
 
   always @* begin
     for (g = 0; g < GROUPS; g = g + 1) begin
       t3_bottom[GROUP_SIZE*g+:GROUP_SIZE] =
           ways_at(t3_state_reg[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd0);
-      t4_bottom[GROUP_SIZE*g+:GROUP_SIZE] =
-          ways_at(t4_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd0);
-      t4_second[GROUP_SIZE*g+:GROUP_SIZE] =
-          ways_at(t4_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd1);
-      if (|(upd_way_sel[GROUP_SIZE*g+:GROUP_SIZE] & t4_bottom[GROUP_SIZE*g+:GROUP_SIZE]))
-        fwd_bottom[GROUP_SIZE*g+:GROUP_SIZE] = t4_second[GROUP_SIZE*g+:GROUP_SIZE];
+      t3_second[GROUP_SIZE*g+:GROUP_SIZE] =
+          ways_at(t3_state_reg[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd1);
+      upd_bottom[GROUP_SIZE*g+:GROUP_SIZE] =
+          ways_at(upd_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd0);
+      upd_second[GROUP_SIZE*g+:GROUP_SIZE] =
+          ways_at(upd_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd1);
+      moved_group[g] = |(upd_way_sel[GROUP_SIZE*g+:GROUP_SIZE] & t4_bottom[GROUP_SIZE*g+:GROUP_SIZE]);
+      if (moved_group[g]) fwd_bottom[GROUP_SIZE*g+:GROUP_SIZE] = t4_second[GROUP_SIZE*g+:GROUP_SIZE];
       else fwd_bottom[GROUP_SIZE*g+:GROUP_SIZE] = t4_bottom[GROUP_SIZE*g+:GROUP_SIZE];
     end
   end
@@ -310,17 +320,29 @@ module akg_repl #(
   wire [PICK_W-1:0] pick_alloc = pick_victim(
       t4_bottom, t4_cnt_next, tp_rp_t3_group_mask, tp_rp_t3_rsv
   );
-  wire upd_way_bottom = upd_way_pos == 2'd0;
-  wire [GROUP_W-1:0] upd_group = tp_rp_upd_way[WAY_W-1:2];
-  wire [PICK_W-1:0] pick_promote =
-      upd_way_bottom ? pick_moved[PICK_W*upd_group+:PICK_W] : pick_hold;
-  wire [PICK_W-1:0] pick_both =
-      upd_way_bottom ? pick_moved_alloc[PICK_W*upd_group+:PICK_W] : pick_alloc;
 
   // Select this cycle's outcome
-  wire [PICK_W-1:0] pick_fwd = tp_rp_upd_promote ?
-      (tp_rp_upd_alloc ? pick_both : pick_promote) : (tp_rp_upd_alloc ? pick_alloc : pick_hold);
-  wire [PICK_W-1:0] pick = t3_t4_hit ? pick_fwd : pick_t3;
+  // The selects come from registers and the commit, well ahead of the searches, so the
+  // outcomes meet in one flat AND-OR.
+  wire promote_moved = tp_rp_upd_promote && (|moved_group);
+  wire sel_t3 = !t3_t4_hit;
+  wire sel_hold = t3_t4_hit && !tp_rp_upd_alloc && !promote_moved;
+  wire sel_alloc = t3_t4_hit && tp_rp_upd_alloc && !promote_moved;
+  wire [GROUPS-1:0] sel_moved = {GROUPS{t3_t4_hit && tp_rp_upd_promote && !tp_rp_upd_alloc}} &
+      moved_group;
+  wire [GROUPS-1:0] sel_moved_alloc = {GROUPS{t3_t4_hit && tp_rp_upd_promote && tp_rp_upd_alloc}} &
+      moved_group;
+  reg [PICK_W-1:0] pick;
+  integer s;
+
+  always @* begin
+    pick = ({PICK_W{sel_t3}} & pick_t3) | ({PICK_W{sel_hold}} & pick_hold) |
+        ({PICK_W{sel_alloc}} & pick_alloc);
+    for (s = 0; s < GROUPS; s = s + 1)
+    pick = pick | ({PICK_W{sel_moved[s]}} & pick_moved[PICK_W*s+:PICK_W]) |
+        ({PICK_W{sel_moved_alloc[s]}} & pick_moved_alloc[PICK_W*s+:PICK_W]);
+  end
+
   wire victim_found = pick[GROUP_W+2];
   wire [GROUP_W-1:0] victim_group = pick[2+:GROUP_W];
 
@@ -345,6 +367,8 @@ module akg_repl #(
       t4_valid_reg <= 1'b0;
       t4_set_reg <= {SET_W{1'b0}};
       t4_state_reg <= WAY_ORDER[LOGIC_W-1:0];
+      t4_bottom_reg <= WAY_BOTTOM;
+      t4_second_reg <= WAY_SECOND;
       t4_group_reg <= {GROUP_W{1'b0}};
       last_valid_reg <= 1'b0;
       last_set_reg <= {SET_W{1'b0}};
@@ -364,6 +388,8 @@ module akg_repl #(
       t4_valid_reg <= t3_valid_reg;
       t4_set_reg <= t3_set_reg;
       t4_state_reg <= t3_t4_hit ? upd_logic : t3_state_reg;
+      t4_bottom_reg <= t3_t4_hit ? upd_bottom : t3_bottom;
+      t4_second_reg <= t3_t4_hit ? upd_second : t3_second;
       t4_group_reg <= victim_group;
       last_valid_reg <= upd_commit;
       last_set_reg <= t4_set_reg;
