@@ -292,7 +292,6 @@ module akg_tagpipe #(
   wire d_noalloc;
   wire d_wthru;
   wire [WAY_W-1:0] d_hit_way;
-  wire d_victim_line_valid;
   wire d_victim_dirty;
   wire d_dirty_set;
   wire d_fix_valid;
@@ -317,7 +316,8 @@ module akg_tagpipe #(
   reg [WAY_W-1:0] t4_hit_way;
   reg [WAY_W-1:0] t4_update_way;
   reg [WAY_W-1:0] t4_victim_way;
-  reg t4_victim_line_valid;
+  reg [WAYS-1:0] t4_way_valid;
+  wire t4_victim_line_valid;
   reg t4_victim_dirty;
   reg [WAYS*TAG_W-1:0] t4_way_tag;
   wire [TAG_W-1:0] t4_victim_tag;
@@ -762,7 +762,6 @@ module akg_tagpipe #(
       .hit_way          (d_hit_way),
       .way_valid        (t3_way_valid),
       .way_dirty        (t3_way_dirty),
-      .victim_line_valid(d_victim_line_valid),
       .victim_dirty     (d_victim_dirty),
       .dirty_set        (d_dirty_set),
       .fix_valid        (d_fix_valid),
@@ -912,7 +911,7 @@ module akg_tagpipe #(
     t4_hit_way           <= d_hit_way;
     t4_victim_way        <= rp_t3_victim_way;
     t4_victim_sel        <= {{(WAYS - 1) {1'b0}}, 1'b1} << rp_t3_victim_way;
-    t4_victim_line_valid <= d_victim_line_valid;
+    t4_way_valid         <= t3_way_valid;
     t4_victim_dirty      <= d_victim_dirty;
     t4_ms_idx            <= t3_ms_idx;
     t4_wb_idx            <= t3_wb_idx;
@@ -930,12 +929,14 @@ module akg_tagpipe #(
 
   // Carry every way's tag and pick the victim's at T4
   // The victim way arrives late in T3 from the replacement unit, so only the
-  // one-bit victim flags are selected there.
+  // dirty flag, which the commit needs early, is selected there. The valid
+  // flag only reaches the event counters and is picked from a register.
   always @(posedge clk) begin
     for (v = 0; v < WAYS; v = v + 1) t4_way_tag[v*TAG_W+:TAG_W] <= t3_entry[v*ENTRY_W+:TAG_W];
   end
 
   assign t4_victim_tag = t4_way_tag[t4_victim_way*TAG_W+:TAG_W];
+  assign t4_victim_line_valid = |(t4_victim_sel & t4_way_valid);
 
   // Check resources that free up to the commit cycle
   assign t4_set = t4_line[SET_W-1:0];

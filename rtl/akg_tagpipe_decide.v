@@ -60,7 +60,6 @@ module akg_tagpipe_decide #(
     output reg [WAY_W-1:0] hit_way,
     output reg [WAYS-1:0] way_valid,
     output reg [WAYS-1:0] way_dirty,
-    output wire victim_line_valid,
     output wire victim_dirty,
     output wire dirty_set,
     output wire fix_valid,
@@ -188,7 +187,6 @@ module akg_tagpipe_decide #(
       (lookup_done && wb_hit && !out_fwd) || (lookup_done && !wb_hit && ms_hit && ms_refuse));
 
   // Describe the victim
-  assign victim_line_valid = way_valid[victim_way];
   assign victim_dirty = way_valid_dirty[victim_way];
 
   // Set the dirty bit of a clean write hit
