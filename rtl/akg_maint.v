@@ -130,8 +130,13 @@ module akg_maint #(
   wire [MSHRS-1:0] mshr_freed = tp_fill_cmt_valid ? {{(MSHRS - 1) {1'b0}}, 1'b1} << tp_fill_cmt_idx :
       {MSHRS{1'b0}};
   wire [MSHRS-1:0] mshr_left = mshr_wait_reg & ~mshr_freed;
-  wire [WBUFS-1:0] wbuf_snap = wb_busy & ~wb_free_pulse;
-  wire [WBUFS-1:0] wbuf_left = wbuf_wait_reg & ~wb_free_pulse;
+
+  // Watch the busy entries at the snapshot and the recorded ones after it
+  // The free pulses come late from the write-back buffer, so both states share one reduction
+  // and the pulses meet only its last gates.
+  wire [WBUFS-1:0] wbuf_watch = state_reg == ST_SNAP ? wb_busy : wbuf_wait_reg;
+  wire [WBUFS-1:0] wbuf_left = wbuf_watch & ~wb_free_pulse;
+  wire wbuf_clear = wbuf_left == {WBUFS{1'b0}};
   wire advance = step_done && !reissue && !first_wait && !last_step;
 
   // Walk the steps
@@ -178,18 +183,9 @@ module akg_maint #(
 
         ST_WAIT_MSHR: if (mshr_left == {MSHRS{1'b0}}) state_reg <= ST_ISSUE;
 
-        ST_SNAP:
-        if (wbuf_snap == {WBUFS{1'b0}}) begin
-          state_reg <= ST_IDLE;
-          done_reg  <= 1'b1;
-        end else begin
-          state_reg <= ST_DRAIN;
-        end
-
-        ST_DRAIN:
-        if (wbuf_left == {WBUFS{1'b0}}) begin
-          state_reg <= ST_IDLE;
-          done_reg  <= 1'b1;
+        ST_SNAP, ST_DRAIN: begin
+          state_reg <= wbuf_clear ? ST_IDLE : ST_DRAIN;
+          done_reg  <= wbuf_clear;
         end
 
         default: state_reg <= ST_IDLE;
@@ -282,8 +278,7 @@ module akg_maint #(
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_SNAP) wbuf_wait_reg <= wbuf_snap;
-    else if (state_reg == ST_DRAIN) wbuf_wait_reg <= wbuf_left;
+    if (state_reg == ST_SNAP || state_reg == ST_DRAIN) wbuf_wait_reg <= wbuf_left;
   end
 
   wire [`AKG_LINE_W-1:0] range_high = high_sum_reg[`AKG_LINE_W] ? LAST_LINE :
