@@ -136,7 +136,6 @@ module akg_repl #(
   wire [GROUP_W-1:0] t4_cnt = t4_state_reg[CNT_LSB+:GROUP_W];
   wire [GROUP_W-1:0] t4_cnt_next = t4_group_reg + 1'b1;
   wire upd_commit = tp_rp_upd_valid && t4_valid_reg;
-  wire [WAYS-1:0] upd_way_sel = {{(WAYS - 1) {1'b0}}, 1'b1} << tp_rp_upd_way;
   wire [GROUPS-1:0] upd_group_sel = {{(GROUPS - 1) {1'b0}}, 1'b1} << tp_rp_upd_way[WAY_W-1:2];
   reg [POS_BITS-1:0] promoted_pos;
   wire [POS_BITS-1:0] upd_pos = tp_rp_upd_promote ? promoted_pos : t4_pos;
@@ -268,6 +267,7 @@ module akg_repl #(
   reg [WAYS-1:0] upd_bottom;
   reg [WAYS-1:0] upd_second;
   reg [WAYS-1:0] fwd_bottom;
+  reg [2*GROUPS-1:0] t4_bottom_way;
   reg [GROUPS-1:0] moved_group;
   integer g;
 
@@ -281,7 +281,9 @@ module akg_repl #(
           ways_at(upd_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd0);
       upd_second[GROUP_SIZE*g+:GROUP_SIZE] =
           ways_at(upd_pos[POS_W*GROUP_SIZE*g+:POS_W*GROUP_SIZE], 2'd1);
-      moved_group[g] = |(upd_way_sel[GROUP_SIZE*g+:GROUP_SIZE] & t4_bottom[GROUP_SIZE*g+:GROUP_SIZE]);
+      t4_bottom_way[2*g+1] = t4_bottom[GROUP_SIZE*g+3] || t4_bottom[GROUP_SIZE*g+2];
+      t4_bottom_way[2*g] = t4_bottom[GROUP_SIZE*g+3] || t4_bottom[GROUP_SIZE*g+1];
+      moved_group[g] = tp_rp_upd_way == {g[GROUP_W-1:0], t4_bottom_way[2*g+:2]};
       if (moved_group[g]) fwd_bottom[GROUP_SIZE*g+:GROUP_SIZE] = t4_second[GROUP_SIZE*g+:GROUP_SIZE];
       else fwd_bottom[GROUP_SIZE*g+:GROUP_SIZE] = t4_bottom[GROUP_SIZE*g+:GROUP_SIZE];
     end
@@ -322,26 +324,24 @@ module akg_repl #(
   );
 
   // Select this cycle's outcome
-  // The selects come from registers and the commit, well ahead of the searches, so the
-  // outcomes meet in one flat AND-OR.
-  wire promote_moved = tp_rp_upd_promote && (|moved_group);
-  wire sel_t3 = !t3_t4_hit;
-  wire sel_hold = t3_t4_hit && !tp_rp_upd_alloc && !promote_moved;
-  wire sel_alloc = t3_t4_hit && tp_rp_upd_alloc && !promote_moved;
-  wire [GROUPS-1:0] sel_moved = {GROUPS{t3_t4_hit && tp_rp_upd_promote && !tp_rp_upd_alloc}} &
-      moved_group;
-  wire [GROUPS-1:0] sel_moved_alloc = {GROUPS{t3_t4_hit && tp_rp_upd_promote && tp_rp_upd_alloc}} &
-      moved_group;
-  reg [PICK_W-1:0] pick;
+  // The moved group is known early from registers, so its searches are picked first. The commit
+  // and promote flags arrive last and only pass the final muxes.
+  reg [PICK_W-1:0] pick_promote;
+  reg [PICK_W-1:0] pick_both;
   integer s;
 
   always @* begin
-    pick = ({PICK_W{sel_t3}} & pick_t3) | ({PICK_W{sel_hold}} & pick_hold) |
-        ({PICK_W{sel_alloc}} & pick_alloc);
-    for (s = 0; s < GROUPS; s = s + 1)
-    pick = pick | ({PICK_W{sel_moved[s]}} & pick_moved[PICK_W*s+:PICK_W]) |
-        ({PICK_W{sel_moved_alloc[s]}} & pick_moved_alloc[PICK_W*s+:PICK_W]);
+    pick_promote = (|moved_group) ? {PICK_W{1'b0}} : pick_hold;
+    pick_both = (|moved_group) ? {PICK_W{1'b0}} : pick_alloc;
+    for (s = 0; s < GROUPS; s = s + 1) begin
+      pick_promote = pick_promote | ({PICK_W{moved_group[s]}} & pick_moved[PICK_W*s+:PICK_W]);
+      pick_both = pick_both | ({PICK_W{moved_group[s]}} & pick_moved_alloc[PICK_W*s+:PICK_W]);
+    end
   end
+
+  wire [PICK_W-1:0] pick_fwd = tp_rp_upd_promote ?
+      (tp_rp_upd_alloc ? pick_both : pick_promote) : (tp_rp_upd_alloc ? pick_alloc : pick_hold);
+  wire [PICK_W-1:0] pick = t3_t4_hit ? pick_fwd : pick_t3;
 
   wire victim_found = pick[GROUP_W+2];
   wire [GROUP_W-1:0] victim_group = pick[2+:GROUP_W];
