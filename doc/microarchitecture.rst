@@ -431,9 +431,13 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rp_t3_rsv         | WAYS         | tagpipe | repl        | Reserved ways of the set at T3, older commits included                                   |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rp_t3_dirty       | WAYS         | tagpipe | repl        | Ways valid and dirty at T3, older commits included                                       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | rp_t3_victim_valid   | 1            | repl    | tagpipe     | A group is available (else no allocation), at T3                                         |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | rp_t3_victim_way     | WAY_W        | repl    | tagpipe     | Bottom way of the selected group, at T3                                                  |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| rp_t3_victim_dirty   | 1            | repl    | tagpipe     | The victim way is valid and dirty, at T3                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | rp_t3_err            | 1            | repl    | tagpipe     | Parity or permutation error found at T2; the set was reset to way order                  |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

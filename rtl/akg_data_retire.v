@@ -139,7 +139,7 @@ module akg_data_retire #(
   // replaces the failed line, so a waiting entry for its row is voided and popped without an
   // offer. The raised fields come in as arguments, because an always @* block that calls the
   // function does not wake on module signals read inside it.
-  function [ENTRY_W-1:0] update_entry;
+  function automatic [ENTRY_W-1:0] update_entry;
     input [ENTRY_W-1:0] entry;
     input [ENTRY_W-1:0] raised;
     input               raised_flag;

@@ -14,8 +14,10 @@ module akg_repl #(
     input wire [SET_W-1:0] tp_rp_rd_set,
     input wire [GROUPS-1:0] tp_rp_t3_group_mask,
     input wire [WAYS-1:0] tp_rp_t3_rsv,
+    input wire [WAYS-1:0] tp_rp_t3_dirty,
     output wire rp_t3_victim_valid,
     output wire [WAY_W-1:0] rp_t3_victim_way,
+    output wire rp_t3_victim_dirty,
     output wire rp_t3_err,
     input wire tp_rp_upd_valid,
     input wire tp_rp_upd_promote,
@@ -82,6 +84,15 @@ module akg_repl #(
     begin
       encode4 = 2'd0;
       for (i = 0; i < GROUP_SIZE; i = i + 1) if (onehot[i]) encode4 = encode4 | i[1:0];
+    end
+  endfunction
+
+  // Take one bit of a group
+  function bit_at4;
+    input [GROUP_SIZE-1:0] bits;
+    input [1:0] index;
+    begin
+      bit_at4 = bits[index];
     end
   endfunction
 
@@ -210,16 +221,20 @@ module akg_repl #(
   wire t2_err = t2_valid_reg && !t2_t4_hit && !t2_byp_reg && ram_err;
 
   // Pick the victim for one view
-  // The result is {found, group, way}. With no permitted group left, the counter's group is
-  // returned. Every start group is searched and the counter selects one, so the late masks pass
-  // through a few balanced AND-OR levels only.
-  function [GROUP_W+2:0] pick_victim;
+  // The result is {dirty, found, group, way}. With no permitted group left, the counter's group
+  // is returned. Every start group is searched and the counter selects one, so the late masks
+  // pass through a few balanced AND-OR levels only. The dirty flag of each group's bottom way
+  // travels with its way number, so the victim's flag needs no select by the late victim way.
+  function [GROUP_W+3:0] pick_victim;
     input [WAYS-1:0] bottom;
     input [GROUP_W-1:0] count;
     input [GROUPS-1:0] group_mask;
     input [WAYS-1:0] rsv;
+    input [WAYS-1:0] dirty;
     reg [GROUPS-1:0] avail;
     reg [2*GROUPS-1:0] group_way;
+    reg [GROUPS-1:0] group_dirty;
+    reg start_dirty;
     reg [GROUPS-1:0] first;
     reg seen;
     reg [GROUP_W-1:0] probe;
@@ -233,8 +248,9 @@ module akg_repl #(
         avail[a] = group_mask[a] &&
             !(|(rsv[GROUP_SIZE*a+:GROUP_SIZE] & bottom[GROUP_SIZE*a+:GROUP_SIZE]));
         group_way[2*a+:2] = encode4(bottom[GROUP_SIZE*a+:GROUP_SIZE]);
+        group_dirty[a] = bit_at4(dirty[GROUP_SIZE*a+:GROUP_SIZE], group_way[2*a+:2]);
       end
-      pick_victim = {(GROUP_W + 3) {1'b0}};
+      pick_victim = {(GROUP_W + 4) {1'b0}};
       for (b = 0; b < GROUPS; b = b + 1) begin
         seen = 1'b0;
         for (i = 0; i < GROUPS; i = i + 1) begin
@@ -244,13 +260,15 @@ module akg_repl #(
         end
         start_group = seen ? {GROUP_W{1'b0}} : b[GROUP_W-1:0];
         start_way   = seen ? 2'd0 : group_way[2*b+:2];
+        start_dirty = seen ? 1'b0 : group_dirty[b];
         for (i = 0; i < GROUPS; i = i + 1) begin
           probe = b[GROUP_W-1:0] + i[GROUP_W-1:0];
           start_group = start_group | ({GROUP_W{first[i]}} & probe);
           start_way = start_way | ({2{first[i]}} & group_way[2*probe+:2]);
+          start_dirty = start_dirty | (first[i] & group_dirty[probe]);
         end
-        pick_victim = pick_victim |
-            ({(GROUP_W + 3) {count == b[GROUP_W-1:0]}} & {seen, start_group, start_way});
+        pick_victim = pick_victim | ({(GROUP_W + 4) {count == b[GROUP_W-1:0]}} &
+            {start_dirty, seen, start_group, start_way});
       end
     end
   endfunction
@@ -298,7 +316,7 @@ module akg_repl #(
   // Search every outcome
   // Every outcome of the T4 update is searched ahead and the update flags select one at the end,
   // so the victim does not wait for the commit decision.
-  localparam PICK_W = GROUP_W + 3;
+  localparam PICK_W = GROUP_W + 4;
   reg [WAYS-1:0] moved_bottom;
   reg [GROUPS*PICK_W-1:0] pick_moved;
   reg [GROUPS*PICK_W-1:0] pick_moved_alloc;
@@ -309,18 +327,20 @@ module akg_repl #(
       moved_bottom = t4_bottom;
       moved_bottom[GROUP_SIZE*m+:GROUP_SIZE] = t4_second[GROUP_SIZE*m+:GROUP_SIZE];
       pick_moved[PICK_W*m+:PICK_W] =
-          pick_victim(moved_bottom, t4_cnt, tp_rp_t3_group_mask, tp_rp_t3_rsv);
+          pick_victim(moved_bottom, t4_cnt, tp_rp_t3_group_mask, tp_rp_t3_rsv, tp_rp_t3_dirty);
       pick_moved_alloc[PICK_W*m+:PICK_W] =
-          pick_victim(moved_bottom, t4_cnt_next, tp_rp_t3_group_mask, tp_rp_t3_rsv);
+          pick_victim(moved_bottom, t4_cnt_next, tp_rp_t3_group_mask, tp_rp_t3_rsv, tp_rp_t3_dirty);
     end
   end
 
   wire [PICK_W-1:0] pick_t3 = pick_victim(
-      t3_bottom, t3_state_reg[CNT_LSB+:GROUP_W], tp_rp_t3_group_mask, tp_rp_t3_rsv
+      t3_bottom, t3_state_reg[CNT_LSB+:GROUP_W], tp_rp_t3_group_mask, tp_rp_t3_rsv, tp_rp_t3_dirty
   );
-  wire [PICK_W-1:0] pick_hold = pick_victim(t4_bottom, t4_cnt, tp_rp_t3_group_mask, tp_rp_t3_rsv);
+  wire [PICK_W-1:0] pick_hold = pick_victim(
+      t4_bottom, t4_cnt, tp_rp_t3_group_mask, tp_rp_t3_rsv, tp_rp_t3_dirty
+  );
   wire [PICK_W-1:0] pick_alloc = pick_victim(
-      t4_bottom, t4_cnt_next, tp_rp_t3_group_mask, tp_rp_t3_rsv
+      t4_bottom, t4_cnt_next, tp_rp_t3_group_mask, tp_rp_t3_rsv, tp_rp_t3_dirty
   );
 
   // Select this cycle's outcome
@@ -348,6 +368,7 @@ module akg_repl #(
 
   assign rp_t3_victim_valid = t3_valid_reg && victim_found;
   assign rp_t3_victim_way = {victim_group, pick[1:0]};
+  assign rp_t3_victim_dirty = pick[GROUP_W+3];
   assign rp_t3_err = t3_valid_reg && t3_err_reg && !t3_t4_hit;
 
   // Advance the pipeline

@@ -143,6 +143,8 @@ module akg_slc #(
   wire [WAYS-1:0] tp_rp_t3_rsv;
   wire rp_t3_victim_valid;
   wire [WAY_W-1:0] rp_t3_victim_way;
+  wire [WAYS-1:0] tp_rp_t3_dirty;
+  wire rp_t3_victim_dirty;
   wire rp_t3_err;
   wire tp_rp_upd_valid;
   wire tp_rp_upd_promote;
@@ -487,8 +489,10 @@ module akg_slc #(
       .tp_rp_rd_set(tp_rp_rd_set),
       .tp_rp_t3_group_mask(tp_rp_t3_group_mask),
       .tp_rp_t3_rsv(tp_rp_t3_rsv),
+      .tp_rp_t3_dirty(tp_rp_t3_dirty),
       .rp_t3_victim_valid(rp_t3_victim_valid),
       .rp_t3_victim_way(rp_t3_victim_way),
+      .rp_t3_victim_dirty(rp_t3_victim_dirty),
       .rp_t3_err(rp_t3_err),
       .tp_rp_upd_valid(tp_rp_upd_valid),
       .tp_rp_upd_promote(tp_rp_upd_promote),
@@ -617,8 +621,10 @@ module akg_slc #(
       .tp_rp_rd_set(tp_rp_rd_set),
       .tp_rp_t3_group_mask(tp_rp_t3_group_mask),
       .tp_rp_t3_rsv(tp_rp_t3_rsv),
+      .tp_rp_t3_dirty(tp_rp_t3_dirty),
       .rp_t3_victim_valid(rp_t3_victim_valid),
       .rp_t3_victim_way(rp_t3_victim_way),
+      .rp_t3_victim_dirty(rp_t3_victim_dirty),
       .rp_t3_err(rp_t3_err),
       .tp_rp_upd_valid(tp_rp_upd_valid),
       .tp_rp_upd_promote(tp_rp_upd_promote),

@@ -37,8 +37,10 @@ module akg_tagpipe #(
     output wire [SET_W-1:0] tp_rp_rd_set,
     output wire [GROUPS-1:0] tp_rp_t3_group_mask,
     output wire [WAYS-1:0] tp_rp_t3_rsv,
+    output wire [WAYS-1:0] tp_rp_t3_dirty,
     input wire rp_t3_victim_valid,
     input wire [WAY_W-1:0] rp_t3_victim_way,
+    input wire rp_t3_victim_dirty,
     input wire rp_t3_err,
     output wire tp_rp_upd_valid,
     output wire tp_rp_upd_promote,
@@ -292,7 +294,6 @@ module akg_tagpipe #(
   wire d_noalloc;
   wire d_wthru;
   wire [WAY_W-1:0] d_hit_way;
-  wire d_victim_dirty;
   wire d_dirty_set;
   wire d_fix_valid;
   wire d_fix_inval;
@@ -682,6 +683,7 @@ module akg_tagpipe #(
 
   assign tp_rp_t3_group_mask = t3_group_mask;
   assign tp_rp_t3_rsv = t3_rsv;
+  assign tp_rp_t3_dirty = t3_way_valid & t3_way_dirty;
   assign t3_kill = fe_kill[t3_op[P_QID+:`AKG_QID_W]];
 
   // Gather the three older commits, youngest first
@@ -747,7 +749,6 @@ module akg_tagpipe #(
       .rec_wb_valid     (rec_wb_valid),
       .rec_wb_idx       (rec_wb_idx),
       .victim_valid     (rp_t3_victim_valid),
-      .victim_way       (rp_t3_victim_way),
       .rsv              (t3_rsv),
       .match            (t3_match),
       .out_kill         (d_kill),
@@ -762,7 +763,6 @@ module akg_tagpipe #(
       .hit_way          (d_hit_way),
       .way_valid        (t3_way_valid),
       .way_dirty        (t3_way_dirty),
-      .victim_dirty     (d_victim_dirty),
       .dirty_set        (d_dirty_set),
       .fix_valid        (d_fix_valid),
       .fix_inval        (d_fix_inval),
@@ -912,7 +912,7 @@ module akg_tagpipe #(
     t4_victim_way        <= rp_t3_victim_way;
     t4_victim_sel        <= {{(WAYS - 1) {1'b0}}, 1'b1} << rp_t3_victim_way;
     t4_way_valid         <= t3_way_valid;
-    t4_victim_dirty      <= d_victim_dirty;
+    t4_victim_dirty      <= rp_t3_victim_dirty;
     t4_ms_idx            <= t3_ms_idx;
     t4_wb_idx            <= t3_wb_idx;
     t4_fix_inval         <= d_fix_inval;
@@ -928,9 +928,9 @@ module akg_tagpipe #(
   end
 
   // Carry every way's tag and pick the victim's at T4
-  // The victim way arrives late in T3 from the replacement unit, so only the
-  // dirty flag, which the commit needs early, is selected there. The valid
-  // flag only reaches the event counters and is picked from a register.
+  // The victim way arrives late in T3 from the replacement unit, which
+  // returns the victim's dirty flag beside it. The valid flag only reaches
+  // the event counters and is picked from a register.
   always @(posedge clk) begin
     for (v = 0; v < WAYS; v = v + 1) t4_way_tag[v*TAG_W+:TAG_W] <= t3_entry[v*ENTRY_W+:TAG_W];
   end

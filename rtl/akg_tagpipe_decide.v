@@ -45,7 +45,6 @@ module akg_tagpipe_decide #(
     input wire [RECS-1:0] rec_wb_valid,
     input wire [RECS*WBUF_W-1:0] rec_wb_idx,
     input wire victim_valid,
-    input wire [WAY_W-1:0] victim_way,
     output wire [WAYS-1:0] rsv,
     output wire [WAYS-1:0] match,
     output wire out_kill,
@@ -60,7 +59,6 @@ module akg_tagpipe_decide #(
     output reg [WAY_W-1:0] hit_way,
     output reg [WAYS-1:0] way_valid,
     output reg [WAYS-1:0] way_dirty,
-    output wire victim_dirty,
     output wire dirty_set,
     output wire fix_valid,
     output wire fix_inval,
@@ -79,7 +77,6 @@ module akg_tagpipe_decide #(
   reg [WAY_W-1:0] ue_way;
   reg [WAY_W-1:0] ce_way;
   wire [WAYS-1:0] raw_match;
-  wire [WAYS-1:0] way_valid_dirty;
   wire [WAYS-1:0] ce_live;
   wire [WAYS-1:0] ue_live;
   wire line_hazard;
@@ -131,7 +128,6 @@ module akg_tagpipe_decide #(
   end
 
   assign raw_match = tag_equal & way_valid;
-  assign way_valid_dirty = way_valid & way_dirty;
   assign match = raw_match & ~rsv;
 
   // Errors outside reserved ways
@@ -185,9 +181,6 @@ module akg_tagpipe_decide #(
   assign out_wthru = lookup_done && !wb_hit && !ms_hit && !(|ue_live) && !victim_valid && op_write;
   assign out_replay = front && !op_kill && (blocked || (!flt_hit && wb_write_hold) ||
       (lookup_done && wb_hit && !out_fwd) || (lookup_done && !wb_hit && ms_hit && ms_refuse));
-
-  // Describe the victim
-  assign victim_dirty = way_valid_dirty[victim_way];
 
   // Set the dirty bit of a clean write hit
   assign dirty_set = out_hit && op_write && !(|(match & way_dirty));

@@ -8,6 +8,7 @@ module akg_repl_formal #(
     input wire [$clog2(SETS)-1:0] rd_set,
     input wire [WAYS/4-1:0] group_mask,
     input wire [WAYS-1:0] rsv,
+    input wire [WAYS-1:0] dirty,
     input wire upd_valid,
     input wire upd_promote,
     input wire [$clog2(WAYS)-1:0] upd_way,
@@ -30,6 +31,7 @@ module akg_repl_formal #(
 
   wire victim_valid;
   wire [WAY_W-1:0] victim_way;
+  wire victim_dirty;
   wire state_err;
   wire init_done;
 
@@ -43,8 +45,10 @@ module akg_repl_formal #(
       .tp_rp_rd_set(rd_set),
       .tp_rp_t3_group_mask(group_mask),
       .tp_rp_t3_rsv(rsv),
+      .tp_rp_t3_dirty(dirty),
       .rp_t3_victim_valid(victim_valid),
       .rp_t3_victim_way(victim_way),
+      .rp_t3_victim_dirty(victim_dirty),
       .rp_t3_err(state_err),
       .tp_rp_upd_valid(upd_valid),
       .tp_rp_upd_promote(upd_promote),

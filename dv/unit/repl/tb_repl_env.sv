@@ -22,12 +22,14 @@ module tb_repl_env #(
   reg [SET_W-1:0] rd_set;
   reg [GROUPS-1:0] group_mask;
   reg [WAYS-1:0] rsv;
+  reg [WAYS-1:0] dirty;
   reg upd_valid;
   reg upd_promote;
   reg [WAY_W-1:0] upd_way;
   reg upd_alloc;
   wire victim_valid;
   wire [WAY_W-1:0] victim_way;
+  wire victim_dirty;
   wire t3_err;
   wire init_done;
 
@@ -41,8 +43,10 @@ module tb_repl_env #(
       .tp_rp_rd_set(rd_set),
       .tp_rp_t3_group_mask(group_mask),
       .tp_rp_t3_rsv(rsv),
+      .tp_rp_t3_dirty(dirty),
       .rp_t3_victim_valid(victim_valid),
       .rp_t3_victim_way(victim_way),
+      .rp_t3_victim_dirty(victim_dirty),
       .rp_t3_err(t3_err),
       .tp_rp_upd_valid(upd_valid),
       .tp_rp_upd_promote(upd_promote),
@@ -91,6 +95,7 @@ module tb_repl_env #(
     rd_set = 0;
     group_mask = 0;
     rsv = 0;
+    dirty = 0;
     upd_valid = 0;
     upd_promote = 0;
     upd_way = 0;
@@ -164,6 +169,7 @@ module tb_repl_env #(
     if (st_valid[3]) begin
       group_mask = pct(80) ? $urandom : (pct(70) ? {GROUPS{1'b1}} : 0);
       rsv = pct(30) ? $urandom & $urandom & $urandom : 0;
+      dirty = $urandom;
     end
 
     if (p_flip > 0 && pct(p_flip)) inject_flip();
@@ -200,6 +206,10 @@ module tb_repl_env #(
                   way,
                   err
                   ));
+      // The dirty flag follows the victim way, found or not
+      if (victim_dirty !== dirty[victim_way])
+        note_fail($sformatf("set %0d: victim dirty %0b, way %0d has %0b", st_set[3], victim_dirty,
+                            victim_way, dirty[victim_way]));
     end else if (victim_valid !== 1'b0 || t3_err !== 1'b0)
       note_fail("output raised without an op at T3");
   endtask
