@@ -6,7 +6,8 @@ and who reported only faults they could show with a failing case. A second revie
 added cases 15 to 20, a review of the changes made for them added rows 21 to 27, and the Murphi
 models added rows 28 and 29. A review of the check bits in the buffer RAMs, the error log, the
 counters, maintenance, retires and the failed-line table added rows 30 to 39, and a review of the
-fix for row 30 added rows 40 to 45. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
+fix for row 30 added rows 40 to 45. Row 46 was found while the retire queue was reworked for
+timing, by reading its RTL. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
 .. list-table::
@@ -345,3 +346,12 @@ exist yet says so.
      - The specification states these extra DATA_UE events.
      - the data unit testbench; ``full_write_flip`` checks WDB_UE exactly once and does not bound
        DATA_UE
+   * - 46
+     - With 16 retires queued, a raise in the cycle that the head leaves is written into the
+       head's slot and then cleared with it. The raise is lost, the count stays at 16 with 15
+       entries valid, and the queue never pops again once its head reaches the empty slot.
+     - hang
+     - The pop clears the head's valid bit before the push sets the tail's, so the raise takes the
+       freed slot as the new tail, and the row match keeps the new tail.
+     - the data unit testbench (a raise meeting a pop with 16 and with 15 retires queued);
+       ``a_rt_count_valid`` in the data checker
