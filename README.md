@@ -105,37 +105,38 @@ consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 re
 `write_among_hits`.
 
 Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
-RTL): 259,727 cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Worst setup slack per
-unit against the 1,667 ps clock:
+RTL): 259,859 cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Every one of the 374
+stages meets the 1,667 ps clock, and the synthesis tool's layout estimate meets it with 5 ps to
+spare. Worst setup slack per unit:
 
 | unit | worst slack | worst stage |
 | --- | --- | --- |
-| akg_mshr | -81.4 ps | fetch queue head (from the registered fetch take, through the write-back buffer's fetch compare) |
-| akg_front | +23.4 ps | read data buffer pick (`u_rdata`, RAM read index) |
-| akg_tagpipe | +54.8 ps | tag RAM write data (from the fill queue) |
-| akg_data | +59.6 ps | write queue head (from the retire queue) |
-| akg_wbuf | +78.7 ps | strobe RAM (from the retire queue) |
-| akg_regs | +114.9 ps | error log address (from the APB address) |
-| akg_repl | +123.1 ps | state RAM write data |
+| akg_mshr | +41.1 ps | line buffer check-bit decode (from the buffer RAM) |
+| akg_tagpipe | +58.5 ps | tag RAM write data (from the maintenance step's way pick) |
+| akg_data | +102.5 ps | write queue head (from the maintenance step's way pick) |
+| akg_front | +109.5 ps | AR skid buffer head (from the issue queue) |
+| akg_wbuf | +130.6 ps | data RAM check-bit decode (from the buffer RAM) |
+| akg_repl | +160.5 ps | T1 set register (from the issue queue) |
+| akg_regs | +181.1 ps | maintenance engine state (from the data unit's fill head) |
 
-Two of 372 stages miss, both in the MSHR's fetch queue (head and count, by -81.4 and -79.1 ps).
-The stages that missed in earlier runs of this release (the front's write release, op skid buffer,
-read beat, offset and line queue registers, the MSHR fill and fetch line registers and the tag
-pipe's T4 victim bits) were pipelined and meet in this run. The same paths moved by 100 to 250 ps
-between runs on unchanged logic (the fetch queue head was +153.7 ps in the run before the last
-change), so one run is an estimate, not sign-off.
+The stages that missed in the runs of this release were pipelined or cut without adding a cycle:
+the MSHR fetch queue (-81.4 ps before, now +462.1 ps or more), which compared a selected fetch line
+with every write-back entry and now compares both candidates and selects the result; the fill
+queue head from the read ID port; the tag pipe's T4 victim-dirty bit, now carried through the
+victim search; the maintenance step's way pick, now a tree; and the retire queue's head, now
+offered from a register copy. The same paths moved by 100 to 250 ps between runs on unchanged
+logic, so one run is an estimate, not sign-off, and stages within about 150 ps of the clock
+(the seven above among them) may miss in another run.
 
 ## Known issues
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
 review, with its reason.
 
-- **Timing not closed everywhere.** `make synth BUILD=large` misses 600 MHz at the slow corner in
-  the MSHR's fetch queue by 81.4 ps (see Measured results). The path runs from the registered fetch
-  take through the line select, the write-back buffer's compare of the fetch line with every entry
-  and the fetch ready back into the queue. Comparing both candidate lines in the write-back buffer
-  and selecting the result would cut it; this is not built. Results move by 100 to 250 ps between
-  runs, so other stages near zero can miss in another run.
+- **Timing margin is thin.** `make synth BUILD=large` meets 600 MHz at the slow corner in every
+  stage in the last run, by 41.1 ps at worst, and the layout estimate by 5 ps. In this release a
+  stage whose logic had not changed moved from +90 ps in one run to -134 ps in another, so a run
+  can still miss.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
   against the plan's 68. The streaming targets are met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
