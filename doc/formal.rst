@@ -42,7 +42,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 2 s
+     - 1 s
      - ``make formal-repl_perm``
    * - No two MSHRs or write-back entries hold one line, no line is in both units, no two MSHRs
        reserve one way
@@ -50,7 +50,7 @@ Results
      - BMC
      - 32
      - pass
-     - 174 s
+     - 146 s
      - ``make formal-miss_unique``
    * - An answered MSHR requests its fill within 12 cycles, commits it within 20 and frees only
        at that commit
@@ -66,20 +66,20 @@ Results
      - BMC
      - 40
      - pass
-     - 33 s
+     - 28 s
      - ``make formal-wbuf_live``
    * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order
      - akg_data
      - k-induction
      - unbounded
      - pass
-     - 50 s
+     - 36 s
      - ``make formal-data_land``
 
 The run times were measured on the final RTL of this release with two proofs running at a time,
 and the whole target took about three minutes. The harnesses include the buffer RAMs' check-bit
 encoders and decoders. The three inductive proofs close at induction depths of 6, 4 and 10
-cycles. The write landing proof was timed alone, on a loaded machine.
+cycles.
 
 Replacement unit
 ----------------

@@ -89,7 +89,7 @@ build with the same seed.
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
 | scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
-| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.0 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
+| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 
 Figures reported without a target: the scan pattern runs 48 passes and the first 24 are the
