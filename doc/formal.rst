@@ -205,7 +205,7 @@ The proof asserts the two properties that ``akg_data_chk`` checks in the simulat
 work queue that is ready to land waits at most 6 cycles, so the wait count of ``a_land_bound``
 stays below 7. A blocked head raises ``dt_hold_req`` in the next cycle unless a bubble is already
 owed, and a bubble arrives five cycles after its request. A wait of 6 cycles is reached, so the
-bound is exact and far below the 96 cycles of ``LAND_BOUND`` in the checker.
+bound is exact, and the checker's ``LAND_BOUND`` is set to it.
 
 For the order, each entry pushed into the work queue carries its commit cycle, which is the push
 cycle for an op at D0 and the cycle of the read three cycles earlier for a rewrite. Writes that

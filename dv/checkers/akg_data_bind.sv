@@ -70,5 +70,9 @@ bind akg_data akg_data_chk #(
     .rt_entry_valid(u_retire.valid_reg),
     .rt_inflight(u_retire.inflight_reg),
     .evict_reissue_late(d2_evict && d2_reissue_reg && u_retire.late_reg[d2_land_idx_reg]),
-    .fill_raise(fill_raise)
+    .fill_raise(fill_raise),
+    .fill_merge(u_fill.merge),
+    .fill_part_fail(u_fill.part_fail_reg),
+    .fill_strobes(u_fill.wdb_strb_reg),
+    .fill_bad(u_fill.head_bad_sel)
 );

@@ -11,7 +11,7 @@ module akg_data_chk #(
     parameter WQ_DEPTH = 16,
     parameter FILL_W = 2,
     parameter FILL_DEPTH = 4,
-    parameter LAND_BOUND = 96
+    parameter LAND_BOUND = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -70,7 +70,11 @@ module akg_data_chk #(
     input wire [RT_DEPTH-1:0] rt_entry_valid,
     input wire rt_inflight,
     input wire evict_reissue_late,
-    input wire fill_raise
+    input wire fill_raise,
+    input wire fill_merge,
+    input wire fill_part_fail,
+    input wire [63:0] fill_strobes,
+    input wire [7:0] fill_bad
 );
 
   default clocking cb @(posedge clk);
@@ -182,6 +186,16 @@ module akg_data_chk #(
 
   a_land_bound :
   assert property (wait_cycles < LAND_BOUND);
+
+  // Check the early part-word decision of a fill merge
+  function automatic bit part_word(input logic [63:0] strobes, input logic [7:0] bad);
+    part_word = 1'b0;
+    for (int w = 0; w < 8; w++)
+    if (bad[w] && (|strobes[w*8+:8]) && !(&strobes[w*8+:8])) part_word = 1'b1;
+  endfunction
+
+  a_fill_part_fail :
+  assert property (fill_merge |-> fill_part_fail == part_word(fill_strobes, fill_bad));
 
   // Check row write order
   longint unsigned cycle;
