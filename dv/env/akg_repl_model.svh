@@ -207,6 +207,15 @@ class akg_repl_model;
   longint unsigned dropped_lines = 0;
   longint unsigned refusals = 0;
   longint unsigned cycles = 0;
+  longint unsigned maint_write_backs = 0;
+
+  // Maintenance command the test has started, with the ways and lines its steps may act on
+  int unsigned maint_op = AKG_SLC_MAINT_OP_NONE;
+  bit maint_way[];
+  bit maint_range = 0;
+  bit [33:0] maint_first = 0;
+  longint unsigned maint_lines = 0;
+  int maint_set = -1;
 
   // Outcome log for measurements, kept only while enabled
   bit keep_log = 0;
@@ -226,6 +235,7 @@ class akg_repl_model;
     foreach (gmask[p]) gmask[p] = 4'((1 << groups) - 1);
     mshr = new[mshrs];
     wbuf = new[wbufs];
+    maint_way = new[ways];
     current = this;
   endfunction
 
@@ -244,6 +254,7 @@ class akg_repl_model;
     eviction_refusals.delete();
     eviction_freed.delete();
     refused.delete();
+    maint_op = AKG_SLC_MAINT_OP_NONE;
     if (mem != null) begin
       writes_seen = mem.writes.size();
       write_errors_seen = mem.write_errors.size();
@@ -416,6 +427,54 @@ class akg_repl_model;
     if (current != null) current.step(r);
   endfunction
 
+  // Take a maintenance command before its MAINT_CMD write. A partition command covers the groups
+  // in the partition's mask as the model holds it then.
+  function void maint_begin(int unsigned op, int unsigned scope, int unsigned part, bit [33:0] first,
+                            longint unsigned lines, int unsigned set = 0, int unsigned way = 0);
+    maint_op = op;
+    maint_range = scope == AKG_SLC_MAINT_SCOPE_RANGE;
+    maint_first = first;
+    maint_lines = lines;
+    maint_set = scope == AKG_SLC_MAINT_SCOPE_SETWAY ? int'(set) : -1;
+    foreach (maint_way[w])
+      case (scope)
+        AKG_SLC_MAINT_SCOPE_SETWAY: maint_way[w] = w == way;
+        AKG_SLC_MAINT_SCOPE_PART: maint_way[w] = gmask[part][w / 4];
+        default: maint_way[w] = 1;
+      endcase
+    akg_report::debug($sformatf("replacement model: maintenance command %0d of scope %0d starts", op, scope));
+  endfunction
+
+  function bit maint_covers(int unsigned set, int unsigned way, bit [33:0] line);
+    if (maint_op == AKG_SLC_MAINT_OP_NONE || way >= ways || !maint_way[way]) return 0;
+    if (maint_set >= 0 && set != maint_set) return 0;
+    return !maint_range || (line >= maint_first && line - maint_first < maint_lines);
+  endfunction
+
+  // Apply the tag writes that steps make without a write-back, once the command has completed.
+  // A step that invalidates a clean line shows nothing at T4, so these are applied only when no
+  // front op or fill ran beside the command, where the end state does not depend on step timing.
+  function void maint_end();
+    int unsigned invalidated;
+    invalidated = 0;
+    if (maint_op == AKG_SLC_MAINT_OP_INVALIDATE || maint_op == AKG_SLC_MAINT_OP_CLEAN_INVALIDATE) begin
+      foreach (mshr[i])
+        if (mshr[i].active)
+          akg_report::fail($sformatf("replacement model: MSHR %0d active at the end of an invalidating command, whose steps the model cannot place",
+                                     i));
+      foreach (state[set])
+        foreach (state[set].valid[w])
+          if (state[set].valid[w] && !state[set].rsv[w] && maint_covers(set, w, state[set].tag[w])) begin
+            state[set].valid[w] = 0;
+            state[set].dirty[w] = 0;
+            invalidated++;
+          end
+    end
+    akg_report::debug($sformatf("replacement model: maintenance command %0d ends, %0d clean ways invalidated",
+                                maint_op, invalidated));
+    maint_op = AKG_SLC_MAINT_OP_NONE;
+  endfunction
+
   // Advance the pipe shadow by one cycle and check what commits at T4
   function void step(akg_commit_rec r);
     akg_pipe_op entering;
@@ -454,6 +513,7 @@ class akg_repl_model;
     else if (r.fill_cmt) fill_commit(r, pipe[4]);
     else if (pipe[4].valid && !pipe[4].cancelled)
       fail(r, $sformatf("%s left T4 without a commit report", pipe[4].fill ? "fill" : "front op"));
+    else if (r.dop_valid && r.dop_kind == AKG_DOP_EVICT && r.wb_alloc && !r.wb_alloc_wthru) system_write_back(r);
     else if (r.dop_valid || r.ms_alloc || r.ms_merge || r.wb_alloc || r.upd_valid)
       fail(r, "T4 updates in a cycle without a commit");
 
@@ -505,6 +565,9 @@ class akg_repl_model;
       return;
     end
     commits++;
+    if (maint_op == AKG_SLC_MAINT_OP_INVALIDATE || maint_op == AKG_SLC_MAINT_OP_CLEAN_INVALIDATE)
+      fail(r, $sformatf("front op on line %09h committed while an invalidating command runs, whose steps the model cannot place",
+                        op.line));
     set = set_of(op.line);
     s = set_state(set);
     what = $sformatf("%s of line %09h (set %0d, partition %0d allocating in %0d)", op.write ? "write" : "read",
@@ -668,6 +731,42 @@ class akg_repl_model;
       log.push_back('{cycle: r.cycle, line: op.line, write: op.write, outcome: outcome,
                       way: hit_way >= 0 ? hit_way : victim_way, part: op.part, victim_valid: victim_valid,
                       victim_written: victim_written});
+  endfunction
+
+  // Follow a maintenance step that writes a line back. Clean leaves the line valid and clean,
+  // clean and invalidate frees the way, and neither touches the replacement state.
+  local function void system_write_back(akg_commit_rec r);
+    akg_repl_set s;
+    int unsigned set;
+    int unsigned way;
+    string what;
+    set = r.dop_set;
+    way = r.dop_way;
+    s = set_state(set);
+    what = $sformatf("step write-back of line %09h from set %0d way %0d", r.wb_alloc_line, set, way);
+    if (maint_op == AKG_SLC_MAINT_OP_NONE) begin
+      fail(r, $sformatf("%s while no maintenance command runs", what));
+      return;
+    end
+    maint_write_backs++;
+    check(maint_op != AKG_SLC_MAINT_OP_INVALIDATE, r, $sformatf("%s by an invalidate command", what));
+    check(way < ways && set == set_of(r.wb_alloc_line) && maint_covers(set, way, r.wb_alloc_line), r,
+          $sformatf("%s, outside the command's ways and lines", what));
+    if (way >= ways) return;
+    check(s.valid[way] && !s.rsv[way] && s.tag[way] == r.wb_alloc_line && s.dirty[way] != 0, r,
+          $sformatf("%s, where the model holds valid %0d reserved %0d dirty %0d line %09h", what, s.valid[way],
+                    s.rsv[way], s.dirty[way], s.tag[way]));
+    check(!r.ms_alloc && !r.ms_merge && !(r.upd_valid && (r.upd_promote || r.upd_alloc)), r,
+          $sformatf("%s with MSHR alloc %0d merge %0d, state update valid %0d promote %0d alloc %0d", what,
+                    r.ms_alloc, r.ms_merge, r.upd_valid, r.upd_promote, r.upd_alloc));
+    if (r.wb_alloc_idx < wbuf.size()) begin
+      check(!wbuf[r.wb_alloc_idx].active, r, $sformatf("%s took write-back entry %0d, which is still active", what,
+                                                       r.wb_alloc_idx));
+      wbuf[r.wb_alloc_idx] = '{active: 1, line: r.wb_alloc_line, wthru: 0, errors: 0};
+      eviction_refusals[r.wb_alloc_line] = 0;
+    end
+    s.dirty[way] = 0;
+    if (maint_op != AKG_SLC_MAINT_OP_CLEAN) s.valid[way] = 0;
   endfunction
 
   local function void refuse(akg_commit_rec r, akg_pipe_op op, string what, int entry);

@@ -21,6 +21,7 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
   int unsigned overflow_refusals = 0;
   int unsigned tag_refusals = 0;
   int unsigned maint_wbacks = 0;
+  longint unsigned step_mark = 0;
 
   function new(akg_env env);
     super.new(env);
@@ -304,6 +305,7 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
     apb_write(MAINT_BASE_LO, base[31:0]);
     apb_write(MAINT_BASE_HI, 32'(base[39:32]));
     apb_write(MAINT_LINES, 32'(lines));
+    model.maint_begin(op, scope, part, base[39:6], lines);
     apb_write(MAINT_CMD, AKG_SLC_MAINT_CMD(op, scope, part));
     waited = 0;
     do begin
@@ -313,6 +315,7 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
     end while (!status[1] && waited < 200000);
     expect_true(status[1], $sformatf("%s: command %0d of scope %0d still busy after %0d cycles", name, op, scope,
                                      waited));
+    model.maint_end();
     akg_report::info($sformatf("%s: command %0d of scope %0d for partition %0d done after about %0d cycles", name, op,
                                scope, part, waited));
   endtask
@@ -346,28 +349,76 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
     do idle(200); while (!env.mem.idle());
   endtask
 
-  // Check a window without the replacement model. The command's partition has the expected
-  // counts. Every other partition counts each of its line operations once, and its write-backs
-  // fit in memory's writes beside the command's.
+  // Check a window around a maintenance command. The command's partition has the given counts,
+  // every partition has the counts of its committed outcomes, and the command's write-backs add
+  // to the WBACK of its partition.
   task check_window(int unsigned part, int unsigned expected[4], string when);
     longint unsigned ops[AKG_SLC_CNT_MAX_PARTS];
+    longint unsigned hit[AKG_SLC_CNT_MAX_PARTS];
+    longint unsigned miss[AKG_SLC_CNT_MAX_PARTS];
+    longint unsigned evict[AKG_SLC_CNT_MAX_PARTS];
+    longint unsigned wback[AKG_SLC_CNT_MAX_PARTS];
     bit [31:0] value[4];
     string names[4] = '{"HIT", "MISS", "EVICT", "WBACK"};
     int unsigned aws;
     int unsigned retries;
     int unsigned others;
-    foreach (ops[p]) ops[p] = 0;
+    int unsigned stray;
+    int unsigned throughs;
+    int unsigned steps;
+    int unsigned wback_sum;
+    akg_outcome_rec rec;
+    foreach (ops[p]) begin
+      ops[p] = 0;
+      hit[p] = 0;
+      miss[p] = 0;
+      evict[p] = 0;
+      wback[p] = 0;
+    end
+
+    // Count the committed outcomes and the command's write-backs
+    stray = 0;
+    throughs = 0;
+    for (int unsigned i = log_mark; i < model.log.size(); i++) begin
+      rec = model.log[i];
+      case (rec.outcome)
+        OUT_HIT: hit[rec.part]++;
+        OUT_ALLOC, OUT_NOALLOC, OUT_MERGE, OUT_FORWARD, OUT_REFUSED: miss[rec.part]++;
+        default: stray++;
+      endcase
+      if (rec.outcome == OUT_NOALLOC && rec.write) throughs++;
+      if (rec.outcome == OUT_ALLOC && rec.victim_valid) evict[rec.part]++;
+      if (rec.outcome == OUT_ALLOC && rec.victim_written) wback[rec.part]++;
+    end
+    log_mark = model.log.size();
+    steps = int'(model.maint_write_backs - step_mark);
+    step_mark = model.maint_write_backs;
+    wback[part] += steps;
+    expect_true(stray == 0, $sformatf("%s: %0d ops %s committed with no outcome", name, stray, when));
+    expect_true(steps == expected[3], $sformatf("%s: %s the model saw %0d step write-backs, expected %0d", name, when,
+                                                steps, expected[3]));
     foreach (sent[i]) ops[sent[i].user[1:0]] += line_ops(sent[i]);
     aws = wback_line.size() - aw_mark;
     retries = env.mem.write_errors.size() - write_error_mark;
     others = 0;
+    wback_sum = 0;
     for (int unsigned p = 0; p < env.parts; p++) begin
       read_counter(AKG_SLC_CNT_HIT_OFFSET(p), value[0]);
       read_counter(AKG_SLC_CNT_MISS_OFFSET(p), value[1]);
       read_counter(AKG_SLC_CNT_EVICT_OFFSET(p), value[2]);
       read_counter(AKG_SLC_CNT_WBACK_OFFSET(p), value[3]);
-      akg_report::info($sformatf("%s: %s partition %0d HIT %0d MISS %0d EVICT %0d WBACK %0d, %0d line operations sent",
-                                 name, when, p, value[0], value[1], value[2], value[3], ops[p]));
+      akg_report::info($sformatf("%s: %s partition %0d HIT %0d MISS %0d EVICT %0d WBACK %0d, expected %0d %0d %0d %0d, %0d line operations sent",
+                                 name, when, p, value[0], value[1], value[2], value[3], hit[p], miss[p], evict[p],
+                                 wback[p], ops[p]));
+      expect_true(value[0] == 32'(hit[p]), $sformatf("%s: %s HIT%0d reads %0d, expected %0d", name, when, p, value[0],
+                                                     hit[p]));
+      expect_true(value[1] == 32'(miss[p]), $sformatf("%s: %s MISS%0d reads %0d, expected %0d", name, when, p,
+                                                      value[1], miss[p]));
+      expect_true(value[2] == 32'(evict[p]), $sformatf("%s: %s EVICT%0d reads %0d, expected %0d", name, when, p,
+                                                       value[2], evict[p]));
+      expect_true(value[3] == 32'(wback[p]), $sformatf("%s: %s WBACK%0d reads %0d, expected %0d", name, when, p,
+                                                       value[3], wback[p]));
+      wback_sum += value[3];
       if (p == part) begin
         for (int unsigned k = 0; k < 4; k++)
           expect_true(value[k] == expected[k], $sformatf("%s: %s %s%0d reads %0d, expected %0d", name, when, names[k],
@@ -382,6 +433,9 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
     expect_true(retries == 0 && aws >= others + expected[3],
                 $sformatf("%s: %s memory took %0d writes and refused %0d, expected %0d write-backs of the command and %0d of the traffic",
                           name, when, aws, retries, expected[3], others));
+    expect_true(aws == wback_sum + throughs,
+                $sformatf("%s: %s memory took %0d writes, expected %0d write-backs and %0d write-throughs", name, when,
+                          aws, wback_sum, throughs));
     akg_report::info($sformatf("%s: %s %0d memory writes, %0d write-backs of the command", name, when, aws,
                                expected[3]));
     maint_wbacks += expected[3];
@@ -403,10 +457,9 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
       if (env.mem.writes[i].line inside {lines}) written++;
   endfunction
 
-  // Maintenance write-backs under traffic. The model follows front operations only, so it is
-  // detached here, and the command's partition sends nothing while the command runs. Its mask
-  // is cut to group 0 and every other mask leaves group 0 out, so group 0 holds only the dirty
-  // lines the test writes for the command to clean.
+  // Maintenance write-backs under traffic. The command's partition sends nothing while the
+  // command runs. Its mask is cut to group 0 and every other mask leaves group 0 out, so group 0
+  // holds only the dirty lines the test writes for the command to clean.
   task maintenance();
     bit [39:0] base;
     bit [33:0] lines[$];
@@ -415,7 +468,6 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
     int unsigned since;
     int unsigned set;
     int unsigned count;
-    akg_repl_model::current = null;
     part = $urandom_range(env.parts - 1);
     for (int unsigned p = 0; p < env.parts; p++) set_mask(p, p == part ? 4'b0001 : 4'(all_groups()) & 4'b1110);
 
