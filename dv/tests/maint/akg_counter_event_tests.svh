@@ -457,6 +457,38 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
       if (env.mem.writes[i].line inside {lines}) written++;
   endfunction
 
+  // Push cleaned lines out of group 0 with reads of other lines, each read three more times so
+  // that it climbs past the cleaned line. A cleaned line must leave without a write-back.
+  task evict_cleaned(bit [33:0] lines[$], int unsigned part, int unsigned tag, string when);
+    int unsigned expected[4];
+    int unsigned since;
+    int unsigned tries;
+    bit [39:0] addr;
+    expected = '{0, 0, 0, 0};
+    since = env.mem.writes.size();
+    foreach (lines[i]) begin
+      expect_true(model.lookup(lines[i]) >= 0, $sformatf("%s: cleaned line %09h is not resident in the model", name,
+                                                         lines[i]));
+      tries = 0;
+      while (model.lookup(lines[i]) >= 0 && tries < 2 * env.ways) begin
+        addr = env.line_addr(tag + tries, model.set_of(lines[i]));
+        single(0, addr, part);
+        for (int unsigned k = 0; k < 3; k++) single(0, addr, part);
+        expected[0] += 3;
+        expected[1]++;
+        tries++;
+      end
+      expect_true(model.lookup(lines[i]) < 0, $sformatf("%s: cleaned line %09h still resident after %0d reads", name,
+                                                        lines[i], tries));
+    end
+    settle();
+    for (int unsigned i = log_mark; i < model.log.size(); i++)
+      if (model.log[i].outcome == OUT_ALLOC && model.log[i].victim_valid) expected[2]++;
+    expect_true(written(lines, since) == 0, $sformatf("%s: %0d cleaned lines were written back again %s", name,
+                                                      written(lines, since), when));
+    check_window(part, expected, when);
+  endtask
+
   // Maintenance write-backs under traffic. The command's partition sends nothing while the
   // command runs. Its mask is cut to group 0 and every other mask leaves group 0 out, so group 0
   // holds only the dirty lines the test writes for the command to clean.
@@ -503,6 +535,7 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
                 $sformatf("%s: range clean wrote %0d times to its %0d dirty lines", name, written(lines, since), count));
     expected = '{0, 0, 0, count};
     check_window(part, expected, "after a range clean under traffic");
+    evict_cleaned(lines, part, 32'h900, "after evicting the lines cleaned by range");
 
     // A partition clean of dirty lines in the traffic's own sets
     lines.delete();
@@ -527,6 +560,7 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
                           lines.size()));
     expected = '{0, 0, 0, lines.size()};
     check_window(part, expected, "after a partition clean under traffic");
+    evict_cleaned(lines, part, 32'h980, "after evicting the lines cleaned by partition");
     restore_masks();
   endtask
 
