@@ -457,8 +457,9 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
       if (env.mem.writes[i].line inside {lines}) written++;
   endfunction
 
-  // Push cleaned lines out of group 0 with reads of other lines, each read three more times so
-  // that it climbs past the cleaned line. A cleaned line must leave without a write-back.
+  // Read each cleaned line, which must still hit, then push it out of group 0 with reads of other
+  // lines, each read three more times so that it climbs past the cleaned line. A cleaned line
+  // must leave without a write-back.
   task evict_cleaned(bit [33:0] lines[$], int unsigned part, int unsigned tag, string when);
     int unsigned expected[4];
     int unsigned since;
@@ -469,6 +470,8 @@ class akg_test_counters_events extends akg_test_counters_pipelined;
     foreach (lines[i]) begin
       expect_true(model.lookup(lines[i]) >= 0, $sformatf("%s: cleaned line %09h is not resident in the model", name,
                                                          lines[i]));
+      single(0, {lines[i], 6'd0}, part);
+      expected[0]++;
       tries = 0;
       while (model.lookup(lines[i]) >= 0 && tries < 2 * env.ways) begin
         addr = env.line_addr(tag + tries, model.set_of(lines[i]));
