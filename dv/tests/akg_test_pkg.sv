@@ -25,6 +25,7 @@ package akg_test_pkg;
   // Requests and register writes that meet
   `include "directed/akg_meet_tests.svh"
   `include "maint/akg_maint_meet_tests.svh"
+  `include "directed/akg_meet2_tests.svh"
 
   `include "akg_tests.svh"
 endpackage

@@ -1,0 +1,304 @@
+// More requests that meet
+
+class akg_meet2_test extends akg_maint_meet_test;
+  function new(akg_env env);
+    super.new(env);
+  endfunction
+
+  // Clean the ways of one group through partition 0's mask and return the lines written back
+  task clean_group(int unsigned group, output bit [33:0] lines[$]);
+    int unsigned mark;
+    longint unsigned done_edge;
+    lines.delete();
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 32'(1 << group));
+    maint_prepare(0, 0);
+    mark = wback_line.size();
+    reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_PART, 0));
+    maint_wait($sformatf("clean of group %0d", group), done_edge);
+    for (int unsigned i = mark; i < wback_line.size(); i++) lines.push_back(wback_line[i]);
+  endtask
+
+  // Let write-backs finish, so a later read cannot be forwarded from the write-back buffer
+  task settle();
+    int unsigned waited = 0;
+    while (!env.mem.idle() && waited < 20000) begin
+      idle(1);
+      waited++;
+    end
+    idle(8);
+  endtask
+
+  function bit [511:0] expected_line(bit [33:0] line);
+    bit [511:0] value;
+    for (int k = 0; k < 64; k++) value[k*8+:8] = expected_byte({line, 6'(k)});
+    return value;
+  endfunction
+
+  function int first_difference(bit [511:0] a, bit [511:0] b);
+    for (int k = 0; k < 64; k++) if (a[k*8+:8] != b[k*8+:8]) return k;
+    return -1;
+  endfunction
+
+  function bit [3:0] all_groups();
+    return 4'((1 << (env.ways / 4)) - 1);
+  endfunction
+endclass
+
+// Stash writes in flight while their partition's group mask moves to another group
+class akg_test_stash_mask_meets_writes extends akg_meet2_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "stash_mask_meets_writes";
+  endfunction
+
+  function akg_axi_burst stash_write(bit [39:0] line, int unsigned stash);
+    akg_axi_burst b;
+    if ($urandom_range(2) == 0) b = line_op(1, line, -1, 0);
+    else b = make(1, line + 40'(8 * $urandom_range(7)), 0, 3, BURST_INCR, -1, 0);
+    b.user = {2'(stash), 1'b1, 2'b00};
+    return b;
+  endfunction
+
+  virtual task body();
+    akg_axi_burst writes[$];
+    akg_axi_burst b;
+    bit [33:0] found[$];
+    int group_of[bit [33:0]];
+    int unsigned groups;
+    int unsigned stash;
+    int unsigned old_group;
+    int unsigned new_group;
+    int unsigned first_set;
+    int unsigned early;
+    int unsigned late;
+    int unsigned moved;
+    int unsigned mark;
+    longint unsigned mask_start;
+    longint unsigned mask_done;
+    bit [511:0] want;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    groups = env.ways / 4;
+    stash = env.parts - 1;
+    for (int round = 0; round < 6; round++) begin
+      old_group = round % groups;
+      new_group = (round + 1) % groups;
+      first_set = $urandom_range(env.sets - 65);
+      reg_write(AKG_SLC_GMASK_OFFSET(stash), 32'(1 << old_group));
+      writes.delete();
+      group_of.delete();
+      idle(4);
+
+      // Send the first 40 writes with their fetches held, and move the mask while they wait
+      env.mem.hold_reads = 1;
+      mark = wback_line.size();
+      for (int i = 0; i < 64; i++) writes.push_back(stash_write(env.line_addr(500 + round, first_set + i), stash));
+      for (int i = 0; i < 40; i++) begin
+        note_write(writes[i]);
+        send(writes[i]);
+      end
+      idle(40 + 12 * round);
+      mask_start = env.sys.cb.cycle;
+      reg_write(AKG_SLC_GMASK_OFFSET(stash), 32'(1 << new_group));
+      mask_done = env.apb.done_cycle;
+
+      // Send the rest after the mask write and release the fetches a little later
+      for (int i = 40; i < 64; i++) begin
+        note_write(writes[i]);
+        send(writes[i]);
+      end
+      idle(3 * round);
+      env.mem.hold_reads = 0;
+      env.drain();
+      settle();
+      for (int unsigned i = mark; i < wback_line.size(); i++)
+        akg_report::fail($sformatf("%s: round %0d, line %09h written to memory before the cleans", name, round,
+                                   wback_line[i]));
+
+      // Find the group of every line by cleaning one group at a time
+      for (int g = 0; g < groups; g++) begin
+        clean_group(g, found);
+        foreach (found[i]) begin
+          expect_true(!group_of.exists(found[i]),
+                      $sformatf("%s: round %0d, line %09h written back by the cleans of groups %0d and %0d", name,
+                                round, found[i], group_of[found[i]], g));
+          group_of[found[i]] = g;
+        end
+      end
+      reg_write(AKG_SLC_GMASK_OFFSET(0), 32'(all_groups()));
+
+      // Each write allocated in a group of the old or the new mask
+      early = 0;
+      late = 0;
+      moved = 0;
+      foreach (writes[i]) begin
+        b = writes[i];
+        if (!group_of.exists(b.addr[39:6])) begin
+          akg_report::fail($sformatf("%s: round %0d, stash write %0d to %010h left no dirty line in any group", name,
+                                     round, i, b.addr));
+          continue;
+        end
+        if (group_of[b.addr[39:6]] == new_group) moved++;
+        expect_true(group_of[b.addr[39:6]] == old_group || group_of[b.addr[39:6]] == new_group,
+                    $sformatf("%s: round %0d, stash write %0d to %010h allocated in group %0d, masks were group %0d then %0d",
+                              name, round, i, b.addr, group_of[b.addr[39:6]], old_group, new_group));
+
+        // A write answered before the mask write began committed under the old mask
+        if (b.done_cycle < mask_start) begin
+          early++;
+          expect_true(group_of[b.addr[39:6]] == old_group,
+                      $sformatf("%s: round %0d, stash write %0d to %010h answered at %0d before the mask write at %0d is in group %0d, expected %0d",
+                                name, round, i, b.addr, b.done_cycle, mask_start, group_of[b.addr[39:6]], old_group));
+        end
+
+        // A write whose address and data came after the mask write completed sees the new mask
+        if (b.addr_cycle > mask_done && b.data_cycle > mask_done) begin
+          late++;
+          expect_true(group_of[b.addr[39:6]] == new_group,
+                      $sformatf("%s: round %0d, stash write %0d to %010h sent at %0d after the mask write completed at %0d is in group %0d, expected %0d",
+                                name, round, i, b.addr, b.addr_cycle, mask_done, group_of[b.addr[39:6]], new_group));
+        end
+
+        // Memory holds the write after the clean
+        want = expected_line(b.addr[39:6]);
+        expect_true(env.mem.peek(b.addr[39:6]) == want,
+                    $sformatf("%s: round %0d, line %010h in memory differs from its stash write at byte %0d", name,
+                              round, b.addr, first_difference(env.mem.peek(b.addr[39:6]), want)));
+      end
+      foreach (writes[i]) check_line(writes[i].addr, $sformatf("%s round %0d", name, round), 0);
+      expect_true(early > 0 && late > 0 && early + late < 64,
+                  $sformatf("%s: round %0d, %0d writes answered before the mask write and %0d sent after it, of 64", name,
+                            round, early, late));
+      akg_report::info($sformatf("%s: round %0d, group %0d to %0d, %0d writes answered before the mask write, %0d sent after it, %0d in the new group",
+                                 name, round, old_group, new_group, early, late, moved));
+    end
+    reg_write(AKG_SLC_GMASK_OFFSET(stash), 32'(all_groups()));
+  endtask
+endclass
+
+// Reads and writes of a line whose maintenance clean write-back memory holds
+class akg_test_clean_inflight_access extends akg_meet2_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "clean_inflight_access";
+  endfunction
+
+  virtual task body();
+    akg_axi_burst b;
+    akg_axi_burst read;
+    akg_axi_burst write;
+    bit [39:0] line;
+    bit [31:0] hits_before;
+    bit [31:0] misses_before;
+    bit [31:0] value;
+    bit [511:0] cleaned;
+    int unsigned mark;
+    int unsigned fetches;
+    int unsigned waited;
+    longint unsigned release_edge;
+    longint unsigned done_edge;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    for (int round = 0; round < 8; round++) begin
+      line = env.line_addr(600 + round, $urandom_range(env.sets - 1));
+
+      // Make the line dirty and hold its clean write-back
+      b = line_op(1, line, -1, 0);
+      note_write(b);
+      run_one(b);
+      settle();
+      cleaned = expected_line(line[39:6]);
+      env.mem.hold_writes = 1;
+      mark = wback_line.size();
+      maint_prepare(line, 1);
+      reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_RANGE, 0));
+      waited = 0;
+      while (writes_since(line, mark) == 0 && waited < 2000) begin
+        idle(1);
+        waited++;
+      end
+      if (writes_since(line, mark) == 0) begin
+        akg_report::fail($sformatf("%s: round %0d, no write-back of %010h 2000 cycles after the clean", name, round, line));
+        env.mem.hold_writes = 0;
+        return;
+      end
+      idle(round);
+
+      // A read hits the array and counts as a hit
+      reg_read(AKG_SLC_CNT_HIT_OFFSET(0), hits_before);
+      reg_read(AKG_SLC_CNT_MISS_OFFSET(0), misses_before);
+      fetches = fetches_of(line);
+      read = line_op(0, line, -1, 0);
+      send(read);
+      env.axi.wait_done(read, 3000);
+      expect_true(read.done, $sformatf("%s: round %0d, read of %010h did not complete while its write-back was held", name,
+                                       round, line));
+      expect_true(fetches_of(line) == fetches,
+                  $sformatf("%s: round %0d, read of %010h fetched the line during its clean write-back", name, round, line));
+      if (read.done) begin
+        expect_true(read.rresp[0] == RESP_OKAY && read.rresp[1] == RESP_OKAY && {read.rdata[1], read.rdata[0]} == cleaned,
+                    $sformatf("%s: round %0d, read of %010h during its write-back answered %0d %0d, data %s", name,
+                              round, line, read.rresp[0], read.rresp[1],
+                              pick({read.rdata[1], read.rdata[0]} == cleaned, "right", "wrong")));
+      end
+      idle(6);
+      reg_expect_value(AKG_SLC_CNT_HIT_OFFSET(0), hits_before + 1, $sformatf("round %0d HIT0 after the read", round));
+      reg_expect_value(AKG_SLC_CNT_MISS_OFFSET(0), misses_before, $sformatf("round %0d MISS0 after the read", round));
+
+      // A write waits for the entry to free, then hits
+      write = line_op(1, line, -1, 0);
+      note_write(write);
+      send(write);
+      idle(40);
+      expect_true(!write.done, $sformatf("%s: round %0d, write of %010h answered at %0d while its clean write-back was held",
+                                         name, round, line, write.done_cycle));
+      release_edge = env.sys.cb.cycle;
+      @(negedge env.mem.vif.clk);
+      env.mem.hold_writes = 0;
+      env.axi.wait_done(write, 3000);
+      maint_wait($sformatf("round %0d", round), done_edge);
+      expect_true(write.done && write.bresp == RESP_OKAY,
+                  $sformatf("%s: round %0d, write of %010h did not complete with OKAY after the release", name, round, line));
+      settle();
+      expect_true(env.mem.peek(line[39:6]) == cleaned,
+                  $sformatf("%s: round %0d, memory holds a different line than the clean wrote back", name, round));
+      reg_expect_value(AKG_SLC_CNT_HIT_OFFSET(0), hits_before + 2, $sformatf("round %0d HIT0 after the write", round));
+      reg_expect_value(AKG_SLC_CNT_MISS_OFFSET(0), misses_before, $sformatf("round %0d MISS0 after the write", round));
+
+      // The write left the line dirty with its own data
+      fetches = fetches_of(line);
+      check_line(line, $sformatf("%s round %0d", name, round), 0);
+      expect_true(fetches_of(line) == fetches,
+                  $sformatf("%s: round %0d, read of %010h after the write fetched it", name, round, line));
+      mark = wback_line.size();
+      maint_run(AKG_SLC_MAINT_OP_CLEAN, line, 1, 0, $sformatf("round %0d second clean", round));
+      expect_true(writes_since(line, mark) == 1 && env.mem.peek(line[39:6]) == expected_line(line[39:6]),
+                  $sformatf("%s: round %0d, second clean wrote %010h back %0d times, memory %s", name, round, line,
+                            writes_since(line, mark), pick(env.mem.peek(line[39:6]) == expected_line(line[39:6]),
+                                                           "right", "wrong")));
+      akg_report::info($sformatf("%s: round %0d, write answered %0d edges after memory was let go", name, round,
+                                 longint'(write.done_cycle) - longint'(release_edge)));
+    end
+  endtask
+
+  task reg_expect_value(bit [11:0] addr, bit [31:0] want, string what);
+    bit [31:0] value;
+    reg_read(addr, value);
+    expect_true(value == want, $sformatf("%s: %s: read %08h, expected %08h", name, what, value, want));
+  endtask
+endclass
+
+// Return the test of the given name, or null
+function automatic akg_test akg_create_meet2_test(string name, akg_env env);
+  akg_test_stash_mask_meets_writes stash_mask_meets_writes;
+  akg_test_clean_inflight_access clean_inflight_access;
+  case (name)
+    "stash_mask_meets_writes": begin stash_mask_meets_writes = new(env); return stash_mask_meets_writes; end
+    "clean_inflight_access": begin clean_inflight_access = new(env); return clean_inflight_access; end
+    default: return null;
+  endcase
+endfunction
