@@ -292,13 +292,100 @@ class akg_test_clean_inflight_access extends akg_meet2_test;
   endtask
 endclass
 
+// IRQ_STATUS.FLT cleared in the cycles around a line's insert into the failed-line table
+class akg_test_irq_flt_clear_meets_insert extends akg_test_flt_clear_meets_insert;
+  int irq_update;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "irq_flt_clear_meets_insert";
+  endfunction
+
+  // Empty the table and clear the cause, then hold the second write-back of a new failing line
+  task prepare_insert(output bit [39:0] line);
+    reg_write(FLT_CLEAR, 32'h10F);
+    reg_write(IRQ_STATUS, AKG_SLC_IRQ_FLT_MASK);
+    failing_line(line);
+    hold_second('{line});
+  endtask
+
+  // Find the edge after the second refusal at which FLT shows in IRQ_STATUS
+  task calibrate_irq();
+    bit [39:0] line;
+    bit [31:0] status;
+    longint unsigned done;
+    int distance;
+    int first_seen;
+    int last_unseen;
+    first_seen = 1000;
+    last_unseen = -1000;
+    for (int offset = 0; offset <= 12; offset++) begin
+      prepare_insert(line);
+      reg_read(IRQ_STATUS, status);
+      expect_true((status & AKG_SLC_IRQ_FLT_MASK) == 0,
+                  $sformatf("%s: IRQ_STATUS %08h has FLT before the second refusal of %010h", name, status, line));
+      release_round(offset, 0, IRQ_STATUS, 0, status, done);
+      distance = int'(longint'(done) - longint'(last_refusal(line)));
+      if ((status & AKG_SLC_IRQ_FLT_MASK) != 0) begin
+        if (distance < first_seen) first_seen = distance;
+      end else if (distance > last_unseen) last_unseen = distance;
+    end
+    irq_update = first_seen - 2;
+    expect_true(first_seen == last_unseen + 1,
+                $sformatf("%s: reads first show FLT at distance %0d but miss it up to %0d", name, first_seen,
+                          last_unseen));
+    akg_report::info($sformatf("%s: FLT set %0d edges after the refusal", name, irq_update));
+  endtask
+
+  virtual task body();
+    bit [39:0] line;
+    bit [31:0] status;
+    bit [31:0] unused;
+    longint unsigned done;
+    longint unsigned insert_edge;
+    bit want;
+    bit seen[longint];
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    env.mem.fixed_latency = 20;
+    reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
+    calibrate_irq();
+
+    // Clear FLT from three edges before to three edges after the insert
+    for (int offset = irq_update - 3; offset <= irq_update + 3; offset++) begin
+      prepare_insert(line);
+      release_round(offset, 1, IRQ_STATUS, AKG_SLC_IRQ_FLT_MASK, unused, done);
+      insert_edge = last_refusal(line) + irq_update;
+      seen[longint'(done) - longint'(insert_edge)] = 1;
+      want = done <= insert_edge;
+      reg_read(IRQ_STATUS, status);
+      expect_true(status[2] == want,
+                  $sformatf("%s: FLT cleared %0d edges from the insert of %010h reads %0d, expected %0d", name,
+                            longint'(done) - longint'(insert_edge), line, status[2], want));
+      reg_read(FLT_STATUS, status);
+      expect_true(status[3:0] == 4'h1 && !status[8],
+                  $sformatf("%s: FLT_STATUS %08h after the insert of %010h, expected one entry", name, status, line));
+      akg_report::info($sformatf("%s: FLT cleared %0d edges from the insert, cause %s", name,
+                                 longint'(done) - longint'(insert_edge), pick(want, "kept", "cleared")));
+    end
+    expect_true(seen.exists(0) && seen.exists(1) && seen.exists(-1),
+                $sformatf("%s: no clear met the insert or the edges beside it", name));
+    reg_write(FLT_CLEAR, 32'h10F);
+    clear_log();
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_meet2_test(string name, akg_env env);
   akg_test_stash_mask_meets_writes stash_mask_meets_writes;
   akg_test_clean_inflight_access clean_inflight_access;
+  akg_test_irq_flt_clear_meets_insert irq_flt_clear_meets_insert;
   case (name)
     "stash_mask_meets_writes": begin stash_mask_meets_writes = new(env); return stash_mask_meets_writes; end
     "clean_inflight_access": begin clean_inflight_access = new(env); return clean_inflight_access; end
+    "irq_flt_clear_meets_insert": begin irq_flt_clear_meets_insert = new(env); return irq_flt_clear_meets_insert; end
     default: return null;
   endcase
 endfunction
