@@ -45,10 +45,10 @@ class akg_meet2_test extends akg_maint_meet_test;
 endclass
 
 // Stash writes in flight while their partition's group mask moves to another group
-class akg_test_stash_mask_meets_writes extends akg_meet2_test;
+class akg_test_stash_meets_mask extends akg_meet2_test;
   function new(akg_env env);
     super.new(env);
-    name = "stash_mask_meets_writes";
+    name = "stash_meets_mask";
   endfunction
 
   function akg_axi_burst stash_write(bit [39:0] line, int unsigned stash);
@@ -293,12 +293,12 @@ class akg_test_clean_inflight_access extends akg_meet2_test;
 endclass
 
 // IRQ_STATUS.FLT cleared in the cycles around a line's insert into the failed-line table
-class akg_test_irq_flt_clear_meets_insert extends akg_test_flt_clear_meets_insert;
+class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
   int irq_update;
 
   function new(akg_env env);
     super.new(env);
-    name = "irq_flt_clear_meets_insert";
+    name = "irq_flt_meets_insert";
   endfunction
 
   // Empty the table and clear the cause, then hold the second write-back of a new failing line
@@ -379,13 +379,13 @@ endclass
 
 // Return the test of the given name, or null
 function automatic akg_test akg_create_meet2_test(string name, akg_env env);
-  akg_test_stash_mask_meets_writes stash_mask_meets_writes;
+  akg_test_stash_meets_mask stash_meets_mask;
   akg_test_clean_inflight_access clean_inflight_access;
-  akg_test_irq_flt_clear_meets_insert irq_flt_clear_meets_insert;
+  akg_test_irq_flt_meets_insert irq_flt_meets_insert;
   case (name)
-    "stash_mask_meets_writes": begin stash_mask_meets_writes = new(env); return stash_mask_meets_writes; end
+    "stash_meets_mask": begin stash_meets_mask = new(env); return stash_meets_mask; end
     "clean_inflight_access": begin clean_inflight_access = new(env); return clean_inflight_access; end
-    "irq_flt_clear_meets_insert": begin irq_flt_clear_meets_insert = new(env); return irq_flt_clear_meets_insert; end
+    "irq_flt_meets_insert": begin irq_flt_meets_insert = new(env); return irq_flt_meets_insert; end
     default: return null;
   endcase
 endfunction
