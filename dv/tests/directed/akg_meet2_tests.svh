@@ -28,12 +28,6 @@ class akg_meet2_test extends akg_maint_meet_test;
     idle(8);
   endtask
 
-  function bit [511:0] expected_line(bit [33:0] line);
-    bit [511:0] value;
-    for (int k = 0; k < 64; k++) value[k*8+:8] = expected_byte({line, 6'(k)});
-    return value;
-  endfunction
-
   function int first_difference(bit [511:0] a, bit [511:0] b);
     for (int k = 0; k < 64; k++) if (a[k*8+:8] != b[k*8+:8]) return k;
     return -1;
@@ -162,7 +156,7 @@ class akg_test_stash_meets_mask extends akg_meet2_test;
         end
 
         // Memory holds the write after the clean
-        want = expected_line(b.addr[39:6]);
+        want = expected_line(b.addr);
         expect_true(env.mem.peek(b.addr[39:6]) == want,
                     $sformatf("%s: round %0d, line %010h in memory differs from its stash write at byte %0d", name,
                               round, b.addr, first_difference(env.mem.peek(b.addr[39:6]), want)));
@@ -211,7 +205,7 @@ class akg_test_clean_inflight_access extends akg_meet2_test;
       note_write(b);
       run_one(b);
       settle();
-      cleaned = expected_line(line[39:6]);
+      cleaned = expected_line(line);
       env.mem.hold_writes = 1;
       mark = wback_line.size();
       maint_prepare(line, 1);
@@ -276,9 +270,9 @@ class akg_test_clean_inflight_access extends akg_meet2_test;
                   $sformatf("%s: round %0d, read of %010h after the write fetched it", name, round, line));
       mark = wback_line.size();
       maint_run(AKG_SLC_MAINT_OP_CLEAN, line, 1, 0, $sformatf("round %0d second clean", round));
-      expect_true(writes_since(line, mark) == 1 && env.mem.peek(line[39:6]) == expected_line(line[39:6]),
+      expect_true(writes_since(line, mark) == 1 && env.mem.peek(line[39:6]) == expected_line(line),
                   $sformatf("%s: round %0d, second clean wrote %010h back %0d times, memory %s", name, round, line,
-                            writes_since(line, mark), pick(env.mem.peek(line[39:6]) == expected_line(line[39:6]),
+                            writes_since(line, mark), pick(env.mem.peek(line[39:6]) == expected_line(line),
                                                            "right", "wrong")));
       akg_report::info($sformatf("%s: round %0d, write answered %0d edges after memory was let go", name, round,
                                  longint'(write.done_cycle) - longint'(release_edge)));
