@@ -371,15 +371,170 @@ class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
   endtask
 endclass
 
+// Corrected errors of the read and the write data buffer logged in the same cycle
+class akg_test_buffer_errors_meet extends akg_meet2_test;
+  akg_axi_burst reads[$];
+  akg_axi_burst miss;
+  int read_row;
+  int write_row;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "buffer_errors_meet";
+  endfunction
+
+  // Queue sixteen read hits of one ID behind a low RREADY and flip one bit in the last one's row
+  task stage_read();
+    bit [39:0] lines[$];
+    bit [63:0] words[$];
+    bit [7:0] id;
+    int unsigned waited;
+    reads.delete();
+    id = 8'($urandom);
+    for (int i = 0; i < 16; i++) begin
+      lines.push_back(fresh_line(fresh_set()));
+      write_line(lines[i]);
+    end
+    idle(200);
+    env.axi.rready_pct = 0;
+    foreach (lines[i]) begin
+      reads.push_back(line_op(0, lines[i], id, 0));
+      send(reads[i]);
+    end
+    waited = 0;
+    while (env.s_vif.rvalid !== 1'b1 && waited < 2000) begin
+      idle(1);
+      waited++;
+    end
+    if (env.s_vif.rvalid !== 1'b1) akg_report::fail($sformatf("%s: no R beat while RREADY was low", name));
+    idle(40);
+    line_words(expected_line(lines[$]), words);
+    find_row("u_front.u_rdata.u_rdb", words, 0, read_row);
+    flip_word("u_front.u_rdata.u_rdb", read_row, $urandom_range(7), 1, $sformatf("read %010h", lines[$]));
+  endtask
+
+  // Hold the fetch of a partial write miss and flip one bit of its row in the write data buffer
+  task stage_write();
+    bit [63:0] words[$];
+    int unsigned fetches;
+    int unsigned waited;
+    miss = line_op(1, fresh_line(fresh_set()), -1, 0);
+    miss.wstrb[0][0] = 0;
+    env.mem.hold_reads = 1;
+    fetches = env.mem.fetches.size();
+    send(miss);
+    waited = 0;
+    while (env.mem.fetches.size() == fetches && waited < 5000) begin
+      idle(1);
+      waited++;
+    end
+    if (env.mem.fetches.size() == fetches) akg_report::fail($sformatf("%s: partial write miss sent no fetch", name));
+    idle(10);
+    half_words(miss.wdata[1], words);
+    find_row("u_front.u_write.u_wdb", words, 4, write_row);
+    flip_word("u_front.u_write.u_wdb", write_row, 4 + $urandom_range(3), 1, $sformatf("write miss %010h", miss.addr));
+  endtask
+
+  task let_reads_go(longint unsigned edge_);
+    wait_edge(edge_);
+    @(negedge env.mem.vif.clk);
+    env.axi.rready_pct = 100;
+  endtask
+
+  task let_fetch_go(longint unsigned edge_);
+    wait_edge(edge_);
+    @(negedge env.mem.vif.clk);
+    env.mem.hold_reads = 0;
+  endtask
+
+  // Stage the chosen events, release them at the given distances from a base edge, and return
+  // the edge at which irq rose, counted from the base
+  task run_round(bit with_read, bit with_write, int read_at, int write_at, output int irq_at);
+    longint unsigned base;
+    clear_log();
+    if (with_write) stage_write();
+    if (with_read) stage_read();
+    clear_log();
+    base = env.sys.cb.cycle + 20;
+    fork
+      if (with_read) let_reads_go(base + longint'(read_at));
+      if (with_write) let_fetch_go(base + longint'(write_at));
+      watch_irq(base, base + 400);
+    join
+    irq_at = irq_high == 0 ? -1 : int'(longint'(irq_high) - longint'(base));
+    foreach (reads[i]) env.axi.wait_done(reads[i], 50000);
+    if (with_write) begin
+      env.axi.wait_done(miss, 50000);
+      note_write(miss);
+      expect_true(miss.done && miss.bresp == RESP_OKAY, $sformatf("%s: write miss %010h answered %0d", name, miss.addr,
+                                                                  miss.bresp));
+    end
+    reads.delete();
+    idle(20);
+  endtask
+
+  virtual task body();
+    bit [31:0] status;
+    bit [31:0] count;
+    bit [31:0] addr_lo;
+    int read_delay;
+    int write_delay;
+    int irq_at;
+    bit [11:0] want_field;
+    bit present;
+    log_present(present);
+    if (!present) return;
+    watch_memory();
+    env.mem.fixed_latency = 20;
+    reg_write(IRQ_ENABLE_ADDR, AKG_SLC_IRQ_ERROR_MASK);
+
+    // Time each event alone by the irq pin
+    run_round(1, 0, 0, 0, read_delay);
+    run_round(0, 1, 0, 0, write_delay);
+    expect_true(read_delay > 0 && write_delay > 0,
+                $sformatf("%s: irq rose %0d edges after the reads were let go and %0d after the fetch", name, read_delay,
+                          write_delay));
+    akg_report::info($sformatf("%s: irq %0d edges after the reads go, %0d after the fetch goes", name, read_delay,
+                               write_delay));
+
+    // Bring the two corrections together, the read's from two edges early to two late
+    for (int delta = -2; delta <= 2; delta++) begin
+      run_round(1, 1, write_delay - read_delay + delta, 0, irq_at);
+      expect_true(irq_at == write_delay + (delta < 0 ? delta : 0),
+                  $sformatf("%s: read %0d edges from the write: irq rose at %0d, expected %0d", name, delta, irq_at,
+                            write_delay + (delta < 0 ? delta : 0)));
+      reg_read(ERR_COUNT0 + 12'h1C, count);
+      expect_true(count[31:16] == 2 && count[15:0] == 0,
+                  $sformatf("%s: read %0d edges from the write: ERR_COUNT7 %08h, expected two BUF_CE", name, delta,
+                            count));
+
+      // The read data buffer is the lower source, so it wins the cycle they share
+      want_field = delta <= 0 ? buffer_field(read_row, 1) : buffer_field(write_row, 2);
+      reg_read(ERR_STATUS, status);
+      reg_read(ERR_STATUS + 12'h4, addr_lo);
+      expect_true(status[9:8] == 2'b11 && status[3:0] == BUF_CE && addr_lo == 32'(want_field),
+                  $sformatf("%s: read %0d edges from the write: ERR_STATUS %08h ERR_ADDR_LO %08h, expected VALID, OVERFLOW, class %0d at %03h",
+                            name, delta, status, addr_lo, BUF_CE, want_field));
+      akg_report::info($sformatf("%s: read %0d edges from the write: ERR_COUNT7 %08h, ERR_STATUS %08h, ERR_ADDR_LO %08h",
+                                 name, delta, count, status, addr_lo));
+    end
+    env.mem.fixed_latency = 0;
+    reg_write(IRQ_ENABLE_ADDR, 0);
+    clear_log();
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_meet2_test(string name, akg_env env);
   akg_test_stash_meets_mask stash_meets_mask;
   akg_test_clean_inflight_access clean_inflight_access;
   akg_test_irq_flt_meets_insert irq_flt_meets_insert;
+  akg_test_buffer_errors_meet buffer_errors_meet;
   case (name)
     "stash_meets_mask": begin stash_meets_mask = new(env); return stash_meets_mask; end
     "clean_inflight_access": begin clean_inflight_access = new(env); return clean_inflight_access; end
     "irq_flt_meets_insert": begin irq_flt_meets_insert = new(env); return irq_flt_meets_insert; end
+    "buffer_errors_meet": begin buffer_errors_meet = new(env); return buffer_errors_meet; end
     default: return null;
   endcase
 endfunction
