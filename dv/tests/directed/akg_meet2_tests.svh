@@ -346,12 +346,19 @@ class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
     env.mem.fixed_latency = 20;
     reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
     calibrate_irq();
+    reg_write(IRQ_ENABLE_ADDR, AKG_SLC_IRQ_FLT_MASK);
 
     // Clear FLT from three edges before to three edges after the insert
     for (int offset = irq_update - 3; offset <= irq_update + 3; offset++) begin
       prepare_insert(line);
-      release_round(offset, 1, IRQ_STATUS, AKG_SLC_IRQ_FLT_MASK, unused, done);
+      fork
+        release_round(offset, 1, IRQ_STATUS, AKG_SLC_IRQ_FLT_MASK, unused, done);
+        watch_irq(env.sys.cb.cycle, env.sys.cb.cycle + 200);
+      join
       insert_edge = last_refusal(line) + irq_update;
+      expect_true(irq_high == insert_edge + 2,
+                  $sformatf("%s: irq rose at %0d, two edges after the insert at %0d expected", name, irq_high,
+                            insert_edge));
       seen[longint'(done) - longint'(insert_edge)] = 1;
       want = done <= insert_edge;
       reg_read(IRQ_STATUS, status);
@@ -366,6 +373,7 @@ class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
     end
     expect_true(seen.exists(0) && seen.exists(1) && seen.exists(-1),
                 $sformatf("%s: no clear met the insert or the edges beside it", name));
+    reg_write(IRQ_ENABLE_ADDR, 0);
     reg_write(FLT_CLEAR, 32'h10F);
     clear_log();
   endtask
