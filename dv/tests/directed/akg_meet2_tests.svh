@@ -392,16 +392,22 @@ class akg_test_buffer_errors_meet extends akg_meet2_test;
   endfunction
 
   // Queue sixteen read hits of one ID behind a low RREADY and flip one bit in the last one's row
-  task stage_read();
+  task stage_read(bit behind_miss);
+    akg_axi_burst b;
     bit [39:0] lines[$];
     bit [63:0] words[$];
     bit [7:0] id;
     int unsigned waited;
     reads.delete();
     id = 8'($urandom);
+
+    // Write the lines with another ID than a staged write miss, which would hold them behind it
     for (int i = 0; i < 16; i++) begin
       lines.push_back(fresh_line(fresh_set()));
-      write_line(lines[i]);
+      b = line_op(1, lines[i], behind_miss ? int'(miss.id ^ 8'h80) : -1, 0);
+      run_one(b);
+      note_write(b);
+      expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: write of %010h answered %0d", name, lines[i], b.bresp));
     end
     idle(200);
     env.axi.rready_pct = 0;
@@ -461,7 +467,7 @@ class akg_test_buffer_errors_meet extends akg_meet2_test;
     longint unsigned base;
     clear_log();
     if (with_write) stage_write();
-    if (with_read) stage_read();
+    if (with_read) stage_read(with_write);
     clear_log();
     base = env.sys.cb.cycle + 20;
     fork
