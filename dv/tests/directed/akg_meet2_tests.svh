@@ -286,25 +286,25 @@ class akg_test_clean_inflight_access extends akg_meet2_test;
   endtask
 endclass
 
-// IRQ_STATUS.FLT cleared in the cycles around a line's insert into the failed-line table
+// IRQ_STATUS.FLT cleared in the cycles around a line's insert into the failed-line table or its drop
 class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
-  int irq_update;
-
   function new(akg_env env);
     super.new(env);
     name = "irq_flt_meets_insert";
   endfunction
 
-  // Empty the table and clear the cause, then hold the second write-back of a new failing line
-  task prepare_insert(output bit [39:0] line);
-    reg_write(FLT_CLEAR, 32'h10F);
+  // Empty the table, or fill it and clear only the overflow, and clear the cause. Then hold the
+  // second write-back of a new failing line.
+  task prepare_insert(bit full, output bit [39:0] line);
+    reg_write(FLT_CLEAR, full ? 32'h100 : 32'h10F);
+    if (full) fill_table();
     reg_write(IRQ_STATUS, AKG_SLC_IRQ_FLT_MASK);
     failing_line(line);
     hold_second('{line});
   endtask
 
   // Find the edge after the second refusal at which FLT shows in IRQ_STATUS
-  task calibrate_irq();
+  task calibrate_irq(bit full, output int update);
     bit [39:0] line;
     bit [31:0] status;
     longint unsigned done;
@@ -314,7 +314,7 @@ class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
     first_seen = 1000;
     last_unseen = -1000;
     for (int offset = 0; offset <= 12; offset++) begin
-      prepare_insert(line);
+      prepare_insert(full, line);
       reg_read(IRQ_STATUS, status);
       expect_true((status & AKG_SLC_IRQ_FLT_MASK) == 0,
                   $sformatf("%s: IRQ_STATUS %08h has FLT before the second refusal of %010h", name, status, line));
@@ -324,14 +324,16 @@ class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
         if (distance < first_seen) first_seen = distance;
       end else if (distance > last_unseen) last_unseen = distance;
     end
-    irq_update = first_seen - 2;
+    update = first_seen - 2;
     expect_true(first_seen == last_unseen + 1,
                 $sformatf("%s: reads first show FLT at distance %0d but miss it up to %0d", name, first_seen,
                           last_unseen));
-    akg_report::info($sformatf("%s: FLT set %0d edges after the refusal", name, irq_update));
+    akg_report::info($sformatf("%s: FLT set %0d edges after the refusal that %s the line", name, update,
+                               pick(full, "drops", "inserts")));
   endtask
 
-  virtual task body();
+  // Clear FLT from three edges before to three edges after the insert or drop
+  task sweep(bit full, int update);
     bit [39:0] line;
     bit [31:0] status;
     bit [31:0] unused;
@@ -339,40 +341,49 @@ class akg_test_irq_flt_meets_insert extends akg_test_flt_clear_meets_insert;
     longint unsigned insert_edge;
     bit want;
     bit seen[longint];
+    string what;
+    what = pick(full, "drop", "insert");
+    for (int offset = update - 3; offset <= update + 3; offset++) begin
+      prepare_insert(full, line);
+      fork
+        release_round(offset, 1, IRQ_STATUS, AKG_SLC_IRQ_FLT_MASK, unused, done);
+        watch_irq(env.sys.cb.cycle, env.sys.cb.cycle + 200);
+      join
+      insert_edge = last_refusal(line) + update;
+      expect_true(irq_high == insert_edge + 2,
+                  $sformatf("%s: irq rose at %0d, two edges after the %s at %0d expected", name, irq_high, what,
+                            insert_edge));
+      seen[longint'(done) - longint'(insert_edge)] = 1;
+      want = done <= insert_edge;
+      reg_read(IRQ_STATUS, status);
+      expect_true(status[2] == want,
+                  $sformatf("%s: FLT cleared at edge %0d, %0d edges from the %s of %010h at %0d, reads %0d, expected %0d",
+                            name, done, longint'(done) - longint'(insert_edge), what, line, insert_edge, status[2],
+                            want));
+      reg_read(FLT_STATUS, status);
+      expect_true(status[3:0] == (full ? 4'hF : 4'h1) && status[8] == full,
+                  $sformatf("%s: FLT_STATUS %08h after the %s of %010h", name, status, what, line));
+      akg_report::info($sformatf("%s: FLT cleared %0d edges from the %s, cause %s", name,
+                                 longint'(done) - longint'(insert_edge), what, pick(want, "kept", "cleared")));
+    end
+    expect_true(seen.exists(0) && seen.exists(1) && seen.exists(-1),
+                $sformatf("%s: no clear met the %s or the edges beside it", name, what));
+  endtask
+
+  virtual task body();
+    int update;
     bit present;
     log_present(present);
     if (!present) return;
     watch_memory();
     env.mem.fixed_latency = 20;
     reg_write(AKG_SLC_GMASK_OFFSET(0), 1);
-    calibrate_irq();
-    reg_write(IRQ_ENABLE_ADDR, AKG_SLC_IRQ_FLT_MASK);
-
-    // Clear FLT from three edges before to three edges after the insert
-    for (int offset = irq_update - 3; offset <= irq_update + 3; offset++) begin
-      prepare_insert(line);
-      fork
-        release_round(offset, 1, IRQ_STATUS, AKG_SLC_IRQ_FLT_MASK, unused, done);
-        watch_irq(env.sys.cb.cycle, env.sys.cb.cycle + 200);
-      join
-      insert_edge = last_refusal(line) + irq_update;
-      expect_true(irq_high == insert_edge + 2,
-                  $sformatf("%s: irq rose at %0d, two edges after the insert at %0d expected", name, irq_high,
-                            insert_edge));
-      seen[longint'(done) - longint'(insert_edge)] = 1;
-      want = done <= insert_edge;
-      reg_read(IRQ_STATUS, status);
-      expect_true(status[2] == want,
-                  $sformatf("%s: FLT cleared %0d edges from the insert of %010h reads %0d, expected %0d", name,
-                            longint'(done) - longint'(insert_edge), line, status[2], want));
-      reg_read(FLT_STATUS, status);
-      expect_true(status[3:0] == 4'h1 && !status[8],
-                  $sformatf("%s: FLT_STATUS %08h after the insert of %010h, expected one entry", name, status, line));
-      akg_report::info($sformatf("%s: FLT cleared %0d edges from the insert, cause %s", name,
-                                 longint'(done) - longint'(insert_edge), pick(want, "kept", "cleared")));
+    for (int full = 0; full <= 1; full++) begin
+      reg_write(IRQ_ENABLE_ADDR, 0);
+      calibrate_irq(full, update);
+      reg_write(IRQ_ENABLE_ADDR, AKG_SLC_IRQ_FLT_MASK);
+      sweep(full, update);
     end
-    expect_true(seen.exists(0) && seen.exists(1) && seen.exists(-1),
-                $sformatf("%s: no clear met the insert or the edges beside it", name));
     reg_write(IRQ_ENABLE_ADDR, 0);
     reg_write(FLT_CLEAR, 32'h10F);
     clear_log();
