@@ -104,7 +104,6 @@ module akg_regs #(
   localparam [2:0] PART_LIMIT = PARTS[2:0];
   localparam [GROUPS-1:0] ALL_GROUPS = {GROUPS{1'b1}};
   localparam integer COUNT_WORDS = 8;
-  localparam integer SRC_FLT = 5;
 
   // Interrupt causes
   localparam integer IRQ_ERROR = 0;
@@ -315,8 +314,7 @@ module akg_regs #(
       irq_enable_reg <= {IRQ_W{1'b0}};
       irq_reg <= 1'b0;
     end else begin
-      flt_event_reg <= wb_fail_valid || (err_valid[SRC_FLT] &&
-          err_code[SRC_FLT*`AKG_ERR_W+:`AKG_ERR_W] == `AKG_ERR_FLT_OVF);
+      flt_event_reg <= wb_fail_valid;
       if (irq_write && word == WORD_IRQ_STATUS)
         irq_status_reg <= (irq_status_reg & ~s_apb_pwdata[IRQ_W-1:0]) | irq_set;
       else irq_status_reg <= irq_status_reg | irq_set;

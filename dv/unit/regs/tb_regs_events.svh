@@ -35,7 +35,6 @@
       if (!err_valid[s] || c == 0) continue;
       if (err_count_model[c] != 16'hFFFF) err_count_model[c]++;
       irq_status_model[IRQ_ERROR] = 1;
-      if (s == SRC_FLT && c == CLASS_FLT_OVF) irq_status_model[IRQ_FLT] = 1;
       if (first && !err_valid_model) begin
         err_valid_model = 1;
         err_class_model = c;
@@ -414,7 +413,9 @@
     flt_ovf = 0;
     finish("flt_registers");
 
-    // The cause bit rises for a failed write-back and for a dropped line only
+    // The cause bit rises for a second write-back failure only
+    // Such a failure either enters the table or drops its line, and the drop's error event
+    // follows it a cycle later without raising the bit again.
     wb_fail_valid = 1;
     @(negedge clk);
     wb_fail_valid = 0;
