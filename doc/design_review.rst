@@ -7,7 +7,7 @@ added cases 15 to 20, a review of the changes made for them added rows 21 to 27,
 models added rows 28 and 29. A review of the check bits in the buffer RAMs, the error log, the
 counters, maintenance, retires and the failed-line table added rows 30 to 39, and a review of the
 fix for row 30 added rows 40 to 45. Row 46 was found while the retire queue was reworked for
-timing, by reading its RTL. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
+timing, by reading its RTL, and row 47 by a top-level test of requests that meet. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
 .. list-table::
@@ -355,3 +355,12 @@ exist yet says so.
        freed slot as the new tail, and the row match keeps the new tail.
      - the data unit testbench (a raise meeting a pop with 16 and with 15 retires queued);
        ``a_rt_count_valid`` in the data checker
+   * - 47
+     - A write-back that fails twice while the failed-line table is full sets IRQ_STATUS.FLT, and
+       the drop's error event sets it again a cycle later, so software that clears the cause in
+       that cycle finds it set again.
+     - wrong status
+     - The cause is set only by the second failure of a write-back, which either enters the table
+       or drops its line.
+     - ``irq_flt_meets_insert``; the register unit testbench (an overflow error event alone
+       leaves the cause clear)
