@@ -105,28 +105,29 @@ consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 re
 `write_among_hits`.
 
 Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
-RTL): 259,859 cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Every one of the 374
-stages meets the 1,667 ps clock, and the synthesis tool's layout estimate meets it with 5 ps to
+RTL): 260,319 cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Every one of the 374
+stages meets the 1,667 ps clock, and the synthesis tool's layout estimate meets it with 8 ps to
 spare. Worst setup slack per unit:
 
 | unit | worst slack | worst stage |
 | --- | --- | --- |
-| akg_mshr | +41.1 ps | line buffer check-bit decode (from the buffer RAM) |
-| akg_tagpipe | +58.5 ps | tag RAM write data (from the maintenance step's way pick) |
-| akg_data | +102.5 ps | write queue head (from the maintenance step's way pick) |
-| akg_front | +109.5 ps | AR skid buffer head (from the issue queue) |
-| akg_wbuf | +130.6 ps | data RAM check-bit decode (from the buffer RAM) |
-| akg_repl | +160.5 ps | T1 set register (from the issue queue) |
-| akg_regs | +181.1 ps | maintenance engine state (from the data unit's fill head) |
+| akg_tagpipe | +7.6 ps | arbiter's fill hold (from the T4 op) |
+| akg_regs | +66.5 ps | maintenance engine state (from the write-back buffer's B index) |
+| akg_data | +74.1 ps | write queue head (from the maintenance step's qualifying ways) |
+| akg_mshr | +98.5 ps | dirty flags (from the reset port) |
+| akg_front | +111.3 ps | read line queue count (from the RDB read) |
+| akg_repl | +115.2 ps | state RAM read address (from the issue queue) |
+| akg_wbuf | +149.4 ps | data RAM check-bit decode (from the buffer RAM) |
 
 The stages that missed in the runs of this release were pipelined or cut without adding a cycle:
-the MSHR fetch queue (-81.4 ps before, now +462.1 ps or more), which compared a selected fetch line
+the MSHR fetch queue (-81.4 ps before, now +431.4 ps or more), which compared a selected fetch line
 with every write-back entry and now compares both candidates and selects the result; the fill
 queue head from the read ID port; the tag pipe's T4 victim-dirty bit, now carried through the
 victim search; the maintenance step's way pick, now a tree; and the retire queue's head, now
 offered from a register copy. The same paths moved by 100 to 250 ps between runs on unchanged
-logic, so one run is an estimate, not sign-off, and stages within about 150 ps of the clock
-(the seven above among them) may miss in another run.
+logic (the arbiter's fill hold was +185.2 ps in the run before, on RTL that differed only in the
+register unit), so one run is an estimate, not sign-off, and stages within about 150 ps of the
+clock may miss in another run.
 
 ## Known issues
 
@@ -134,7 +135,7 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 review, with its reason.
 
 - **Timing margin is thin.** `make synth BUILD=large` meets 600 MHz at the slow corner in every
-  stage in the last run, by 41.1 ps at worst, and the layout estimate by 5 ps. In this release a
+  stage in the last run, by 7.6 ps at worst, and the layout estimate by 8 ps. In this release a
   stage whose logic had not changed moved from +90 ps in one run to -134 ps in another, so a run
   can still miss.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
