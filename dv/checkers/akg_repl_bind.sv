@@ -16,6 +16,12 @@ bind akg_repl akg_repl_chk #(
     .rp_init_done(rp_init_done),
     .t3_valid(t3_valid_reg),
     .eff_bottom(eff_bottom),
+    .tp_rp_t3_dirty(tp_rp_t3_dirty),
+    .rp_t3_victim_dirty(rp_t3_victim_dirty),
+    .t4_valid(t4_valid_reg),
+    .t4_pos(t4_pos),
+    .t4_bottom_copy(t4_bottom_reg),
+    .t4_second_copy(t4_second_reg),
     .ram_wr_en(ram_wr_en),
     .ram_wr_data(ram_wr_data)
 );

@@ -20,6 +20,12 @@ module akg_repl_chk #(
     input wire               rp_init_done,
     input wire               t3_valid,
     input wire [   WAYS-1:0] eff_bottom,
+    input wire [   WAYS-1:0] tp_rp_t3_dirty,
+    input wire               rp_t3_victim_dirty,
+    input wire               t4_valid,
+    input wire [ 2*WAYS-1:0] t4_pos,
+    input wire [   WAYS-1:0] t4_bottom_copy,
+    input wire [   WAYS-1:0] t4_second_copy,
     input wire               ram_wr_en,
     input wire [STATE_W-1:0] ram_wr_data
 );
@@ -75,6 +81,17 @@ module akg_repl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       t3_valid && !rp_t3_victim_valid |-> open_group == {GROUPS{1'b0}});
 
+  // The dirty flag carried through the victim search is the victim way's own
+  a_victim_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_t3_victim_valid |-> rp_t3_victim_dirty == tp_rp_t3_dirty[rp_t3_victim_way]);
+
+  // The registered T4 bottom and second ways match the T4 positions
+  a_t4_bottom_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t4_valid |-> t4_bottom_copy == ways_at_pos(t4_pos, 2'd0) &&
+      t4_second_copy == ways_at_pos(t4_pos, 2'd1));
+
   a_victim_t3 :
   assert property (@(posedge clk) disable iff (!rst_n) rp_t3_victim_valid |-> t3_valid);
 
@@ -98,6 +115,11 @@ module akg_repl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tp_rp_upd_valid && tp_rp_upd_alloc |-> $past(
       rp_t3_victim_valid
   ));
+
+  // Mark the ways at one position
+  function automatic [WAYS-1:0] ways_at_pos(input [2*WAYS-1:0] pos, input [1:0] at);
+    for (int w = 0; w < WAYS; w++) ways_at_pos[w] = pos[2*w+:2] == at;
+  endfunction
 
   // Accept zero or one bottom per group
   function automatic eff_bottom_onehot(input [WAYS-1:0] bottom);
