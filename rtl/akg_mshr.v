@@ -168,7 +168,6 @@ module akg_mshr #(
   reg     [            1:0] fill_fetched_resp;
   wire                      merge_dirty;
   wire                      merge_head;
-  wire                      merge_out;
   wire                      merge_fetched;
   wire                      beat_out;
   wire    [            1:0] fill_beat_resp;
@@ -462,7 +461,8 @@ module akg_mshr #(
   // output entry in registers like its line instead of being read through
   // its index. A merged write can set the dirty flag of a queued or fetched
   // entry, and a beat can raise the response of the stale output entry once
-  // it is allocated again.
+  // it is allocated again. The output entry needs no merge term, because only
+  // entries allocated by a write take write merges and they are dirty already.
   always @(*) begin
     fill_fetched_dirty   = 1'b0;
     fill_fetched_noalloc = 1'b0;
@@ -476,12 +476,11 @@ module akg_mshr #(
 
   assign merge_dirty = tp_ms_merge_valid && tp_ms_merge_write;
   assign merge_head = merge_dirty && tp_ms_merge_idx == fill_head_idx;
-  assign merge_out = merge_dirty && tp_ms_merge_idx == ms_fill_idx;
   assign merge_fetched = merge_dirty && tp_ms_merge_idx == wb_ms_r_idx;
   assign beat_out = wb_ms_r_valid && wb_ms_r_idx == ms_fill_idx;
   assign fill_beat_resp = (r_error && wb_ms_r_resp > fill_fetched_resp) ? wb_ms_r_resp : fill_fetched_resp;
   assign fill_out_resp = (beat_out && r_error && wb_ms_r_resp > fill_resp_reg) ? wb_ms_r_resp : fill_resp_reg;
-  assign fill_old_dirty = fill_load_head ? (dirty_reg[fill_head_idx] || merge_head) : (fill_dirty_reg || merge_out);
+  assign fill_old_dirty = fill_load_head ? (dirty_reg[fill_head_idx] || merge_head) : fill_dirty_reg;
   assign fill_old_noalloc = fill_load_head ? noalloc_reg[fill_head_idx] : fill_noalloc_reg;
   assign fill_old_resp = fill_load_head ? resp_reg[fill_head_idx] : fill_out_resp;
   assign fill_kept_dirty = (tp_ms_alloc_valid && fill_take_alloc) ? tp_ms_alloc_write : fill_old_dirty;
