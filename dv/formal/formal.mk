@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_OUT := $(OUT)/formal
-FORMAL_PROOFS := miss_unique wbuf_live repl_perm mshr_live data_land mshr_merge
+FORMAL_PROOFS := pipe_unique miss_unique pipe_live pipe_commit data_land wbuf_live mshr_merge mshr_live repl_perm
 FORMAL_LIMIT ?= 480
 FORMAL_JOBS ?= 2
 
