@@ -1,0 +1,36 @@
+// Tag pipe and miss path checker binding
+bind akg_slc akg_pipe_chk #(
+    .WAYS (WAYS),
+    .MSHRS(MSHRS)
+) u_pipe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tp_op_ready(tp_op_ready),
+    .fe_op_qid(fe_op_qid),
+    .tp_cmt_valid(tp_cmt_valid),
+    .tp_cmt_qid(tp_cmt_qid),
+    .tp_cmt_replay(tp_cmt_replay),
+    .t4_commit(u_tagpipe.t4_commit),
+    .t4_replay_any(u_tagpipe.t4_replay_any),
+    .t4_kill(u_tagpipe.t4_kill),
+    .t3_front(u_tagpipe.t3_front),
+    .t3_match(u_tagpipe.t3_match),
+    .t3_way_dirty(u_tagpipe.t3_way_dirty),
+    .t3_wb_hit(u_tagpipe.t3_wb_hit),
+    .tp_ms_alloc_valid(tp_ms_alloc_valid),
+    .tp_ms_alloc_idx(tp_ms_alloc_idx),
+    .tp_ms_alloc_fetch(tp_ms_alloc_fetch),
+    .tp_ms_merge_valid(tp_ms_merge_valid),
+    .tp_ms_merge_idx(tp_ms_merge_idx),
+    .tp_wb_alloc_valid(tp_wb_alloc_valid),
+    .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
+    .tp_fill_cmt_valid(tp_fill_cmt_valid),
+    .tp_fill_cmt_idx(tp_fill_cmt_idx),
+    .ms_valid(u_mshr.valid_reg),
+    .ms_fetch(u_mshr.fetch_reg),
+    .ms_ntgt(u_mshr.ntgt_reg),
+    .wb_ms_r_valid(wb_ms_r_valid),
+    .wb_ms_r_idx(wb_ms_r_idx),
+    .wb_ms_r_last(wb_ms_r_last),
+    .dt_hold_reg(u_tagpipe.u_arb.dt_hold_reg)
+);
