@@ -140,6 +140,23 @@ stays high until you clear the cause or its enable. Its causes are an error even
 maintenance command, and a line that enters the failed-line table or is dropped because the
 table is full.
 
+An error event reaches the registers with a fixed delay. Take cycle e as the cycle in which a unit
+presents the event to the error log. The table gives the first cycle in which each register holds
+it, and an APB read returns the value that the register holds in the setup phase of the transfer.
+
+==========================================  ===========
+register                                    first cycle
+==========================================  ===========
+ERR_STATUS and ERR_ADDR (capture)           e+2
+IRQ_STATUS.ERROR                            e+2
+ERR_COUNT                                   e+3
+``irq`` (cause enabled)                     e+3
+==========================================  ===========
+
+Seen from the ports, a write-back or write-through whose B handshake on ``m_axi`` in cycle m
+logs WBACK or WTHRU is presented in cycle e = m+2. The second failure of a write-back sets
+IRQ_STATUS.FLT from cycle m+3, one cycle ahead of IRQ_STATUS.ERROR for the same failure.
+
 Requests on s_axi
 -----------------
 
@@ -202,7 +219,24 @@ IDs may interleave at any beat. The data of a beat whose RRESP is not OKAY is un
      - the highest code among its lines, by value (DECERR over SLVERR over OKAY)
 
 A write completes, and its B is sent, when its data is in the cache or, for a partition that has
-no group to allocate in, when memory has answered the write-through. A write-back of an evicted
+no group to allocate in, when memory has answered the write-through.
+
+A line operation of a write commits when it leaves the tag pipeline with an outcome (hit,
+allocation, merge, write-through or an error answer), and from then on every later operation on
+its line is ordered behind it. Commit comes before B. The slice counts the line operations of each
+write burst up to WLAST and sends B only when every one of them has returned its completion:
+
+- A hit completes once its data has been checked and the write is decided. This can be before
+  the row lands in the array, because later operations on the row wait behind the pending write.
+- A write merged into a fill completes when the fill has applied it.
+- A write-through completes when memory has answered it.
+- An operation answered with an error completes with that code.
+
+A write whose buffered data or read-modify-write read is uncorrectable has still committed, but
+it is not applied and its B is SLVERR. A line operation that replays or is parked has not
+committed and returns nothing, so the B of a replayed write waits until the replay commits and
+completes, however many times it replays. B responses of one ID still leave in request order, so
+a later write of that ID also waits. A write-back of an evicted
 line that memory answers with an error is sent once more. If that fails too, the line's data is
 lost, the loss is logged, and the line enters the failed-line table, whose lines are answered
 SLVERR until software clears them (Registers chapter, FLT_STATUS). Exclusive access is not
@@ -241,6 +275,11 @@ access to a line that is being evicted                 read data is forwarded fr
                                                        buffer, or the access waits until memory has the
                                                        line; either way it sees the evicted data
 fetch of a line and the write-back of that line        the fetch is issued after the write-back's B
+access to a line that is valid in its way and also     answered SLVERR on every R beat, or on B, and
+held in the failed-line table                          counted as a MISS of the requester's partition,
+                                                       not a HIT. The way, its tag, the replacement
+                                                       state and the array are left untouched, and no
+                                                       tag error is repaired or logged
 =====================================================  ===================================================
 
 A partition allocates only in the groups of its group mask, and a stash write allocates in the
