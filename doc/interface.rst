@@ -228,7 +228,7 @@ write burst up to WLAST and sends B only when every one of them has returned its
 
 - A hit completes once its data has been checked and the write is decided. This can be before
   the row lands in the array, because later operations on the row wait behind the pending write.
-- A write merged into a fill completes when the fill has applied it.
+- A write that allocates, or merges into a miss in flight, completes when the fill has applied it.
 - A write-through completes when memory has answered it.
 - An operation answered with an error completes with that code.
 
