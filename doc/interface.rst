@@ -219,7 +219,11 @@ IDs may interleave at any beat. The data of a beat whose RRESP is not OKAY is un
      - the highest code among its lines, by value (DECERR over SLVERR over OKAY)
 
 A write completes, and its B is sent, when its data is in the cache or, for a partition that has
-no group to allocate in, when memory has answered the write-through.
+no group to allocate in, when memory has answered the write-through. A write-back of an evicted
+line that memory answers with an error is sent once more. If that fails too, the line's data is
+lost, the loss is logged, and the line enters the failed-line table, whose lines are answered
+SLVERR until software clears them (Registers chapter, FLT_STATUS). Exclusive access is not
+supported: AxLOCK is ignored and the answer is OKAY, never EXOKAY.
 
 A line operation of a write commits when it leaves the tag pipeline with an outcome (hit,
 allocation, merge, write-through or an error answer), and from then on every later operation on
@@ -236,11 +240,7 @@ A write whose buffered data or read-modify-write read is uncorrectable has still
 it is not applied and its B is SLVERR. A line operation that replays or is parked has not
 committed and returns nothing, so the B of a replayed write waits until the replay commits and
 completes, however many times it replays. B responses of one ID still leave in request order, so
-a later write of that ID also waits. A write-back of an evicted
-line that memory answers with an error is sent once more. If that fails too, the line's data is
-lost, the loss is logged, and the line enters the failed-line table, whose lines are answered
-SLVERR until software clears them (Registers chapter, FLT_STATUS). Exclusive access is not
-supported: AxLOCK is ignored and the answer is OKAY, never EXOKAY.
+a later write of that ID also waits.
 
 Where requests meet
 -------------------
