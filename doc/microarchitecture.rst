@@ -777,6 +777,12 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free; nothing done, offer it again                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_acted     | 1            | tagpipe | testbench   | The retire invalidated its way                                                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_tag_lost_valid    | 1            | tagpipe | testbench   | A way of the T4 set is invalidated because both tag copies are uncorrectable             |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_tag_lost_way      | WAY_W        | tagpipe | testbench   | That way                                                                                 |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_fail_valid        | 1            | wbuf    | tagpipe     | An eviction's second write-back failed; its entry frees now                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_fail_line         | LINE_W       | wbuf    | tagpipe     | Its line                                                                                 |

@@ -268,6 +268,12 @@ module akg_slc #(
   wire tp_rt_ready;
   wire tp_rt_done_valid;
   wire tp_rt_done_retry;
+  // Only the commit monitor reads these
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tp_rt_done_acted;
+  wire tp_tag_lost_valid;
+  wire [WAY_W-1:0] tp_tag_lost_way;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`AKG_LINE_W-SET_W-1:0] tp_dop_tag;
   wire tp_dop_dirty;
   wire rg_mt_valid;
@@ -586,6 +592,9 @@ module akg_slc #(
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_acted(tp_rt_done_acted),
+      .tp_tag_lost_valid(tp_tag_lost_valid),
+      .tp_tag_lost_way(tp_tag_lost_way),
       .wb_fail_valid(wb_fail_valid),
       .wb_fail_line(wb_fail_line),
       .rg_flt_clear(rg_flt_clear),

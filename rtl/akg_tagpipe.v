@@ -134,6 +134,9 @@ module akg_tagpipe #(
     output wire tp_rt_ready,
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
+    output wire tp_rt_done_acted,
+    output wire tp_tag_lost_valid,
+    output wire [WAY_W-1:0] tp_tag_lost_way,
     input wire wb_fail_valid,
     input wire [`AKG_LINE_W-1:0] wb_fail_line,
     input wire [FLT_ENTRIES-1:0] rg_flt_clear,
@@ -828,6 +831,7 @@ module akg_tagpipe #(
       .tp_mt_done_way    (tp_mt_done_way),
       .tp_rt_done_valid  (tp_rt_done_valid),
       .tp_rt_done_retry  (tp_rt_done_retry),
+      .tp_rt_done_acted  (tp_rt_done_acted),
       .retire_claim      (retire_claim)
   );
 
@@ -1005,6 +1009,11 @@ module akg_tagpipe #(
   assign tp_dop_noalloc = t4_op[P_FNOAL];
   assign tp_dop_tag = t4_sys ? sys_wback_tag : (t4_alloc ? t4_victim_tag : t4_line[LINE_W-1:SET_W]);
   assign tp_dop_dirty = !t4_dirty_set;
+
+  // Flag a way invalidated for losing both tag copies
+  // The write goes to the array whether or not the op then commits.
+  assign tp_tag_lost_valid = t4_fix_valid && t4_fix_inval;
+  assign tp_tag_lost_way = t4_fix_way;
 
   // Commit the fill
   assign tp_fill_cmt_valid = t4_fill;

@@ -52,6 +52,7 @@ module akg_tagpipe_sysop #(
     output wire [WAY_W-1:0] tp_mt_done_way,
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
+    output wire tp_rt_done_acted,
     output wire retire_claim
 );
 
@@ -288,6 +289,7 @@ module akg_tagpipe_sysop #(
   assign tp_mt_done_way = pick_way;
   assign tp_rt_done_valid = t4_retire;
   assign tp_rt_done_retry = t4_retire && rt_retry;
+  assign tp_rt_done_acted = rt_acts;
 
   // Claim the next free write-back entry for a retire that retried
   // The claim lasts until that retire next reaches T4, so a stream of front

@@ -62,6 +62,14 @@ module akg_commit_monitor #(
     input wire [WAY_W-1:0] tp_rp_upd_way,
     input wire tp_rp_upd_alloc,
 
+    input wire [1:0] rg_mt_op,
+    input wire tp_mt_done_acted,
+    input wire [WAY_W-1:0] tp_mt_done_way,
+    input wire tp_rt_done_acted,
+    input wire tp_tag_lost_valid,
+    input wire [WAY_W-1:0] tp_tag_lost_way,
+    input wire [`AKG_LINE_W-SET_W-1:0] tp_dop_tag,
+
     input wire m_axi_bvalid,
     input wire m_axi_bready,
     input wire [`AKG_MID_W-1:0] m_axi_bid,
@@ -69,7 +77,21 @@ module akg_commit_monitor #(
 );
   import akg_dv_pkg::*;
 
+  localparam bit [1:0] MT_OP_CLEAN = 2'd1;
+
   longint unsigned cycle = 0;
+
+  // Spot a tag write that leaves a valid way invalid
+  // A step or a retire carries its way on the data op way and its line's tag on the data op
+  // tag even when it issues no data op. A lost tag has no line left, so only its set is given.
+  wire step_inval = tp_mt_done_acted && (rg_mt_op != MT_OP_CLEAN);
+  wire inv_valid = step_inval || tp_rt_done_acted || tp_tag_lost_valid;
+  wire [1:0] inv_cause = tp_tag_lost_valid ? AKG_INV_TAG_LOST : tp_rt_done_acted ? AKG_INV_RETIRE :
+      AKG_INV_MAINT;
+  wire [WAY_W-1:0] inv_way = tp_tag_lost_valid ? tp_tag_lost_way :
+      tp_rt_done_acted ? tp_dop_way : tp_mt_done_way;
+  wire [`AKG_LINE_W-1:0] inv_line = tp_tag_lost_valid ? {{(`AKG_LINE_W - SET_W) {1'b0}}, tp_dop_set} :
+      {tp_dop_tag, tp_dop_set};
 
   // Sample every cycle in the middle of the clock, when the commit side has settled
   always @(negedge clk) begin
@@ -123,6 +145,13 @@ module akg_commit_monitor #(
       r.m_b_valid = m_axi_bvalid && m_axi_bready;
       r.m_b_id = m_axi_bid;
       r.m_b_resp = m_axi_bresp;
+      r.inv_valid = inv_valid;
+      r.inv_set = tp_dop_set;
+      r.inv_way = inv_way;
+      r.inv_line = inv_line;
+      r.inv_cause = inv_cause;
+      assert ($onehot0({step_inval, tp_rt_done_acted, tp_tag_lost_valid}))
+      else $error("commit monitor: two invalidations in one cycle");
       akg_repl_model::observe(r);
     end
   end

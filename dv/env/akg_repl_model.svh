@@ -66,7 +66,18 @@ typedef struct {
   bit m_b_valid;
   int unsigned m_b_id;
   bit [1:0] m_b_resp;
+  bit inv_valid;
+  int unsigned inv_set;
+  int unsigned inv_way;
+  bit [33:0] inv_line;
+  bit [1:0] inv_cause;
 } akg_commit_rec;
+
+// Causes of an invalidation in the commit record
+localparam bit [1:0] AKG_INV_MAINT = 2'd0;
+localparam bit [1:0] AKG_INV_RETIRE = 2'd1;
+localparam bit [1:0] AKG_INV_TAG_LOST = 2'd2;
+localparam bit [1:0] AKG_INV_OTHER = 2'd3;
 
 // Operation in the shadow of the tag pipe
 typedef struct {
