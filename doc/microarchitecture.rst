@@ -343,6 +343,37 @@ registered stage, and the result is updated with each cycle's allocation and fil
 ``tp_mt_done_ms`` includes an allocation made one cycle before the step's T4 and leaves out an
 entry whose fill has just committed.
 
+Modules
+-------
+
+Each unit is a top module with the submodules below. The tag pipe's lookup module holds T2 and
+T3 and the system ops, and instantiates the commit module, which holds the T4 registers, the
+commit history and the event outputs. The data unit's stage module holds D1 to D3, the return
+port, the write-back hand-off and the retire queue.
+
+==========  =================  ==============================================================
+unit        top                submodules
+==========  =================  ==============================================================
+front       ``akg_front``      ``akg_front_geom``, ``akg_front_skid``, ``akg_front_freelist``,
+                               ``akg_front_iq``, ``akg_front_rsplit``, ``akg_front_rdata``,
+                               ``akg_front_write``
+tagpipe     ``akg_tagpipe``    ``akg_tagpipe_arb``, ``akg_tagpipe_array``, ``akg_tagpipe_flt``,
+                               ``akg_tagpipe_lookup``, ``akg_tagpipe_decide``,
+                               ``akg_tagpipe_sysop``, ``akg_tagpipe_mswait``,
+                               ``akg_tagpipe_commit``, ``akg_tagpipe_events``
+repl        ``akg_repl``
+mshr        ``akg_mshr``       ``akg_mshr_queue``
+wbuf        ``akg_wbuf``       ``akg_wbuf_aw``, ``akg_wbuf_fetch``, ``akg_wbuf_wbeat``
+data        ``akg_data``       ``akg_data_scrub``, ``akg_data_stage``, ``akg_data_row_dec``,
+                               ``akg_data_ret``, ``akg_data_merge``, ``akg_data_retire``,
+                               ``akg_data_wq``, ``akg_data_fill``, ``akg_data_hold``
+regs        ``akg_regs``       ``akg_regs_errlog``, ``akg_regs_counters``, ``akg_maint``
+==========  =================  ==============================================================
+
+The tag pipe, data and write-back units were split into these modules with their behaviour
+unchanged, and ``make equiv EQUIV_REF=REV`` proves each of the three units of the working tree
+(large build, RAM wrappers compared at their pins) equal to the same unit at revision ``REV``.
+
 Unit interface
 --------------
 

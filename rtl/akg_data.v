@@ -82,7 +82,6 @@ module akg_data #(
   localparam ROWS = SETS * WAYS;
   localparam ROW_W = SET_W + WAY_W;
   localparam ROW_BITS = 288;
-  localparam HALF_BITS = 256;
   localparam WQ_DEPTH = 16;
   localparam WQ_W = 4;
   localparam WQ_THROTTLE = 8;
@@ -92,8 +91,6 @@ module akg_data #(
   localparam RT_DEPTH = 16;
   localparam RT_THROTTLE = 4;
   localparam CREDIT_W = 4;
-  localparam ERR_ADDR_PAD_W = `AKG_ADDR_W - ROW_W - 6;
-  localparam [ERR_ADDR_PAD_W-1:0] ERR_ADDR_PAD = {ERR_ADDR_PAD_W{1'b0}};
 
   // Walk the rows after reset
   reg [ROW_W-1:0] init_row_reg;
@@ -316,245 +313,17 @@ module akg_data #(
   assign dt_wb_rd_valid = ext_valid && (tp_dop_kind == `AKG_DOP_FWD);
   assign dt_wb_rd_idx = tp_dop_wbuf;
 
-  // Stage ops through D1 and D2
-  reg d1_valid_reg;
-  reg [`AKG_DOP_W-1:0] d1_kind_reg;
-  reg [ROW_W-1:0] d1_row_reg;
-  reg [`AKG_SLOT_W-1:0] d1_slot_reg;
-  reg d1_write_reg;
-  reg [1:0] d1_resp_reg;
-  reg [1:0] d1_banks_reg;
-  reg [WBUF_W-1:0] d1_wbuf_reg;
-  reg [WQ_W-1:0] d1_land_idx_reg;
-  reg d1_land_reg;
-  reg d1_scrub_reg;
-  reg d1_clean_reg;
-  reg [TAG_W-1:0] d1_tag_reg;
-  reg d1_reissue_reg;
-  reg d2_valid_reg;
-  reg [`AKG_DOP_W-1:0] d2_kind_reg;
-  reg [ROW_W-1:0] d2_row_reg;
-  reg [`AKG_SLOT_W-1:0] d2_slot_reg;
-  reg d2_write_reg;
-  reg [1:0] d2_resp_reg;
-  reg [1:0] d2_banks_reg;
-  reg [WBUF_W-1:0] d2_wbuf_reg;
-  reg [WQ_W-1:0] d2_land_idx_reg;
-  reg d2_land_reg;
-  reg d2_scrub_reg;
-  reg d2_clean_reg;
-  reg [TAG_W-1:0] d2_tag_reg;
-  reg d2_reissue_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      d1_valid_reg <= 1'b0;
-      d2_valid_reg <= 1'b0;
-      d1_scrub_reg <= 1'b0;
-      d2_scrub_reg <= 1'b0;
-    end else begin
-      d1_valid_reg <= iss_valid;
-      d2_valid_reg <= d1_valid_reg;
-      d1_scrub_reg <= scrub_go;
-      d2_scrub_reg <= d1_scrub_reg;
-    end
-  end
-
-  // Carry the clean flag and tag
-  always @(posedge clk) begin
-    d1_clean_reg <= iss_clean;
-    d2_clean_reg <= d1_clean_reg;
-    d1_tag_reg   <= iss_tag;
-    d2_tag_reg   <= d1_tag_reg;
-  end
-
-  always @(posedge clk) begin
-    d1_reissue_reg <= reissue;
-    d2_reissue_reg <= d1_reissue_reg;
-  end
-
-  always @(posedge clk) begin
-    d1_kind_reg <= iss_kind;
-    d1_row_reg <= scrub_go ? scrub_row : iss_row;
-    d1_slot_reg <= iss_slot;
-    d1_write_reg <= tp_dop_write;
-    d1_resp_reg <= tp_dop_resp;
-    d1_banks_reg <= iss_banks;
-    d1_wbuf_reg <= iss_wbuf;
-    d1_land_idx_reg <= iss_land_idx;
-    d1_land_reg <= ext_land;
-    d2_kind_reg <= d1_kind_reg;
-    d2_row_reg <= d1_row_reg;
-    d2_slot_reg <= d1_slot_reg;
-    d2_write_reg <= d1_write_reg;
-    d2_resp_reg <= d1_resp_reg;
-    d2_banks_reg <= d1_banks_reg;
-    d2_wbuf_reg <= d1_wbuf_reg;
-    d2_land_idx_reg <= d1_land_idx_reg;
-    d2_land_reg <= d1_land_reg;
-  end
-
-  // Correct both halves at D2
-  wire [HALF_BITS-1:0] corr_half[0:1];
-  wire [3:0] single_error[0:1];
-  wire [3:0] double_error[0:1];
-
-  akg_data_row_dec u_dec0 (
-      .row(bank_rdata[0]),
-      .data(corr_half[0]),
-      .single_error(single_error[0]),
-      .double_error(double_error[0])
-  );
-
-  akg_data_row_dec u_dec1 (
-      .row(bank_rdata[1]),
-      .data(corr_half[1]),
-      .single_error(single_error[1]),
-      .double_error(double_error[1])
-  );
-
-  wire [`AKG_LINE_BITS-1:0] corr_line;
-  wire d2_read;
-  wire d2_write;
-  wire d2_evict;
-  wire d2_wthru;
-  wire d2_fwd;
-  wire d2_resp;
-  wire [1:0] ue_half;
-  wire [1:0] ce_half;
-  wire ue_any;
-  wire ce_any;
-  wire write_fail;
-  wire [1:0] read_banks;
-  wire [1:0] rewrite_halves;
-
-  assign corr_line = {corr_half[1], corr_half[0]};
-  assign d2_read = d2_valid_reg && (d2_kind_reg == `AKG_DOP_READ);
-  assign d2_write = d2_valid_reg && (d2_kind_reg == `AKG_DOP_WRITE);
-  assign d2_evict = d2_valid_reg && (d2_kind_reg == `AKG_DOP_EVICT);
-  assign d2_wthru = d2_valid_reg && (d2_kind_reg == `AKG_DOP_WTHRU);
-  assign d2_fwd = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FWD);
-  assign d2_resp = d2_valid_reg && (d2_kind_reg == `AKG_DOP_RESP);
-  assign read_banks = (d2_banks_reg & {2{d2_valid_reg}}) | {2{d2_scrub_reg}};
-  assign ue_half = {|double_error[1], |double_error[0]} & read_banks;
-  assign ce_half = {|single_error[1], |single_error[0]} & read_banks;
-  assign ue_any = |ue_half;
-  assign ce_any = |ce_half;
-  assign write_fail = d2_write && (ue_any || (fe_wdb_rd_ue != 2'b00));
-  assign rewrite_halves = (d2_read || d2_evict || d2_scrub_reg) ? (ce_half & ~ue_half) : 2'b00;
-
-  // Share the return port
+  // Stage ops through D1 to D3
+  wire d1_fill;
+  wire d2_fill;
+  wire d2_land;
+  wire [WQ_W-1:0] d2_land_idx;
+  wire [ROW_W-1:0] d2_row;
+  wire [TAG_W-1:0] d2_tag;
   wire fill_cap;
   wire fill_bypass;
   wire grant_fill;
-
   wire [7:0] fill_ue;
-
-  assign fill_cap = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL) && ms_dt_fill_valid;
-
-  // Treat every word of a line filled without a fetch as bad
-  // The line buffer holds no data for it, so only the words that merged writes cover are kept.
-  assign fill_ue = ms_dt_fill_ue | {8{ms_dt_fill_nofetch}};
-
-  akg_data_ret u_ret (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d2_read(d2_read),
-      .d2_write(d2_write),
-      .d2_fwd(d2_fwd),
-      .d2_resp(d2_resp),
-      .d2_fill(d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)),
-      .d2_op_write(d2_write_reg),
-      .d2_resp_code(d2_resp_reg),
-      .d2_slot(d2_slot_reg),
-      .ue_half(ue_half),
-      .write_fail(write_fail),
-      .corr_line(corr_line),
-      .wb_dt_rd_data(wb_dt_rd_data),
-      .wb_dt_rd_ue(wb_dt_rd_ue),
-      .fill_cap(fill_cap),
-      .ms_dt_fill_ntgt(ms_dt_fill_ntgt),
-      .ms_dt_fill_tgt_write(ms_dt_fill_tgt_write),
-      .fill_first_slot(ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0]),
-      .ms_dt_fill_resp(ms_dt_fill_resp),
-      .ms_dt_fill_data(ms_dt_fill_data),
-      .ms_dt_fill_ue(fill_ue),
-      .bypass(fill_bypass),
-      .fill_ret_req(fill_ret_req),
-      .fill_ret_write(fill_ret_write),
-      .fill_ret_slot(fill_ret_slot),
-      .fill_ret_resp(fill_ret_resp),
-      .fill_ret_data(fill_ret_data),
-      .fill_grant(grant_fill),
-      .wb_dt_cmp_valid(wb_dt_cmp_valid),
-      .wb_dt_cmp_slot(wb_dt_cmp_slot),
-      .wb_dt_cmp_resp(wb_dt_cmp_resp),
-      .dt_wb_cmp_ready(dt_wb_cmp_ready),
-      .dt_ret_valid(dt_ret_valid),
-      .dt_ret_write(dt_ret_write),
-      .dt_ret_slot(dt_ret_slot),
-      .dt_ret_resp(dt_ret_resp),
-      .dt_ret_data(dt_ret_data)
-  );
-
-  // Pass data to the write-back buffer
-  reg wb_valid_reg;
-  reg [WBUF_W-1:0] wb_idx_reg;
-  reg [`AKG_LINE_BITS-1:0] wb_data_reg;
-  reg [63:0] wb_strb_reg;
-  reg wb_poison_reg;
-  reg wb_drop_reg;
-  wire evict_drop;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_valid_reg <= 1'b0;
-      wb_drop_reg  <= 1'b0;
-    end else begin
-      wb_valid_reg <= d2_evict || d2_wthru;
-      if (d2_evict || d2_wthru) wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (d2_evict || d2_wthru) begin
-      wb_idx_reg <= d2_wbuf_reg;
-      wb_data_reg <= d2_evict ? corr_line : fe_wdb_rd_data;
-      wb_strb_reg <= d2_evict ? {64{1'b1}} : fe_wdb_rd_strb;
-      wb_poison_reg <= d2_evict && ue_any;
-    end
-  end
-
-  assign dt_wb_valid = wb_valid_reg;
-  assign dt_wb_idx = wb_idx_reg;
-  assign dt_wb_data = wb_data_reg;
-  assign dt_wb_strb = wb_strb_reg;
-  assign dt_wb_poison = wb_poison_reg;
-  assign dt_wb_drop = wb_drop_reg;
-
-  // Report array errors
-  reg err_valid_reg;
-  reg [`AKG_ERR_W-1:0] err_code_reg;
-  reg [ROW_W-1:0] err_row_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) err_valid_reg <= 1'b0;
-    else err_valid_reg <= ue_any || ce_any;
-  end
-
-  // Load the code in every cycle
-  // It is read only with dt_err_valid, which keeps the late decoder flags off the enables.
-  always @(posedge clk) begin
-    err_code_reg <= ue_any ? `AKG_ERR_DATA_UE : `AKG_ERR_DATA_CE;
-    err_row_reg  <= d2_row_reg;
-  end
-
-  assign dt_err_valid = err_valid_reg;
-  assign dt_err_code  = err_code_reg;
-  // Place the set and way
-  assign dt_err_addr  = {ERR_ADDR_PAD, err_row_reg[WAY_W-1:0], err_row_reg[ROW_W-1:WAY_W], 6'd0};
-
-  // Merge write data at D3
   wire merge_valid;
   wire merge_rewrite;
   wire merge_cancel;
@@ -563,22 +332,99 @@ module akg_data #(
   wire [ROW_W-1:0] merge_row;
   wire [1:0] merge_halves;
   wire [575:0] merge_row_code;
+  wire apply_valid;
+  wire rt_throttle;
 
-  akg_data_merge #(
-      .ROW_W(ROW_W),
-      .WQ_W (WQ_W)
-  ) u_merge (
+  // Treat every word of a line filled without a fetch as bad
+  // The line buffer holds no data for it, so only the words that merged writes cover are kept.
+  assign fill_ue = ms_dt_fill_ue | {8{ms_dt_fill_nofetch}};
+
+  // Run D1 to D3
+  akg_data_stage #(
+      .SET_W      (SET_W),
+      .WAY_W      (WAY_W),
+      .WBUF_W     (WBUF_W),
+      .TAG_W      (TAG_W),
+      .WQ_W       (WQ_W),
+      .WQ_DEPTH   (WQ_DEPTH),
+      .FILL_W     (FILL_W),
+      .RT_DEPTH   (RT_DEPTH),
+      .RT_THROTTLE(RT_THROTTLE),
+      .ROW_W      (ROW_W),
+      .ROW_BITS   (ROW_BITS)
+  ) u_stage (
       .clk(clk),
       .rst_n(rst_n),
-      .d2_write(d2_write),
-      .d2_scrub(d2_scrub_reg),
-      .d2_fail(write_fail),
-      .d2_land_idx(d2_land_idx_reg),
-      .d2_row(d2_row_reg),
-      .rewrite_halves(rewrite_halves),
-      .corr_line(corr_line),
-      .wdb_data(fe_wdb_rd_data),
-      .wdb_strb(fe_wdb_rd_strb),
+      .iss_valid(iss_valid),
+      .iss_kind(iss_kind),
+      .iss_row(iss_row),
+      .iss_slot(iss_slot),
+      .iss_banks(iss_banks),
+      .iss_wbuf(iss_wbuf),
+      .iss_land_idx(iss_land_idx),
+      .iss_tag(iss_tag),
+      .iss_clean(iss_clean),
+      .reissue(reissue),
+      .ext_land(ext_land),
+      .scrub_go(scrub_go),
+      .scrub_row(scrub_row),
+      .scrub_written(scrub_written),
+      .tp_dop_write(tp_dop_write),
+      .tp_dop_resp(tp_dop_resp),
+      .tp_dop_tag(tp_dop_tag),
+      .bank_rdata0(bank_rdata[0]),
+      .bank_rdata1(bank_rdata[1]),
+      .fe_wdb_rd_data(fe_wdb_rd_data),
+      .fe_wdb_rd_strb(fe_wdb_rd_strb),
+      .fe_wdb_rd_ue(fe_wdb_rd_ue),
+      .wb_dt_rd_data(wb_dt_rd_data),
+      .wb_dt_rd_ue(wb_dt_rd_ue),
+      .ms_dt_fill_valid(ms_dt_fill_valid),
+      .ms_dt_fill_ntgt(ms_dt_fill_ntgt),
+      .ms_dt_fill_tgt_write(ms_dt_fill_tgt_write),
+      .fill_first_slot(ms_dt_fill_tgt_slot[`AKG_SLOT_W-1:0]),
+      .ms_dt_fill_resp(ms_dt_fill_resp),
+      .ms_dt_fill_data(ms_dt_fill_data),
+      .fill_ue(fill_ue),
+      .fill_ret_req(fill_ret_req),
+      .fill_ret_write(fill_ret_write),
+      .fill_ret_slot(fill_ret_slot),
+      .fill_ret_resp(fill_ret_resp),
+      .fill_ret_data(fill_ret_data),
+      .fill_rt_req(fill_rt_req),
+      .fill_rt_row(fill_rt_row),
+      .fill_rt_tag(fill_rt_tag),
+      .fill_rt_clean(fill_rt_clean),
+      .fill_rt_entry(fill_rt_entry),
+      .fill_find_hit(fill_find_hit),
+      .fill_find_entry(fill_find_entry),
+      .fill_settle(fill_settle),
+      .fill_settle_entry(fill_settle_entry),
+      .ext_valid(ext_valid),
+      .ext_fill(ext_fill),
+      .ext_write(ext_write),
+      .ext_evict(ext_evict),
+      .ext_defer(ext_defer),
+      .ext_row(ext_row),
+      .wq_check_rows(wq_check_rows),
+      .wq_pend_hit(wq_pend_hit),
+      .wq_tail_idx(wq_tail_idx),
+      .wb_dt_cmp_valid(wb_dt_cmp_valid),
+      .wb_dt_cmp_slot(wb_dt_cmp_slot),
+      .wb_dt_cmp_resp(wb_dt_cmp_resp),
+      .tp_rt_ready(tp_rt_ready),
+      .tp_rt_done_valid(tp_rt_done_valid),
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .d1_fill(d1_fill),
+      .d2_fill(d2_fill),
+      .d2_land(d2_land),
+      .d2_land_idx(d2_land_idx),
+      .d2_row(d2_row),
+      .d2_tag(d2_tag),
+      .fill_cap(fill_cap),
+      .fill_bypass(fill_bypass),
+      .grant_fill(grant_fill),
+      .fill_rt_grant(fill_rt_grant),
       .merge_valid(merge_valid),
       .merge_rewrite(merge_rewrite),
       .merge_cancel(merge_cancel),
@@ -586,16 +432,34 @@ module akg_data #(
       .merge_idx(merge_idx),
       .merge_row(merge_row),
       .merge_halves(merge_halves),
-      .merge_code(merge_row_code)
+      .merge_row_code(merge_row_code),
+      .apply_valid(apply_valid),
+      .rt_row(rt_row),
+      .fill_find_row(fill_find_row),
+      .fill_find_tag(fill_find_tag),
+      .rt_throttle(rt_throttle),
+      .dt_ret_valid(dt_ret_valid),
+      .dt_ret_write(dt_ret_write),
+      .dt_ret_slot(dt_ret_slot),
+      .dt_ret_resp(dt_ret_resp),
+      .dt_ret_data(dt_ret_data),
+      .dt_wb_cmp_ready(dt_wb_cmp_ready),
+      .dt_wb_valid(dt_wb_valid),
+      .dt_wb_idx(dt_wb_idx),
+      .dt_wb_data(dt_wb_data),
+      .dt_wb_strb(dt_wb_strb),
+      .dt_wb_poison(dt_wb_poison),
+      .dt_wb_drop(dt_wb_drop),
+      .dt_err_valid(dt_err_valid),
+      .dt_err_code(dt_err_code),
+      .dt_err_addr(dt_err_addr),
+      .dt_rt_valid(dt_rt_valid),
+      .dt_rt_tag(dt_rt_tag),
+      .dt_rt_any(dt_rt_any),
+      .dt_rt_clean(dt_rt_clean)
   );
 
   assign wq_upd_valid = merge_valid && !merge_rewrite;
-
-  // Mark a write that lands in the array
-  // A retire's clean flag is cleared by such writes only.
-  wire apply_valid;
-
-  assign apply_valid = merge_valid && !merge_rewrite && !merge_cancel;
 
   // Drop stale rewrites
   // A rewrite is dropped when a newer write to the row is queued or the queue is busy. A scrub
@@ -682,8 +546,8 @@ module akg_data #(
       .clk(clk),
       .rst_n(rst_n),
       .cap_valid(fill_cap),
-      .cap_land(d2_land_reg),
-      .cap_land_idx(d2_land_idx_reg),
+      .cap_land(d2_land),
+      .cap_land_idx(d2_land_idx),
       .cap_ntgt(ms_dt_fill_ntgt),
       .cap_tgt_write(ms_dt_fill_tgt_write),
       .cap_tgt_slot(ms_dt_fill_tgt_slot),
@@ -692,8 +556,8 @@ module akg_data #(
       .cap_ue(fill_ue),
       .cap_ret_skip(fill_bypass),
       .cap_nofetch(ms_dt_fill_nofetch),
-      .cap_row(d2_row_reg),
-      .cap_tag(d2_tag_reg),
+      .cap_row(d2_row),
+      .cap_tag(d2_tag),
       .write_valid(apply_valid),
       .write_row(merge_row),
       .wdb_req(fill_wdb_req),
@@ -726,70 +590,6 @@ module akg_data #(
       .count(fill_count)
   );
 
-  // Queue retires
-  // A fill's retire takes the raise port in a cycle whose D2 op cannot fail, which is known from
-  // registers, so the array's read data never reaches the fill queue's pop.
-  wire rt_throttle;
-  wire d2_may_fail;
-  wire fill_raise;
-
-  assign d2_may_fail = d2_read || d2_write || d2_scrub_reg;
-  assign fill_rt_grant = !d2_may_fail;
-  assign fill_raise = fill_rt_req && fill_rt_grant;
-
-  akg_data_retire #(
-      .DEPTH(RT_DEPTH),
-      .THROTTLE(RT_THROTTLE),
-      .WQ_DEPTH(WQ_DEPTH),
-      .ROW_W(ROW_W),
-      .TAG_W(TAG_W),
-      .FILL_W(FILL_W)
-  ) u_retire (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fail_valid((ue_any && d2_may_fail) || fill_raise),
-      .fail_row(fill_raise ? fill_rt_row : d2_row_reg),
-      .fail_tag(fill_raise ? fill_rt_tag : (d2_scrub_reg ? {TAG_W{1'b0}} : d2_tag_reg)),
-      .fail_scrub(d2_scrub_reg),
-      .fail_rmw(d2_write || fill_raise),
-      .fail_clean(fill_raise ? fill_rt_clean : d2_clean_reg),
-      .fail_fill(fill_raise),
-      .fail_fill_entry(fill_rt_entry),
-      .scrub_stale(scrub_written),
-      .fill_valid(ext_valid && ext_fill),
-      .fill_row(ext_row),
-      .apply_valid(apply_valid),
-      .apply_row(merge_row),
-      .apply_slots(wq_check_rows),
-      .pend_hit(wq_pend_hit),
-      .pend_write(ext_valid && ext_write),
-      .pend_write_row(ext_row),
-      .evict_row(d2_row_reg),
-      .evict_tag(d2_tag_reg),
-      .evict_drop(evict_drop),
-      .defer_valid(ext_defer && ext_evict),
-      .defer_idx(wq_tail_idx),
-      .defer_row(ext_row),
-      .defer_tag(tp_dop_tag),
-      .reissue_valid(d2_reissue_reg),
-      .reissue_idx(d2_land_idx_reg),
-      .snap_row(fill_find_row),
-      .snap_tag(fill_find_tag),
-      .snap_fill_hit(fill_find_hit),
-      .snap_fill_entry(fill_find_entry),
-      .fill_settle(fill_settle),
-      .fill_settle_entry(fill_settle_entry),
-      .rt_valid(dt_rt_valid),
-      .rt_row(rt_row),
-      .rt_tag(dt_rt_tag),
-      .rt_any(dt_rt_any),
-      .rt_clean(dt_rt_clean),
-      .rt_ready(tp_rt_ready),
-      .done_valid(tp_rt_done_valid),
-      .done_retry(tp_rt_done_retry),
-      .throttle(rt_throttle)
-  );
-
   assign dt_rt_set = rt_row[ROW_W-1:WAY_W];
   assign dt_rt_way = rt_row[WAY_W-1:0];
 
@@ -805,8 +605,7 @@ module akg_data #(
       (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready) ||
       (fill_rt_req && !fill_rt_grant);
   assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_valid && ext_fill} +
-      {{FILL_W{1'b0}}, d1_valid_reg && (d1_kind_reg == `AKG_DOP_FILL)} +
-      {{FILL_W{1'b0}}, d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL)};
+      {{FILL_W{1'b0}}, d1_fill} + {{FILL_W{1'b0}}, d2_fill};
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
 
   akg_data_hold #(

@@ -18,10 +18,15 @@ rtl/akg_tagpipe_flt.v
 rtl/akg_tagpipe_sysop.v
 rtl/akg_tagpipe_mswait.v
 rtl/akg_tagpipe_arb.v
+rtl/akg_tagpipe_commit.v
+rtl/akg_tagpipe_lookup.v
 rtl/akg_tagpipe.v
 rtl/akg_repl.v
 rtl/akg_mshr_queue.v
 rtl/akg_mshr.v
+rtl/akg_wbuf_aw.v
+rtl/akg_wbuf_fetch.v
+rtl/akg_wbuf_wbeat.v
 rtl/akg_wbuf.v
 rtl/akg_data_row_enc.v
 rtl/akg_data_row_dec.v
@@ -32,6 +37,7 @@ rtl/akg_data_retire.v
 rtl/akg_data_ret.v
 rtl/akg_data_hold.v
 rtl/akg_data_merge.v
+rtl/akg_data_stage.v
 rtl/akg_data.v
 rtl/akg_regs_errlog.v
 rtl/akg_regs_counters.v

@@ -106,9 +106,6 @@ module akg_wbuf #(
   localparam DATA_ROW_W = WORDS * 72;
   localparam STRB_ROW_W = 72;
   localparam [3:0] RAM_ID = 4'd3;
-  localparam [7:0] AXLEN_LINE = 8'd1;
-  localparam [2:0] AXSIZE_BEAT = 3'd5;
-  localparam [3:0] AXCACHE_MODIFIABLE = 4'b0011;
 
   // Entry state
   reg     [      WBUFS-1:0] valid_reg;
@@ -145,26 +142,11 @@ module akg_wbuf #(
   reg     [     WBUF_W-1:0] cam_idx;
   reg                       cam_fwd;
 
-  // Read address channel
-  reg                       ar_valid_reg;
-  reg     [     MSHR_W-1:0] ar_id_reg;
-  reg     [     LINE_W-1:0] ar_line_reg;
   reg     [      WBUFS-1:0] taken_match;
   reg     [      WBUFS-1:0] kept_match;
 
-  // Write address channel
-  reg                       aw_valid_reg;
-  reg     [     WBUF_W-1:0] aw_idx_reg;
-  reg     [     LINE_W-1:0] aw_line_reg;
-  reg                       aw_poison_reg;
-  reg     [     WBUF_W-1:0] aw_pick;
+  wire    [     WBUF_W-1:0] aw_pick;
 
-  // Write data order
-  reg     [     WBUF_W-1:0] order_store_reg  [0:WBUFS-1];
-  reg     [     WBUF_W-1:0] order_head_reg;
-  reg     [     WBUF_W-1:0] order_tail_reg;
-  reg     [       WBUF_W:0] order_count_reg;
-  reg     [       WBUF_W:0] order_count_next;
 
   // Row reads
   reg                       read1_valid_reg;
@@ -176,13 +158,6 @@ module akg_wbuf #(
   reg     [     WBUF_W-1:0] fwd1_idx_reg;
   reg     [     WBUF_W-1:0] fwd2_idx_reg;
 
-  // Held rows
-  reg     [            1:0] hold_valid_reg;
-  reg                       hold_head_reg;
-  reg                       hold_tail_reg;
-  reg                       hold_beat_reg;
-  reg     [   2*BEAT_W-1:0] hold_data_reg    [0:1];
-  reg     [     STRB_W-1:0] hold_strb_reg    [0:1];
 
   // Completion offer
   reg                       cmp_valid_reg;
@@ -192,9 +167,6 @@ module akg_wbuf #(
   reg     [     WBUF_W-1:0] cmp_pick;
 
   // Error events
-  reg     [      MSHRS-1:0] beat_fail_reg;
-  reg                       fail1_valid_reg;
-  reg                       fail2_valid_reg;
   reg                       wr_err_valid_reg;
   reg     [ `AKG_ERR_W-1:0] wr_err_code_reg;
   reg     [     LINE_W-1:0] wr_err_line_reg;
@@ -202,16 +174,12 @@ module akg_wbuf #(
   reg     [ `AKG_ERR_W-1:0] ram_err_code_reg;
   reg     [     WBUF_W-1:0] ram_err_row_reg;
 
-  wire    [     LINE_W-1:0] fetch_line;
   wire                      fetch_hazard;
-  wire                      ar_load;
-  wire                      ar_take;
-  wire                      aw_load;
   wire                      aw_start;
   wire                      order_nonempty;
   wire    [     WBUF_W-1:0] order_head_idx;
   wire    [            2:0] hold_used;
-  wire                      w_take;
+  wire    [            1:0] hold_valid;
   wire                      w_done;
   wire                      w_read;
   wire                      ram_rd_en;
@@ -243,10 +211,6 @@ module akg_wbuf #(
   wire                      cmp_load;
   wire                      cmp_start;
   wire                      cmp_taken;
-  wire                      r_take;
-  wire    [     MSHR_W-1:0] r_idx;
-  wire                      r_fail;
-  wire    [     LINE_W-1:0] fail_line;
   wire    [      WBUFS-1:0] alloc_sel;
   wire    [      WBUFS-1:0] data_sel;
   wire    [      WBUFS-1:0] drop_sel;
@@ -466,85 +430,42 @@ module akg_wbuf #(
     end
   end
 
-  assign fetch_line = ms_fetch_taken ? ms_fetch_taken_line : ms_fetch_kept_line;
   assign fetch_hazard = ms_fetch_taken ? (|taken_match) : (|kept_match);
-  assign ar_load = !ar_valid_reg || m_axi_arready;
-  assign ar_take = run_reg && ar_load && !fetch_hazard;
 
-  always @(posedge clk) begin
-    if (!rst_n) ar_valid_reg <= 1'b0;
-    else if (ar_load) ar_valid_reg <= ar_take && ms_fetch_valid;
-  end
-
-  // Load the address whenever the register is free
-  // A fetch held by a write leaves ARVALID low, so its copy is never used, and the hazard
-  // drives only the valid and the ready.
-  always @(posedge clk) begin
-    if (ar_load) begin
-      ar_id_reg   <= ms_fetch_idx;
-      ar_line_reg <= fetch_line;
-    end
-  end
-
-  // Issue write addresses round robin
-  assign aw_load  = !aw_valid_reg || m_axi_awready;
-  assign aw_start = aw_load && (|send_reg);
-
-  always @(*) begin
-    aw_pick = rotate_pick(send_reg, aw_idx_reg);
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_valid_reg <= 1'b0;
-      aw_idx_reg   <= {WBUF_W{1'b0}};
-    end else if (aw_load) begin
-      aw_valid_reg <= aw_start;
-      if (aw_start) aw_idx_reg <= aw_pick;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_start) begin
-      aw_line_reg   <= line_reg[aw_pick];
-      aw_poison_reg <= poison_reg[aw_pick];
-    end
-  end
-
-  // Queue write data in address order
-  assign order_nonempty = (order_count_reg != {(WBUF_W + 1) {1'b0}});
-  assign order_head_idx = order_store_reg[order_head_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      order_head_reg  <= {WBUF_W{1'b0}};
-      order_tail_reg  <= {WBUF_W{1'b0}};
-      order_count_reg <= {(WBUF_W + 1) {1'b0}};
-    end else begin
-      if (aw_start) order_tail_reg <= order_tail_reg + 1'b1;
-      if (w_read) order_head_reg <= order_head_reg + 1'b1;
-      order_count_reg <= order_count_next;
-    end
-  end
-
-  // Count queued writes
-  // The row read decision arrives late, so both sums are formed first and it only selects.
-  always @(*) begin
-    if (aw_start) order_count_next = w_read ? order_count_reg : order_count_reg + 1'b1;
-    else order_count_next = w_read ? order_count_reg - 1'b1 : order_count_reg;
-  end
-
-  always @(posedge clk) begin
-    if (aw_start) order_store_reg[order_tail_reg] <= aw_pick;
-  end
+  // Issue write addresses and keep their order
+  akg_wbuf_aw #(
+      .WBUFS (WBUFS),
+      .WBUF_W(WBUF_W)
+  ) u_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .send(send_reg),
+      .pick_line(line_reg[aw_pick]),
+      .pick_poison(poison_reg[aw_pick]),
+      .w_read(w_read),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_awuser(m_axi_awuser),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .aw_start(aw_start),
+      .aw_pick(aw_pick),
+      .order_head_idx(order_head_idx),
+      .order_nonempty(order_nonempty)
+  );
 
   // Read W-channel rows
   // Two rows are held, counting reads still in the RAM; a row whose last beat goes out
   // this cycle is counted free, which keeps W beats back to back.
-  assign w_take = m_axi_wvalid && m_axi_wready;
-  assign w_done = w_take && hold_beat_reg;
-  assign hold_used = {2'b00, read1_valid_reg} + {2'b00, read2_valid_reg} + {2'b00, hold_valid_reg[0]} +
-      {2'b00, hold_valid_reg[1]} - {2'b00, w_done};
+  assign hold_used = {2'b00, read1_valid_reg} + {2'b00, read2_valid_reg} + {2'b00, hold_valid[0]} +
+      {2'b00, hold_valid[1]} - {2'b00, w_done};
   assign w_read = order_nonempty && !dt_wb_rd_valid && (hold_used < 3'd2);
 
   // Share the data RAM with forward reads
@@ -645,33 +566,24 @@ module akg_wbuf #(
     fwd2_idx_reg  <= fwd1_idx_reg;
   end
 
-  // Hold checked rows and send their beats
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid_reg <= 2'b00;
-      hold_head_reg  <= 1'b0;
-      hold_tail_reg  <= 1'b0;
-      hold_beat_reg  <= 1'b0;
-    end else begin
-      if (read2_valid_reg) begin
-        hold_valid_reg[hold_tail_reg] <= 1'b1;
-        hold_tail_reg <= !hold_tail_reg;
-      end
-      if (w_take) hold_beat_reg <= !hold_beat_reg;
-      if (w_done) begin
-        hold_valid_reg[hold_head_reg] <= 1'b0;
-        hold_head_reg <= !hold_head_reg;
-      end
-    end
-  end
 
-  always @(posedge clk) begin
-    if (read2_valid_reg) begin
-      hold_data_reg[hold_tail_reg] <= row_data;
-      hold_strb_reg[hold_tail_reg] <= row_blank ? {STRB_W{1'b0}} :
-          (row_wthru ? row_strb : {STRB_W{1'b1}});
-    end
-  end
+  // Send held rows on W
+  akg_wbuf_wbeat u_wbeat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_valid(read2_valid_reg),
+      .row_data(row_data),
+      .row_strb(row_strb),
+      .row_blank(row_blank),
+      .row_wthru(row_wthru),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .hold_valid(hold_valid),
+      .w_done(w_done)
+  );
 
   // Offer write-through completions round robin
   assign cmp_taken = cmp_valid_reg && dt_wb_cmp_ready;
@@ -699,36 +611,42 @@ module akg_wbuf #(
     end
   end
 
-  // Track failed fetches
-  // Both beats of a fetch are checked and one error is logged per fetch. The line is read
-  // back from a table written at the AR handshake.
-  assign r_take = m_axi_rvalid && run_reg;
-  assign r_idx  = m_axi_rid[MSHR_W-1:0];
-  assign r_fail = r_take && m_axi_rlast && (m_axi_rresp[1] || beat_fail_reg[r_idx]);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_fail_reg   <= {MSHRS{1'b0}};
-      fail1_valid_reg <= 1'b0;
-      fail2_valid_reg <= 1'b0;
-    end else begin
-      if (r_take) beat_fail_reg[r_idx] <= !m_axi_rlast && m_axi_rresp[1];
-      fail1_valid_reg <= r_fail;
-      fail2_valid_reg <= fail1_valid_reg;
-    end
-  end
-
-  akg_ram_1r1w #(
-      .DEPTH(MSHRS),
-      .WIDTH(LINE_W)
-  ) u_fetch_table (
+  // Fetch lines
+  akg_wbuf_fetch #(
+      .MSHRS (MSHRS),
+      .MSHR_W(MSHR_W)
+  ) u_fetch (
       .clk(clk),
-      .rd_en(r_fail),
-      .rd_addr(r_idx),
-      .rd_data(fail_line),
-      .wr_en(ar_valid_reg && m_axi_arready),
-      .wr_addr(ar_id_reg),
-      .wr_data(ar_line_reg)
+      .rst_n(rst_n),
+      .run(run_reg),
+      .ms_fetch_valid(ms_fetch_valid),
+      .ms_fetch_idx(ms_fetch_idx),
+      .ms_fetch_taken(ms_fetch_taken),
+      .ms_fetch_taken_line(ms_fetch_taken_line),
+      .ms_fetch_kept_line(ms_fetch_kept_line),
+      .fetch_hazard(fetch_hazard),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .r_id(m_axi_rid[MSHR_W-1:0]),
+      .r_error(m_axi_rresp[1]),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .wb_fetch_ready(wb_fetch_ready),
+      .wb_ms_r_valid(wb_ms_r_valid),
+      .wb_ms_r_idx(wb_ms_r_idx),
+      .wb_fill_err_valid(wb_fill_err_valid),
+      .wb_fill_err_code(wb_fill_err_code),
+      .wb_fill_err_addr(wb_fill_err_addr)
   );
 
   // Report write response errors
@@ -760,40 +678,10 @@ module akg_wbuf #(
   end
 
   // Drive the manager port
-  assign m_axi_arid = {{(`AKG_MID_W - MSHR_W) {1'b0}}, ar_id_reg};
-  assign m_axi_araddr = {ar_line_reg, 6'b000000};
-  assign m_axi_arlen = AXLEN_LINE;
-  assign m_axi_arsize = AXSIZE_BEAT;
-  assign m_axi_arburst = `AKG_BURST_INCR;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = AXCACHE_MODIFIABLE;
-  assign m_axi_arprot = 3'b000;
-  assign m_axi_arqos = 4'b0000;
-  assign m_axi_arvalid = ar_valid_reg;
   assign m_axi_rready = run_reg;
-  assign m_axi_awid = {{(`AKG_MID_W - WBUF_W) {1'b0}}, aw_idx_reg};
-  assign m_axi_awaddr = {aw_line_reg, 6'b000000};
-  assign m_axi_awlen = AXLEN_LINE;
-  assign m_axi_awsize = AXSIZE_BEAT;
-  assign m_axi_awburst = `AKG_BURST_INCR;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = AXCACHE_MODIFIABLE;
-  assign m_axi_awprot = 3'b000;
-  assign m_axi_awqos = 4'b0000;
-  assign m_axi_awuser = aw_poison_reg;
-  assign m_axi_awvalid = aw_valid_reg;
-  assign m_axi_wdata   = hold_beat_reg ? hold_data_reg[hold_head_reg][BEAT_W+:BEAT_W] :
-      hold_data_reg[hold_head_reg][0+:BEAT_W];
-  assign m_axi_wstrb   = hold_beat_reg ? hold_strb_reg[hold_head_reg][32+:32] :
-      hold_strb_reg[hold_head_reg][0+:32];
-  assign m_axi_wlast = hold_beat_reg;
-  assign m_axi_wvalid = hold_valid_reg[hold_head_reg];
   assign m_axi_bready = run_reg;
 
   // Drive the unit ports
-  assign wb_fetch_ready = ar_take;
-  assign wb_ms_r_valid = r_take;
-  assign wb_ms_r_idx = r_idx;
   assign wb_ms_r_last = m_axi_rlast;
   assign wb_ms_r_data = m_axi_rdata;
   assign wb_ms_r_resp = m_axi_rresp;
@@ -813,9 +701,6 @@ module akg_wbuf #(
   assign wb_fail_line = line_reg[b_idx];
 
   // Drive the error sources
-  assign wb_fill_err_valid = fail2_valid_reg;
-  assign wb_fill_err_code = `AKG_ERR_FILL;
-  assign wb_fill_err_addr = {fail_line, 6'b000000};
   assign wb_wr_err_valid = wr_err_valid_reg;
   assign wb_wr_err_code = wr_err_code_reg;
   assign wb_wr_err_addr = {wr_err_line_reg, 6'b000000};

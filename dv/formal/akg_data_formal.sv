@@ -302,8 +302,8 @@ module akg_data_formal #(
   wire [FILL_W-1:0] fill_head = u_data.u_fill.head_index;
   wire [FILL_W:0] fill_count = u_data.u_fill.count_now;
   reg [FILL_W-1:0] fill_place;
-  wire d1_fill = u_data.d1_valid_reg && (u_data.d1_kind_reg == `AKG_DOP_FILL);
-  wire d2_fill = u_data.d2_valid_reg && (u_data.d2_kind_reg == `AKG_DOP_FILL);
+  wire d1_fill = u_data.u_stage.d1_valid_reg && (u_data.u_stage.d1_kind_reg == `AKG_DOP_FILL);
+  wire d2_fill = u_data.u_stage.d2_valid_reg && (u_data.u_stage.d2_kind_reg == `AKG_DOP_FILL);
   wire [FILL_W+1:0] fills_held = {1'b0, fill_count} + {{(FILL_W + 1) {1'b0}}, d1_fill} +
       {{(FILL_W + 1) {1'b0}}, d2_fill};
   reg [SOURCES-1:0] source_valid;
@@ -312,11 +312,11 @@ module akg_data_formal #(
 
   // List the sources
   always @* begin
-    source_valid[0] = (u_data.d1_valid_reg && (u_data.d1_kind_reg == `AKG_DOP_WRITE)) ||
-        (d1_fill && u_data.d1_land_reg);
-    source_idx[0] = u_data.d1_land_idx_reg;
-    source_valid[1] = u_data.d2_write || (d2_fill && u_data.d2_land_reg);
-    source_idx[1] = u_data.d2_land_idx_reg;
+    source_valid[0] = (u_data.u_stage.d1_valid_reg && (u_data.u_stage.d1_kind_reg == `AKG_DOP_WRITE)) ||
+        (d1_fill && u_data.u_stage.d1_land_reg);
+    source_idx[0] = u_data.u_stage.d1_land_idx_reg;
+    source_valid[1] = u_data.u_stage.d2_write || (d2_fill && u_data.u_stage.d2_land_reg);
+    source_idx[1] = u_data.u_stage.d2_land_idx_reg;
     source_valid[2] = u_data.merge_valid && !u_data.merge_rewrite;
     source_idx[2] = u_data.merge_idx;
     source_valid[3] = u_data.u_fill.done_valid_reg;

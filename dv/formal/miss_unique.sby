@@ -6,7 +6,7 @@ depth 32
 smtbmc bitwuzla
 
 [script]
-read_slang akg_secded_enc.v akg_secded_dec.v akg_data_row_enc.v akg_data_row_dec.v akg_buf_dec.v akg_mshr.v akg_mshr_queue.v akg_wbuf.v akg_ram_1r1w.v akg_miss_formal.sv --top akg_miss_formal
+read_slang akg_secded_enc.v akg_secded_dec.v akg_data_row_enc.v akg_data_row_dec.v akg_buf_dec.v akg_mshr.v akg_mshr_queue.v akg_wbuf_aw.v akg_wbuf_fetch.v akg_wbuf_wbeat.v akg_wbuf.v akg_ram_1r1w.v akg_miss_formal.sv --top akg_miss_formal
 prep -top akg_miss_formal
 memory_map
 opt -fast
@@ -20,6 +20,9 @@ opt -fast
 ../../rtl/akg_buf_dec.v
 ../../rtl/akg_mshr.v
 ../../rtl/akg_mshr_queue.v
+../../rtl/akg_wbuf_aw.v
+../../rtl/akg_wbuf_fetch.v
+../../rtl/akg_wbuf_wbeat.v
 ../../rtl/akg_wbuf.v
 ../../rtl/akg_ram_1r1w.v
 akg_miss_formal.sv

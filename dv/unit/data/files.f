@@ -11,6 +11,7 @@ rtl/akg_data_retire.v
 rtl/akg_data_ret.v
 rtl/akg_data_hold.v
 rtl/akg_data_merge.v
+rtl/akg_data_stage.v
 rtl/akg_data.v
 dv/checkers/akg_data_chk.sv
 dv/checkers/akg_data_bind.sv

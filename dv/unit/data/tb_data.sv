@@ -168,7 +168,7 @@ module tb_data;
   int late_evictions = 0;
 
   always @(posedge clk) begin
-    if (u_dut.u_retire.snap_valid_reg[1] && u_dut.u_retire.snap_fill_hit) late_evictions++;
+    if (u_dut.u_stage.u_retire.snap_valid_reg[1] && u_dut.u_stage.u_retire.snap_fill_hit) late_evictions++;
   end
 
   function automatic bit row_matches(int row);
@@ -360,8 +360,8 @@ module tb_data;
   bit granted_rows[int];
 
   always @(negedge clk) begin
-    if (vif.rst_n && u_dut.u_retire.push && u_dut.u_retire.pop)
-      meet_count = u_dut.u_retire.count_reg;
+    if (vif.rst_n && u_dut.u_stage.u_retire.push && u_dut.u_stage.u_retire.pop)
+      meet_count = u_dut.u_stage.u_retire.count_reg;
     if (vif.dt_rt_valid && vif.tp_rt_ready) granted_rows[{vif.dt_rt_set, vif.dt_rt_way}] = 1;
   end
 
@@ -381,8 +381,8 @@ module tb_data;
     meet_count = -1;
     for (int i = 0; i < queued; i++) ops.push_back(make_spec(READ, rows[i]));
     env.run_ops($sformatf("fill the retire queue to %0d", queued), ops);
-    if (u_dut.u_retire.count_reg != queued)
-      env.fail($sformatf("%0d retires queued, not %0d", u_dut.u_retire.count_reg, queued));
+    if (u_dut.u_stage.u_retire.count_reg != queued)
+      env.fail($sformatf("%0d retires queued, not %0d", u_dut.u_stage.u_retire.count_reg, queued));
 
     // Grant the head with the next cycle free for the read
     while (!granted && n < 300) begin
@@ -406,17 +406,17 @@ module tb_data;
     env.drain($sformatf("reads of row %0d around the head's retire", meet_row));
     if (meet_count != queued)
       env.fail($sformatf("%s: raise met a pop with %0d queued, not %0d", name, meet_count, queued));
-    if (u_dut.u_retire.count_reg != queued)
+    if (u_dut.u_stage.u_retire.count_reg != queued)
       env.fail($sformatf("%s: %0d retires queued after the second raise, not %0d", name,
-                         u_dut.u_retire.count_reg, queued));
+                         u_dut.u_stage.u_retire.count_reg, queued));
 
     // Take every queued retire
     env.flush_retires(40 * queued);
     for (int i = 0; i <= queued; i++)
       if (!granted_rows.exists(rows[i]))
         env.fail($sformatf("%s: row %0d never retired", name, rows[i]));
-    if (u_dut.u_retire.count_reg != 0 || vif.dt_rt_valid)
-      env.fail($sformatf("%s: %0d retires left queued", name, u_dut.u_retire.count_reg));
+    if (u_dut.u_stage.u_retire.count_reg != 0 || vif.dt_rt_valid)
+      env.fail($sformatf("%s: %0d retires left queued", name, u_dut.u_stage.u_retire.count_reg));
     $display("[%0d] %s done: %0d passed, %0d failed", env.cycle, name, env.passed, env.failed);
   endtask
 

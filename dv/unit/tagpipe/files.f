@@ -9,6 +9,8 @@ rtl/akg_tagpipe_flt.v
 rtl/akg_tagpipe_sysop.v
 rtl/akg_tagpipe_mswait.v
 rtl/akg_tagpipe_arb.v
+rtl/akg_tagpipe_commit.v
+rtl/akg_tagpipe_lookup.v
 rtl/akg_tagpipe.v
 dv/checkers/akg_tagpipe_chk.sv
 dv/checkers/akg_tagpipe_bind.sv

@@ -608,7 +608,7 @@ module tb_tagpipe;
     int cew;
     bit [WAYS-1:0] rsv;
     string who;
-    if (debug) $display("[%0d] commit qid %0d line %0h write %0d dut hit %0d fwd %0d merge %0d resp %0d alloc %0d noalloc %0d wthru %0d flt %0d/%0d dop %0d kind %0d way %0d", cycle, o.qid, o.line, o.write, dut.t4_hit, dut.t4_fwd, dut.t4_merge, dut.t4_resp, dut.t4_alloc, dut.t4_noalloc, dut.t4_wthru, seen_flt, seen_ovf, tp_dop_valid, tp_dop_kind, tp_dop_way);
+    if (debug) $display("[%0d] commit qid %0d line %0h write %0d dut hit %0d fwd %0d merge %0d resp %0d alloc %0d noalloc %0d wthru %0d flt %0d/%0d dop %0d kind %0d way %0d", cycle, o.qid, o.line, o.write, dut.t4_hit, dut.u_lookup.u_commit.t4_fwd, dut.u_lookup.u_commit.t4_merge, dut.u_lookup.u_commit.t4_resp, dut.u_lookup.u_commit.t4_alloc, dut.u_lookup.u_commit.t4_noalloc, dut.u_lookup.u_commit.t4_wthru, seen_flt, seen_ovf, tp_dop_valid, tp_dop_kind, tp_dop_way);
     set  = o.line % SETS;
     tag  = o.line / SETS;
     rsv  = model_rsv(set);
@@ -1051,7 +1051,7 @@ module tb_tagpipe;
           if (single_mode)
             check(replay_reason(oq[0]) || used == MSHRS, $sformatf(
                   "single op line %0h replayed without a reason (plan %0d fill %0d)", oq[0].line,
-                  dut.t4_replay, dut.t4_fill_hazard));
+                  dut.u_lookup.u_commit.t4_replay, dut.u_lookup.u_commit.t4_fill_hazard));
           if (tp_cmt_park) begin
             n_park++;
             check(used == MSHRS, "park with a free MSHR");
