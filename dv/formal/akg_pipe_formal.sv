@@ -7,7 +7,8 @@ module akg_pipe_formal #(
     parameter MSHRS = 4,
     parameter WBUFS = 2,
     parameter PARTS = 2,
-    parameter FREE_BOUND = 24
+    parameter FREE_BOUND = 24,
+    parameter TAG_FREE = 0
 ) (
     input wire clk,
     input wire fe_op_valid,
@@ -278,6 +279,9 @@ module akg_pipe_formal #(
       .tp_rt_ready(),
       .tp_rt_done_valid(),
       .tp_rt_done_retry(),
+      .tp_rt_done_acted(),
+      .tp_tag_lost_valid(),
+      .tp_tag_lost_way(),
       .wb_fail_valid(wb_fail_valid),
       .wb_fail_line(wb_fail_line),
       .rg_flt_clear(rg_flt_clear),
@@ -552,6 +556,18 @@ module akg_pipe_formal #(
 
   always @* if (rst_n) assume (watch_line == watch_line_reg && watch_way == watch_way_reg);
 
+  // Draw tags from 2**TAG_FREE values when TAG_FREE is set
+  // Tags are only stored, encoded, decoded and compared for equality, so a bounded run that
+  // names no more distinct tags than that loses nothing. Fewer free bits keep the compares small.
+  generate
+    if (TAG_FREE != 0) begin : g_tag_pool
+      always @* begin
+        assume (watch_line[LINE_W-1:SET_W+TAG_FREE] == 0);
+        assume (!fe_op_valid || fe_op_line[LINE_W-1:SET_W+TAG_FREE] == 0);
+      end
+    end
+  endgenerate
+
   // Read the followed set from every tag RAM
   wire [ENTRY_W-1:0] tag_entry[0:WAYS-1];
   genvar gw;
@@ -628,7 +644,7 @@ module akg_pipe_formal #(
   wire reported = op_valid_reg[3] && !op_dropped_reg[3];
   wire committed = u_tagpipe.t4_commit;
   wire replayed = u_tagpipe.t4_replay_any;
-  wire killed = u_tagpipe.t4_kill;
+  wire killed = u_tagpipe.u_lookup.u_commit.t4_kill;
 
   // Report each op four cycles after its grant with exactly one outcome
   always @* begin
@@ -789,6 +805,12 @@ module akg_pipe_formal #(
       end
     end
   end
+`endif
+
+`ifdef COVER_MERGE
+  // Reach a write merged into the offered fill entry while its grant waits
+  always @* if (rst_n) cover (tp_ms_merge_valid && tp_ms_merge_write && tp_ms_merge_idx == ms_fill_idx &&
+                              ms_fill_valid && !tp_fill_grant);
 `endif
 
 endmodule

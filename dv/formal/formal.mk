@@ -5,7 +5,10 @@ FORMAL_PROOFS := pipe_unique miss_unique pipe_live pipe_commit data_land wbuf_li
 FORMAL_LIMIT ?= 480
 FORMAL_JOBS ?= 2
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+# Covers that document a reachable case and stay out of the CI run
+FORMAL_COVERS := pipe_merge
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_COVERS))
 
 # Run every proof and fail on any result other than a pass
 formal:
@@ -14,5 +17,5 @@ formal:
 	  xargs -P $(FORMAL_JOBS) -I{} dv/formal/run_proof.sh {} $(FORMAL_OUT) $(FORMAL_LIMIT); \
 	  rc=$$?; if [ $$rc -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; echo "formal: all proofs pass"
 
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_COVERS)): formal-%:
 	@dv/formal/run_proof.sh $* $(FORMAL_OUT) $(FORMAL_LIMIT)
