@@ -157,8 +157,9 @@ module akg_merge_formal #(
     end
   end
 
-  // A write merged into the offered entry finds its dirty flag set
+  // A write merge finds its entry dirty, and the offered entry's registered flag set
   always @* begin
+    if (rst_n && merge_valid && merge_write) assert (u_mshr.dirty_reg[merge_idx]);
     if (rst_n && merge_valid && merge_write && merge_idx == ms_fill_idx) assert (ms_fill_dirty);
   end
 

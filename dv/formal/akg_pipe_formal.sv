@@ -724,7 +724,7 @@ module akg_pipe_formal #(
   wire [PTR_W-1:0] queue_head = u_mshr.u_fill_queue.head_reg;
   wire [PTR_W:0] queue_count = u_mshr.u_fill_queue.count_reg;
   wire queue_out = u_mshr.u_fill_queue.out_valid_reg;
-  localparam P_MIDX = `AKG_QID_W + 2 * `AKG_PART_W + 2 + `AKG_SLOT_W + 4;
+`include "akg_tagpipe_op.vh"
   wire [3:0] pipe_fill = {u_tagpipe.t4_fill, u_tagpipe.t3_fill, u_tagpipe.t2_fill, u_tagpipe.t1_fill};
   wire [MSHR_W-1:0] pipe_idx[0:3];
   assign pipe_idx[0] = u_tagpipe.t1_op[P_MIDX+:MSHR_W];
