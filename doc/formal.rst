@@ -6,7 +6,10 @@ a permutation and the victim is the bottom of a permitted group, a line lives in
 MSHR or write-back entry, and every accepted request completes within a bound once memory
 answers. Each invariant is proved with SymbiYosys on the units that keep it, at the formal size
 (``WAYS`` 8, ``SETS`` 4, ``MSHRS`` 4, ``WBUFS`` 2, ``PARTS`` 2), and is also asserted as
-concurrent SVA while the simulator runs the tests at the small and large sizes.
+concurrent SVA while the simulator runs the tests at the small and large sizes. The second and
+third invariants are proved again on the tag pipe composed with the replacement unit, the MSHRs
+and the write-back buffer, together with the rule that every op entering the tag pipe commits or
+replays within a bound.
 
 Running the proofs
 ------------------
@@ -75,11 +78,47 @@ Results
      - pass
      - 36 s
      - ``make formal-data_land``
+   * - Every front op is reported at T4 four cycles after its grant with its queue ID, unless an
+       older op's replay cancels it, and every report is exactly one of commit, replay and kill
+     - akg_tagpipe with akg_repl, akg_mshr and akg_wbuf
+     - k-induction
+     - unbounded
+     - pass
+     - 37 s
+     - ``make formal-pipe_commit``
+   * - An answered MSHR commits its fill within 24 cycles, not counting cycles in which a bubble
+       is owed to akg_data
+     - akg_tagpipe with akg_repl, akg_mshr and akg_wbuf
+     - k-induction
+     - unbounded
+     - pass
+     - 26 s
+     - ``make formal-pipe_live``
+   * - A line lives in at most one way, MSHR or write-back entry, and no two MSHRs reserve one way
+     - akg_tagpipe with akg_repl, akg_mshr and akg_wbuf
+     - BMC
+     - 15
+     - pass
+     - 87 s
+     - ``make formal-pipe_unique``
+   * - A write merge finds its entry dirty, and one into the offered fill entry finds the
+       registered flag set
+     - akg_mshr
+     - k-induction
+     - unbounded
+     - pass
+     - 5 s
+     - ``make formal-mshr_merge``
 
-The run times were measured on the final RTL of this release with two proofs running at a time,
-and the whole target took about three minutes. The harnesses include the buffer RAMs' check-bit
-encoders and decoders. The three inductive proofs close at induction depths of 6, 4 and 10
-cycles.
+The first five run times come from an earlier run of the whole target on a quieter machine, with two
+proofs running at a time, which took about three minutes. The four composition and merge proofs were
+run one at a time with ``make formal-NAME`` on the final RTL while other jobs kept the load average
+of the 8-core machine between 30 and 45. A full ``make formal`` at a load average near 70 took 985 s
+and failed, because ``miss_unique`` and ``pipe_unique`` reached the 480-second limit (``wbuf_live``
+and ``data_land`` took 289 s and 323 s there), so the total on a quiet machine is not measured. The
+harnesses include the buffer RAMs' check-bit encoders and decoders. The inductive proofs close at
+induction depths of 6 (replacement), 4 (MSHR progress), 10 (write landing), 6 (tag pipe reports and
+fill bound) and 8 (write merges) cycles.
 
 Replacement unit
 ----------------
@@ -219,6 +258,115 @@ finished owns its own waiting queue entry, that no credit of the bubble requeste
 five cycles, and that the fill and work queue counts stay within the margin that their throttles
 leave. The last of these implies ``a_fill_no_overflow`` and ``a_wq_no_overflow``.
 
+Tag pipe composition
+--------------------
+
+The harness ``dv/formal/akg_pipe_formal.sv`` connects ``akg_tagpipe``, ``akg_repl``, ``akg_mshr``
+and ``akg_wbuf`` as the top level does, at the formal size, so the tag pipe has two groups of
+four ways and four MSHRs. The tag RAMs and the replacement state RAM are the behavioral models,
+so they hold exactly what the units write from the initialization walks on. Their contents before
+the walk are free, and no set is checked before it has been walked. No bit error is injected into
+the tag RAMs, so the uniqueness proof covers the fault-free array only. The front, akg_data, the
+register unit and memory are replaced by free inputs under the rules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - neighbour
+     - rule
+     - asserted in the simulator by
+   * - Front
+     - Any op, line, partition, slot and kill in any cycle. The front's own order rules are not
+       assumed.
+     - none needed
+   * - Register unit
+     - Group masks and failed-line table clears take any value in any cycle. No maintenance step
+       is requested.
+     - none needed
+   * - akg_data
+     - ``dt_hold_req``, forward reads and completion ready take any value in any cycle. No retire
+       is requested and no write-back is dropped. Line data reaches a write-back entry once, after
+       its allocation.
+     - ``akg_wbuf_chk.a_data_entry``
+   * - Memory
+     - Two beats, the second with RLAST, only for an accepted fetch. B only for an accepted AW
+       whose W burst has ended.
+     - ``akg_mshr_chk.a_beat_entry``, ``akg_wbuf_chk.a_b_entry``
+
+Maintenance steps and retires are left out, so a line that a clean leaves in its way beside its
+own write-back entry is not reached by these proofs.
+
+The uniqueness proof follows one line and one way, both chosen freely and held from reset. A way
+holds its line when its tag entry is valid and no active MSHR without the no-allocate flag reserves
+it. Reserved ways are left out because a reserved way keeps its victim's tag until the fill writes
+its own tag at the grant, and the fill's MSHR stays active until the commit four cycles later. The
+proof asserts that the followed line has at most one holder among the ways of its set, the active
+MSHRs and the active write-back entries, and that at most one active MSHR reserves the followed way.
+The proof runs at two sets instead of four, which shortens the initialization walks, and is bounded
+at 15 cycles after reset. Front ops and the followed line draw their tags from 32 values
+(``TAG_FREE`` 5, the upper tag bits held at zero). The units only store, encode, decode and compare
+tags for equality, and a run of 15 cycles grants at most 12 front ops, so it names at most
+13 distinct tags with the followed line and maps onto a run with pooled tags that keeps every
+equality. The first fill commits in cycle 12, so the bound covers the first allocations,
+write-throughs and fills and the first cycles in which a filled way holds its line, but not the
+eviction of a filled line or the reuse of a way or an entry.
+
+The report proof follows every grant of a front op through a shadow pipe of four stages that
+marks the ops cancelled by a replay at T4, including one granted in the same cycle. It asserts
+that ``tp_cmt_valid`` is raised exactly for the uncancelled op leaving the shadow pipe, with its
+queue ID, that a report is exactly one of commit, replay and kill, and that an allocation, a merge
+or a write-through is made only by a commit. The proof is made inductive by equating the front
+stage flags and queue IDs of T1 to T4 with the shadow pipe.
+
+The fill bound proof cuts the outputs of the tag array with the ``cutpoint`` command, so every
+lookup may return any entries with any errors and the bound holds whatever the tags are. It
+counts the cycles after the answer (the last fetch beat, or the allocation of a full-line write)
+up to the fill commit, and leaves out every cycle in which the arbiter owes akg_data a bubble,
+because akg_data asks for one in every cycle while its queues are throttled and nothing is granted
+then. Two rules are assumed as lemmas so that the induction sees only entries that can take a
+beat or a merge. The first belongs to memory and the write-back buffer, the second to the tag pipe
+itself, and the simulator asserts both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lemma
+     - asserted in the simulator by
+   * - A fetch beat arrives only for an active entry that is fetching.
+     - ``akg_mshr_chk.a_beat_entry``
+   * - A merge goes only to an active, open entry with fewer than four targets.
+     - ``akg_mshr_chk.a_merge_open``, ``akg_pipe_chk.a_merge_room``
+
+The proof is made inductive by a count of the cycles left to the commit. A front op in T1 to T4 can
+hold T0 for two cycles (a tag write at T4 and the cycle after a write hit), every fill ahead of the
+watched entry takes its grant cycle and owes at most three bubbles after its commit, and the fill
+hold counter plus three for every fill in T1 to T4 never exceeds 12. The fill queue invariants of
+the MSHR progress proof, a target count of at most four in every active entry, and the absence of
+system ops complete it. The bound of 24 is the smallest that this count proves, because the
+induction fails with 23. It is not shown to be reached: a cover reaches a commit 8 cycles after the
+answer, and a cover of a 14-cycle wait was stopped unfinished after searching 32 cycles.
+
+Write merges
+------------
+
+The MSHR registers the dirty flag of the entry offered to the tag pipe beside its line. A write
+can merge into that entry while it waits for its grant, for example when a full-line write miss
+is offered at once and akg_data holds T0 (a cover of the composition reaches it in cycle 13). The
+registered flag is not updated then, because only an entry allocated by a write takes a write
+merge, and such an entry is dirty from its allocation. The proof ``mshr_merge`` drives
+``akg_mshr`` alone with allocations, merges, beats and grants under the tag pipe's rules (one T4
+op per cycle, merges only into active, open entries with fewer than four targets, write merges
+only into entries without a read target or the no-allocate flag, as ``akg_inv_chk.a_tp_merge``
+checks) and asserts that every write merge finds its entry dirty and that one into the offered
+entry finds the registered flag set. It is inductive with the fill queue invariants of the MSHR
+progress proof, the rule that an active entry without a read target or the no-allocate flag is
+dirty, and the equality of the registered flag with that of the offered entry. The first
+assertion also shows that the merge terms for the fill queue's head and for an entry whose last
+beat arrives never change a flag. Those terms are still in the RTL.
+
+You run the cover of the composition with ``make formal-pipe_merge``. It is not part of ``make
+formal`` because it documents a reachable case rather than checking a property.
+
 Simulator assertions
 --------------------
 
@@ -246,11 +394,48 @@ With the checker bound, the tests random, evictions, mem_errors, merges, reset_m
 and partitions pass in the large build, and random and forwarding in the small build, with no
 assertion failure.
 
+``dv/checkers/akg_pipe_chk.sv``, bound to ``akg_slc`` by ``dv/checkers/akg_pipe_bind.sv``, holds
+the counterparts of the composition proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - simulator assertions
+   * - ``pipe_unique``
+     - ``akg_pipe_chk.a_dirty_way_unheld`` and ``akg_tagpipe_chk.a_one_way_matches`` at every
+       lookup, with the MSHR and write-back assertions of ``akg_inv_chk`` above
+   * - ``pipe_commit``
+     - ``a_op_reported``, ``a_op_qid``, ``a_op_outcome``, ``a_op_no_outcome``,
+       ``a_change_committed``
+   * - ``pipe_live``
+     - ``a_fill_bound``, ``a_merge_room``
+   * - ``mshr_merge``
+     - ``a_merge_dirty``
+
+The simulator checks the ways only for the line that each front op looks up, at T3: at most one
+unreserved valid way matches it, and a write-back entry found at T1 never holds it while a matching
+way is dirty. A clean way beside a write-back entry of its line is allowed there, because a
+maintenance clean leaves one. ``a_fill_bound`` uses ``FREE_BOUND`` = 4 × ``MSHRS`` + 8 cycles, which
+is the proved 24 at the formal size and 72 and 136 in the small and large builds, where it is
+checked in simulation only. With both checkers bound, the 80 top-level tests of the large build in
+the test list (seed 1) pass with no assertion failure, and so do random, merges, forwarding,
+evictions, maint_traffic, error_storm, stream_miss, miss_limits, merge_sweep, park_behind_fills,
+retire_lines and full_write_back in the small build.
+
 Limits
 ------
 
-The write landing proof covers the order and the bound of the work queue in ``akg_data`` only,
-and leaves the array data, the returns and the retire queue to the simulator. The tag pipeline
-itself is not proved, so the rules above are checked for it only in simulation. The uniqueness
-proof is bounded at 32 cycles, which covers an MSHR's allocation, fetch, fill and reuse and a
-write-back entry's allocation, write and reuse.
+The write landing proof covers the order and the bound of the work queue in ``akg_data`` only, and
+leaves the array data, the returns and the retire queue to the simulator. The MSHR and write-back
+uniqueness proof is bounded at 32 cycles, which covers an MSHR's allocation, fetch, fill and reuse
+and a write-back entry's allocation, write and reuse. It assumes the tag pipe's rules, which the
+simulator checks.
+
+The uniqueness proof of the composition needs no such rules but is bounded at 15 cycles. It did not
+finish unbounded within the 480-second limit after two attempts at reducing it. At two sets instead
+of four and with the tag pool above, BMC took about 2, 3 and 6 minutes for 15, 16 and 17 cycles at a
+load average near 40, and abc pdr at two sets had not converged after 12 minutes. The 15-cycle
+result is kept in CI to leave room for a loaded machine, and the ways are otherwise checked only at
+lookups in the simulator. The composition proofs leave out maintenance steps, retires, dropped
+write-backs and tag RAM bit errors. The fill bound at the small and large sizes is not proved.

@@ -27,12 +27,14 @@ module akg_pipe_chk #(
     input wire tp_ms_alloc_fetch,
     input wire tp_ms_merge_valid,
     input wire [MSHR_W-1:0] tp_ms_merge_idx,
+    input wire tp_ms_merge_write,
     input wire tp_wb_alloc_valid,
     input wire tp_wb_alloc_wthru,
     input wire tp_fill_cmt_valid,
     input wire [MSHR_W-1:0] tp_fill_cmt_idx,
     input wire [MSHRS-1:0] ms_valid,
     input wire [MSHRS-1:0] ms_fetch,
+    input wire [MSHRS-1:0] ms_dirty,
     input wire [2:0] ms_ntgt[0:MSHRS-1],
     input wire wb_ms_r_valid,
     input wire [MSHR_W-1:0] wb_ms_r_idx,
@@ -81,9 +83,11 @@ module akg_pipe_chk #(
   assert property (tp_ms_alloc_valid || tp_ms_merge_valid || (tp_wb_alloc_valid && tp_wb_alloc_wthru)
       |-> t4_commit);
 
-  // Merge only into an entry with room for the target
+  // Merge only into an entry with room for the target, and a write only into a dirty one
   a_merge_room :
   assert property (tp_ms_merge_valid |-> ms_ntgt[tp_ms_merge_idx] < 3'd4);
+  a_merge_dirty :
+  assert property (tp_ms_merge_valid && tp_ms_merge_write |-> ms_dirty[tp_ms_merge_idx]);
 
   // Bound an answered MSHR's fill commit, leaving out cycles owed to akg_data
   genvar e;

@@ -166,10 +166,19 @@ review, with its reason.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
-- **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
-  akg_wbuf, and the write landing order and bound on akg_data, with the tag pipe's rules as
-  assumptions. The maintenance engine, the data unit's returns and its retire queue are not
-  proved.
+- **Line uniqueness with the ways is proved only to a bounded depth.** On the tag pipe composed
+  with akg_repl, akg_mshr and akg_wbuf, `make formal-pipe_unique` shows that a line lives in at
+  most one way, MSHR or write-back entry for 15 cycles after reset, which reaches the first fills
+  but not the reuse of a way. An unbounded proof did not finish within the 480-second limit of
+  `make formal` after two attempts at reducing it (two sets instead of four with tags drawn from
+  32 values, and a property-directed reachability engine), so the simulator checks the ways at
+  every lookup instead. The report and fill-bound proofs of the same composition are unbounded.
+  The composition proofs leave out maintenance steps, retires and tag bit errors, and the
+  maintenance engine, the data unit's returns and its retire queue are not proved.
+- **`make formal` can time out on a loaded machine.** With a load average near 70 on the 8 cores,
+  `miss_unique` and `pipe_unique` both reached the 480-second limit (19 of 32 and 12 of 15 steps),
+  which counts as a failure. The run times in Formal verification (Results) were measured with
+  less load.
 - **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
   retire waits and that is still undecided when the retire commits (in the tag pipe already, or
   after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
