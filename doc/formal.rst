@@ -45,7 +45,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 1 s
+     - 4 s
      - ``make formal-repl_perm``
    * - No two MSHRs or write-back entries hold one line, no line is in both units, no two MSHRs
        reserve one way
@@ -53,7 +53,7 @@ Results
      - BMC
      - 32
      - pass
-     - 146 s
+     - 405 s
      - ``make formal-miss_unique``
    * - An answered MSHR requests its fill within 12 cycles, commits it within 20 and frees only
        at that commit
@@ -61,7 +61,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 2 s
+     - 5 s
      - ``make formal-mshr_live``
    * - A write-back entry sends its address within 7 cycles and its last data beat within 18 of
        its data arriving
@@ -69,14 +69,14 @@ Results
      - BMC
      - 40
      - pass
-     - 28 s
+     - 51 s
      - ``make formal-wbuf_live``
    * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order
      - akg_data
      - k-induction
      - unbounded
      - pass
-     - 36 s
+     - 87 s
      - ``make formal-data_land``
    * - Every front op is reported at T4 four cycles after its grant with its queue ID, unless an
        older op's replay cancels it, and every report is exactly one of commit, replay and kill
@@ -99,7 +99,7 @@ Results
      - BMC
      - 15
      - pass
-     - 87 s
+     - 206 s
      - ``make formal-pipe_unique``
    * - A write merge finds its entry dirty, and one into the offered fill entry finds the
        registered flag set
@@ -107,18 +107,17 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 5 s
+     - 4 s
      - ``make formal-mshr_merge``
 
-The first five run times come from an earlier run of the whole target on a quieter machine, with two
-proofs running at a time, which took about three minutes. The four composition and merge proofs were
-run one at a time with ``make formal-NAME`` on the final RTL while other jobs kept the load average
-of the 8-core machine between 30 and 45. A full ``make formal`` at a load average near 70 took 985 s
-and failed, because ``miss_unique`` and ``pipe_unique`` reached the 480-second limit (``wbuf_live``
-and ``data_land`` took 289 s and 323 s there), so the total on a quiet machine is not measured. The
-harnesses include the buffer RAMs' check-bit encoders and decoders. The inductive proofs close at
-induction depths of 6 (replacement), 4 (MSHR progress), 10 (write landing), 6 (tag pipe reports and
-fill bound) and 8 (write merges) cycles.
+The run times come from one run of ``make formal`` on the final RTL with two proofs running at a
+time, which took 414 s while other jobs kept the load average of the 8-core machine between 40 and
+48. An earlier run of the first five proofs on a quieter machine took about three minutes, and
+``miss_unique`` took 146 s there. A run at a load average near 70 took 985 s and failed, because
+``miss_unique`` and ``pipe_unique`` reached the 480-second limit. The harnesses include the buffer
+RAMs' check-bit encoders and decoders. The inductive proofs close at induction depths of 6
+(replacement), 4 (MSHR progress), 10 (write landing), 6 (tag pipe reports and fill bound) and 8
+(write merges) cycles.
 
 Replacement unit
 ----------------
