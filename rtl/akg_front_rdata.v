@@ -66,6 +66,7 @@ module akg_front_rdata (
   reg [SLOTS-1:0] tail_reg;
   reg [SLOTS-1:0] has_succ_reg;
   reg [SLOT_W-1:0] succ_reg[0:SLOTS-1];
+  reg [SLOT_W-1:0] pred_reg[0:SLOTS-1];
   reg [SID_W-1:0] id_reg[0:SLOTS-1];
   reg [5:0] off_reg[0:SLOTS-1];
   reg [5:0] next_off_reg[0:SLOTS-1];
@@ -73,6 +74,7 @@ module akg_front_rdata (
   reg [5:0] mask_reg[0:SLOTS-1];
   reg [7:0] beats_reg[0:SLOTS-1];
   reg [7:0] next_beats_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] single_reg;
   reg [SLOTS-1:0] last_reg;
   reg [SLOTS-1:0] err_reg;
   reg [3:0] resp_reg[0:SLOTS-1];
@@ -97,6 +99,7 @@ module akg_front_rdata (
   reg [SLOT_W-1:0] ram1_idx_reg;
   reg [SLOT_W-1:0] ram2_idx_reg;
   reg [DESC_W-1:0] ram2_desc_reg;
+  reg ram2_single_reg;
   reg [LINE_BITS-1:0] lq_data_reg[0:LQ_DEPTH-1];
   reg [DESC_W-1:0] lq_desc_reg[0:LQ_DEPTH-1];
   reg [LQ_W-1:0] lq_rd_reg;
@@ -209,6 +212,24 @@ module akg_front_rdata (
     end
   endfunction
 
+  // Select one slot bit by a tree of two-way choices
+  function slot_bit;
+    input [SLOTS-1:0] vector;
+    input [SLOT_W-1:0] index;
+    reg [SLOTS-1:0] choice;
+    integer level;
+    integer k;
+    begin
+      choice = vector;
+      for (level = 0; level < SLOT_W; level = level + 1) begin
+        for (k = 0; k < (SLOTS >> (level + 1)); k = k + 1) begin
+          choice[k] = index[level] ? choice[2*k+1] : choice[2*k];
+        end
+      end
+      slot_bit = choice[0];
+    end
+  endfunction
+
   // Take the half-line that holds the beat
   function [BEAT_W-1:0] beat_data;
     input [DESC_W-1:0] desc;
@@ -244,7 +265,6 @@ module akg_front_rdata (
   // A slot drains once its line is back and every older slot of its ID has been picked. The
   // eligible set is kept in its own register, equal to valid, head and ready together, so that
   // the pick starts from flops.
-  wire [SLOTS-1:0] drain_head = valid_reg & head_reg;
   wire [SLOTS-1:0] eligible = eligible_reg;
   wire [SLOTS-1:0] upper = eligible & rr_mask_reg;
   wire [LQ_W+1:0] in_flight = {1'b0, lq_count_reg} + {{LQ_W{1'b0}}, ram1_valid_reg}
@@ -262,12 +282,16 @@ module akg_front_rdata (
 
   // Bypass a returning head line
   // A line already at the head of its ID skips the buffer only with no buffer read in flight,
-  // because those are older in R order. The return slot is the slowest input, so the decision
-  // is formed per slot and only the slot updates use it.
+  // because those are older in R order. A returning slot is always valid, so its head flag alone
+  // decides, and it is selected by a tree on the return slot rather than ORed from the decoded
+  // slots, which synthesis built as a long chain behind the slowest input.
   // With no buffer read in flight the credit is the queue's alone, so its adder is left out.
   wire bypass_open = ret_valid && !lq_count_reg[LQ_W] && !ram1_valid_reg && !ram2_valid_reg;
-  wire [SLOTS-1:0] bypass_onehot = slot_onehot(ret_slot) & drain_head & {SLOTS{bypass_open}};
-  wire bypass = |bypass_onehot;
+  wire [SLOTS-1:0] ret_onehot = slot_onehot(ret_slot) & {SLOTS{ret_valid}};
+  wire [SLOTS-1:0] bypass_onehot = ret_onehot & head_reg & {SLOTS{bypass_open}};
+  wire ret_head = slot_bit(head_reg, ret_slot);
+  wire ret_head_multi = slot_bit(head_reg & ~single_reg, ret_slot);
+  wire bypass = bypass_open && ret_head;
 
   // Read the picked slot
   // The RAM reads and the round robin moves even in a bypass cycle, which keeps the bypass off
@@ -314,11 +338,23 @@ module akg_front_rdata (
   end
   wire link_any = |link_match;
 
-  // Advance the ID head
-  // The successor is looked up from the registered pick and may drain two cycles after its
-  // predecessor, which keeps the pick loop off the successor table. Every line gives up to two
-  // beats, so R still runs back to back unless one ID alone is left.
-  reg [SLOT_W-1:0] picked_succ;
+  // Promote the successor of a buffer pick
+  // Every waiting slot keeps the index of the slot ahead of it, so the successor of the slot that
+  // the buffer reads now is found by comparing with the RAM address, and it can drain in the next
+  // cycle. The compare sits beside the pick's own decoder rather than behind a successor lookup.
+  reg [SLOTS-1:0] follow_match;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      follow_match[i] = valid_reg[i] && !head_reg[i] && (pred_reg[i] == ram_idx);
+    end
+  end
+  wire [ SLOTS-1:0] follow = follow_match & {SLOTS{ram_pick}};
+
+  // Advance the ID head from the registered pick
+  // This catches the successor of a bypass and a successor linked in its predecessor's pick
+  // cycle, which both drain two cycles after their predecessor. For every other buffer pick it
+  // finds a head already promoted.
+  reg  [SLOT_W-1:0] picked_succ;
   always @(*) begin
     picked_succ = {SLOT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -332,10 +368,9 @@ module akg_front_rdata (
   // Precompute the eligible set
   // A slot written this cycle is not ready, so the written slot is simply cleared.
   wire [SLOTS-1:0] sd_onehot = slot_onehot(sd_slot_reg) & {SLOTS{sd_valid_reg}};
-  wire [SLOTS-1:0] ret_onehot = slot_onehot(ret_slot) & {SLOTS{ret_valid}};
   wire [SLOTS-1:0] killed_onehot = slot_onehot(killed_slot) & {SLOTS{killed_valid}};
-  wire [SLOTS-1:0] eligible_next = valid_reg & ~pick_onehot & ~sd_onehot & (head_reg | next_head)
-      & (ready_reg | ret_onehot | killed_onehot);
+  wire [SLOTS-1:0] eligible_next = valid_reg & ~pick_onehot & ~sd_onehot
+      & (head_reg | next_head | follow) & (ready_reg | ret_onehot | killed_onehot);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -351,7 +386,7 @@ module akg_front_rdata (
     end else begin
       eligible_reg <= eligible_next;
       picked_reg <= pick_onehot;
-      head_reg <= head_reg | next_head;
+      head_reg <= head_reg | next_head | follow;
       free_push_reg <= pick;
       valid_reg <= valid_reg & ~pick_onehot;
       if (ram_read) rr_mask_reg <= rr_mask_next;
@@ -381,6 +416,7 @@ module akg_front_rdata (
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (link_match[i]) succ_reg[i] <= sd_slot_reg;
       end
+      pred_reg[sd_slot_reg] <= slot_index(link_match);
       id_reg[sd_slot_reg] <= sd_id_reg;
       off_reg[sd_slot_reg] <= sd_off_reg;
       next_off_reg[sd_slot_reg] <= step_off(sd_off_reg, sd_size_reg, sd_mask_reg);
@@ -388,12 +424,14 @@ module akg_front_rdata (
       mask_reg[sd_slot_reg] <= sd_mask_reg;
       beats_reg[sd_slot_reg] <= sd_beats_reg;
       next_beats_reg[sd_slot_reg] <= sd_beats_reg - 8'd1;
+      single_reg[sd_slot_reg] <= (sd_beats_reg == 8'd0);
       last_reg[sd_slot_reg] <= sd_last_reg;
       err_reg[sd_slot_reg] <= 1'b0;
     end
     if (sd_fix_valid) begin
       beats_reg[sd_fix_slot] <= sd_fix_beats;
       next_beats_reg[sd_fix_slot] <= sd_fix_beats - 8'd1;
+      single_reg[sd_fix_slot] <= (sd_fix_beats == 8'd0);
       last_reg[sd_fix_slot] <= 1'b1;
       err_reg[sd_fix_slot] <= 1'b1;
     end
@@ -477,9 +515,10 @@ module akg_front_rdata (
   end
 
   always @(posedge clk) begin
-    ram1_idx_reg  <= ram_idx;
-    ram2_idx_reg  <= ram1_idx_reg;
+    ram1_idx_reg <= ram_idx;
+    ram2_idx_reg <= ram1_idx_reg;
     ram2_desc_reg <= ram1_desc;
+    ram2_single_reg <= single_reg[ram1_idx_reg];
   end
 
   // Fail halves with bad words
@@ -568,9 +607,24 @@ module akg_front_rdata (
   wire emit = out_load && src_valid;
   wire lq_pop = out_load && !lq_empty && queue_done;
   wire lq_step = out_load && !lq_empty && !queue_done;
-  wire lq_push = in_valid && (!lq_empty || !emit || !src_done);
   wire [DESC_W-1:0] push_desc = (lq_empty && out_load) ? in_stepped : in_desc;
-  wire [LQ_W:0] lq_count_next = lq_count_reg + {{LQ_W{1'b0}}, lq_push} - {{LQ_W{1'b0}}, lq_pop};
+
+  // Decide the push per source
+  // An arriving line is queued unless it is the whole beat source and leaves with its only beat.
+  // The buffer read and the bypass are decided apart from their stored one-beat flags, so the
+  // return slot reaches the push through its two tree selects alone.
+  wire lq_keep = !lq_empty || !out_load;
+  wire ram2_push = ram2_valid_reg && (lq_keep || !ram2_single_reg);
+  wire bypass_push = bypass_open && (lq_keep ? ret_head : ret_head_multi);
+  wire lq_push = ram2_push || bypass_push;
+
+  // Count the queue
+  // Both outcomes of the push are formed first and the push chooses last, because it is the
+  // latest term.
+  wire [LQ_W:0] lq_count_up = lq_pop ? lq_count_reg : (lq_count_reg + 1'b1);
+  wire [LQ_W:0] lq_count_down = lq_pop ? (lq_count_reg - 1'b1) : lq_count_reg;
+  wire [LQ_W:0] lq_count_next = lq_push ? lq_count_up : lq_count_down;
+  wire lq_empty_next = !lq_push && (lq_pop ? (lq_count_reg == {{LQ_W{1'b0}}, 1'b1}) : lq_empty);
 
   // Move the queue pointers
   // The empty flag is kept in a register beside the count, because it selects every queue write.
@@ -584,7 +638,7 @@ module akg_front_rdata (
       if (lq_pop) lq_rd_reg <= lq_rd_reg + 1'b1;
       if (lq_push) lq_wr_reg <= lq_wr_reg + 1'b1;
       lq_count_reg <= lq_count_next;
-      lq_empty_reg <= (lq_count_next == {(LQ_W + 1) {1'b0}});
+      lq_empty_reg <= lq_empty_next;
     end
   end
 
