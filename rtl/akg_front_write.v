@@ -94,6 +94,7 @@ module akg_front_write #(
   reg [TRK_W-1:0] order_reg[0:TRKS-1];
   reg [TRK_W:0] order_tail_reg;
   reg [TRK_W:0] order_w_reg;
+  reg [TRK_W-1:0] order_w_trk_reg;
   reg [TRK_W:0] order_rel_reg;
   reg [TRK_W-1:0] rel_trk_reg;
   reg [TRKS-1:0] rel_onehot_reg;
@@ -178,8 +179,10 @@ module akg_front_write #(
   wire link_any = |link_match;
 
   // Load the next burst for W
+  // The tracker at the W pointer is kept in a register, so that the field lookups of a load start
+  // from flops instead of behind the order table.
   wire order_w_avail = (order_w_reg != order_tail_reg);
-  wire [TRK_W-1:0] load_trk = order_reg[order_w_reg[TRK_W-1:0]];
+  wire [TRK_W-1:0] load_trk = order_w_trk_reg;
 
   // Locate the beat
   wire [4:0] bytes_mask = ~(5'h1f << w_size_reg);
@@ -548,17 +551,26 @@ module akg_front_write #(
     end
   end
 
+  // Look up the tracker behind the W pointer
+  // An entry that is written in the same cycle is taken from the AW being accepted.
+  wire [TRK_W:0] order_w_inc = order_w_reg + 1'b1;
+  wire [TRK_W:0] order_w_next = w_load ? order_w_inc : order_w_reg;
+  wire [TRK_W-1:0] order_w_trk_next = (aw_pop && (order_w_next == order_tail_reg)) ? trk_idx :
+      (w_load ? order_reg[order_w_inc[TRK_W-1:0]] : order_w_trk_reg);
+
   // Advance order pointers
   always @(posedge clk) begin
     if (!rst_n) begin
       order_tail_reg <= {(TRK_W + 1) {1'b0}};
       order_w_reg <= {(TRK_W + 1) {1'b0}};
+      order_w_trk_reg <= {TRK_W{1'b0}};
       order_rel_reg <= {(TRK_W + 1) {1'b0}};
       rel_trk_reg <= {TRK_W{1'b0}};
       rel_onehot_reg <= {TRKS{1'b0}};
     end else begin
       if (aw_pop) order_tail_reg <= order_tail_reg + 1'b1;
-      if (w_load) order_w_reg <= order_w_reg + 1'b1;
+      order_w_reg <= order_w_next;
+      order_w_trk_reg <= order_w_trk_next;
       if (rel_finish) order_rel_reg <= order_rel_inc;
       rel_trk_reg <= rel_finish ? rel_trk_inc : rel_trk_cur;
       rel_onehot_reg <= rel_finish ? rel_inc_onehot : rel_cur_onehot;
