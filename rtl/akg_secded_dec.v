@@ -42,8 +42,16 @@ module akg_secded_dec #(
       .check(expected)
   );
 
+  // Leave out the encoder's overall parity
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_parity = expected[CHK_W-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Take the overall parity from the received word
+  // It equals the encoder's parity against the stored bit with the syndrome folded in, but is
+  // formed beside the syndrome instead of behind it, which shortens the path to the correction.
   assign syndrome     = expected[HAM_W-1:0] ^ check[HAM_W-1:0];
-  assign parity_flip  = expected[CHK_W-1] ^ check[CHK_W-1] ^ (^syndrome);
+  assign parity_flip  = ^{data, check};
   assign single_error = parity_flip;
   assign double_error = !parity_flip && (syndrome != {HAM_W{1'b0}});
 
