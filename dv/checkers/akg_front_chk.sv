@@ -44,8 +44,19 @@ module akg_front_chk (
     input logic [`AKG_SLOTS-1:0] rdb_ready,
     input logic [`AKG_SLOTS-1:0] rdb_head,
     input logic [`AKG_SLOTS-1:0] rdb_eligible,
+    input logic rdb_ram_pick,
+    input logic [`AKG_SLOTS-1:0] rdb_follow,
+    input logic rdb_pick_has_succ,
+    input logic [`AKG_SLOT_W-1:0] rdb_pick_succ,
+    input logic rdb_pick_linking,
+    input logic rdb_buffer_picked,
+    input logic rdb_picked_has_succ,
+    input logic [`AKG_SLOT_W-1:0] rdb_picked_succ,
     input logic [6:0] rdb_free_count,
     input logic [6:0] wdb_free_count,
+    input logic w_order_avail,
+    input logic [4:0] w_order_trk,
+    input logic [4:0] w_order_lookup,
     input logic [2:0] lq_count,
     input logic lq_empty,
     input logic rdb_rd_en,
@@ -185,6 +196,21 @@ module akg_front_chk (
   assert property (rdb_eligible == (rdb_valid & rdb_head & rdb_ready));
   a_lq_empty :
   assert property (lq_empty == (lq_count == 3'd0));
+
+  // Keep the tracker at the W pointer equal to the order table
+  a_w_order_trk :
+  assert property (w_order_avail |-> w_order_trk == w_order_lookup);
+
+  // Promote exactly the successor of a buffer pick, unless it is linked in that cycle
+  a_rdb_follow :
+  assert property (rdb_follow == ((rdb_ram_pick && rdb_pick_has_succ && !rdb_pick_linking) ?
+      (`AKG_SLOTS'(1) << rdb_pick_succ) : '0));
+
+  // Find the registered pick's successor already at the head
+  a_rdb_head_kept :
+  assert property (rdb_buffer_picked && rdb_picked_has_succ && !$past(
+      rdb_pick_linking
+  ) |-> rdb_head[rdb_picked_succ]);
 
   a_err_class :
   assert property (fe_err_valid |-> fe_err_code == `AKG_ERR_MALFORMED);
