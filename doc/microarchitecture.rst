@@ -83,7 +83,9 @@ A tag entry holds ``{dirty, valid, tag}`` and is protected by an extended Hammin
 and 32 in the small one. Each tag RAM row holds two such copies, copy 0 in the low bits. A data
 row holds four 64-bit words, each followed by its 8 check bits, word 0 in the low bits. The code
 places data bit i at the i-th codeword position that is not a power of two, starting at 3, and
-the last check bit is the parity of the whole word.
+the last check bit is the parity of the whole word. The decoder takes that parity over the
+received data and check bits directly, beside the syndrome, so the correction waits for the
+syndrome alone.
 
 Tag pipeline timing
 -------------------
@@ -148,17 +150,36 @@ round robin starts from flops, and a checker asserts that it equals them. The el
 part under the round-robin mask are each searched by a tree that gives the index of the lowest set
 bit, and the masked set's index is taken when it has one. That index is the RAM address, and the
 one-hot pick and the next mask are decoded from it. Synthesis maps a prefix over the 64 slots as a
-ripple chain, so none is used. The line queue keeps its empty flag in a register
-beside its count, and the queue head and the arriving line are stepped by separate adders, so every
-queue write is chosen by that flag alone. The read splitter forms the beat count of a first op from
-the AR fields and that of a later op from the held burst, and picks between them last. A returning
-line bypasses the RDB only with no buffer read in flight, so its credit check reads the queue count
-alone. None of these changes adds a cycle, and the read-hit latency stays at 9 cycles.
+ripple chain, so none is used.
 
-On the write side the tracker at the release pointer, in binary and one-hot form, and the oldest
-staged line op are kept in registers and loaded ahead of the release decision. The zero flag of
-each tracker's pending count is derived from the previous flag and the count's increment and
-decrement, not from the new count. These registers hold the same values as the lookups they
+The slots of one ID form a list in request order. Each slot keeps the index of its successor and of
+its predecessor, both written when the slot is linked behind the ID's tail. When the RDB reads a
+slot, every waiting slot compares its predecessor index with the RAM address, and the one that
+matches enters the eligible set as the new head of its ID, so it can be picked in the next cycle.
+One ID can therefore drain a line every cycle, as many IDs can. The compare sits beside the
+decoder of the pick and adds no cycle to the hit path. The registered pick still looks up its
+successor one cycle later, which is needed in two cases: after a bypass, and when the successor is
+linked in the same cycle as its predecessor is picked. In those cases the successor drains two
+cycles after its predecessor. The front checker asserts that the compare promotes exactly the
+successor that the table holds for the picked slot (``a_rdb_follow``), and that the successor of a
+buffer read is already a head when the registered pick looks it up (``a_rdb_head_kept``).
+
+A returning line is always bound for a valid slot, so the bypass decision needs only the head flag
+of that slot, and it is selected by a tree of two-way choices on ``dt_ret_slot``. Each slot also
+keeps a flag for a descriptor of one beat, and the buffer read carries that flag beside the
+descriptor. The line queue decides the push of a buffer read and that of a bypass apart from these
+flags, forms both outcomes of its count, and lets the push choose last. The line queue keeps its
+empty flag in a register beside its count, and the queue head and the arriving line are stepped by
+separate adders, so every queue write is chosen by that flag alone. The read splitter forms the
+beat count of a first op from the AR fields and that of a later op from the held burst, and picks
+between them last. A returning line bypasses the RDB only with no buffer read in flight, so its
+credit check reads the queue count alone. None of these changes adds a cycle, and the read-hit
+latency stays at 9 cycles.
+
+On the write side the tracker at the release pointer, in binary and one-hot form, the tracker at
+the W pointer and the oldest staged line op are kept in registers and loaded ahead of the decisions
+that use them. The zero flag of each tracker's pending count is derived from the previous flag and
+the count's increment and decrement, not from the new count. These registers hold the same values as the lookups they
 replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the released write
 ops keep their oldest entry in a register of its own, so the line of a write op reaches the issue
 queue and the tag pipeline without a read mux.
