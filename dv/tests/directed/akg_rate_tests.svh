@@ -21,6 +21,7 @@ class akg_test_read_hit_one_id extends akg_repl_test;
     int unsigned others;
     longint unsigned replays_before;
     real rate;
+    real ar_interval;
 
     // Bring every line in with a whole-line write, which allocates without a fetch
     for (int unsigned i = 0; i < lines; i++) begin
@@ -63,10 +64,10 @@ class akg_test_read_hit_one_id extends akg_repl_test;
     low = reads / 8;
     high = reads - reads / 8;
     rate = real'(high - low) * 32.0 / real'(list[high].done_cycle - list[low].done_cycle);
-    report_figure($sformatf("read hits, one ID, %s build, 32-byte reads", build_name()), rate, "bytes per cycle");
+    ar_interval = real'(list[high].addr_cycle - list[low].addr_cycle) / real'(high - low);
+    measure($sformatf("read hits, one ID, %s build, 32-byte reads", build_name()), rate, 28.0, 1, "bytes per cycle");
     akg_report::info($sformatf("%s: AR taken every %0.2f cycles and R beats every %0.2f cycles over the same reads", name,
-                               real'(list[high].addr_cycle - list[low].addr_cycle) / real'(high - low),
-                               real'(list[high].done_cycle - list[low].done_cycle) / real'(high - low)));
+                               ar_interval, real'(list[high].done_cycle - list[low].done_cycle) / real'(high - low)));
     akg_report::info($sformatf("%s: %0d reads, %0d replays", name, reads, model.replays - replays_before));
     wait_quiet();
 
