@@ -85,6 +85,7 @@ build with the same seed.
 | --- | --- | --- | --- | --- |
 | read-hit latency, AR handshake to first R beat | at most 10 cycles | 9 cycles | 9 cycles | `make test` (`read_hit_latency`) |
 | read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
+| read-hit bandwidth, one ID, 32-byte reads | at least 28 bytes per cycle | 32.00 | 32.00 | `make test` (`read_hit_one_id`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
 | scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
@@ -98,8 +99,7 @@ outstanding, and pass 23 and 17 with many, because a working-set line that misse
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
-(`narrow_stream`, both builds), and 32-byte read hits from one ID reach 16.00 bytes per cycle
-(`read_hit_one_id`, both builds). The progress bound of the specification (2,528 cycles large,
+(`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
 2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
@@ -181,9 +181,6 @@ review, with its reason.
   of part of a word is refused with SLVERR and changes nothing (row 43).
   `full_write_partial_merge` checks such a whole-word merge against the poisoned write-back that
   the specification states.
-- **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
-  so 32-byte read hits from one ID reach 16 bytes per cycle (`read_hit_one_id`), against 31.86
-  with random IDs.
 - **Invalidating maintenance under traffic is not followed by the replacement model.**
   `counters_events` checks every partition's counters exactly while maintenance commands run. The
   commit monitor shows nothing for a step that invalidates without a write-back, so the
