@@ -280,32 +280,31 @@ module akg_front_rdata (
   wire upper_any = upper_lowest[SLOT_W];
   wire eligible_any = eligible_lowest[SLOT_W];
 
+  // Read the picked slot
+  // An eligible slot is never being written.
+  wire ram_read = credit && eligible_any;
+  wire [SLOT_W-1:0] ram_idx = upper_any ? upper_lowest[SLOT_W-1:0] : eligible_lowest[SLOT_W-1:0];
+  wire [SLOTS-1:0] ram_onehot = slot_onehot(ram_idx) & {SLOTS{ram_read}};
+  wire [SLOTS-1:0] rr_mask_next = slots_above(ram_idx);
+
   // Bypass a returning head line
   // A line already at the head of its ID skips the buffer only with no buffer read in flight,
-  // because those are older in R order. A returning slot is always valid, so its head flag alone
-  // decides, and it is selected by a tree on the return slot rather than ORed from the decoded
-  // slots, which synthesis built as a long chain behind the slowest input.
-  // With no buffer read in flight the credit is the queue's alone, so its adder is left out.
-  wire bypass_open = ret_valid && !lq_count_reg[LQ_W] && !ram1_valid_reg && !ram2_valid_reg;
+  // because those are older in R order, and only in a cycle without a buffer read. Giving the
+  // read precedence keeps the return slot off the pick and leaves each slot's update with its
+  // own decode of the return slot, with no OR over all slots behind it. The line that is not
+  // bypassed is read from the buffer later.
+  // A returning slot is always valid, so its head flag alone decides, and it is selected by a
+  // tree on the return slot. With no buffer read in flight the credit is the queue's alone, so
+  // its adder is left out.
+  wire bypass_open = ret_valid && !lq_count_reg[LQ_W] && !ram1_valid_reg && !ram2_valid_reg
+      && !ram_read;
   wire [SLOTS-1:0] ret_onehot = slot_onehot(ret_slot) & {SLOTS{ret_valid}};
   wire [SLOTS-1:0] bypass_onehot = ret_onehot & head_reg & {SLOTS{bypass_open}};
   wire ret_head = slot_bit(head_reg, ret_slot);
   wire ret_head_multi = slot_bit(head_reg & ~single_reg, ret_slot);
   wire bypass = bypass_open && ret_head;
-
-  // Read the picked slot
-  // The RAM reads and the round robin moves even in a bypass cycle, which keeps the bypass off
-  // both. That row is dropped and its slot waits for the next turn. An eligible slot is never
-  // being written.
-  // The bypass is the latest term, so it gates the decoded pick last.
-  wire ram_read = credit && eligible_any;
-  wire ram_pick = !bypass && ram_read;
-  wire ram_gate = credit && !bypass;
-  wire [SLOT_W-1:0] ram_idx = upper_any ? upper_lowest[SLOT_W-1:0] : eligible_lowest[SLOT_W-1:0];
-  wire [SLOTS-1:0] ram_onehot = slot_onehot(ram_idx) & {SLOTS{eligible_any}};
-  wire [SLOTS-1:0] rr_mask_next = slots_above(ram_idx);
-  wire pick = bypass || ram_pick;
-  wire [SLOTS-1:0] pick_onehot = bypass_onehot | (ram_onehot & {SLOTS{ram_gate}});
+  wire pick = bypass || ram_read;
+  wire [SLOTS-1:0] pick_onehot = bypass_onehot | ram_onehot;
 
   // Register descriptor writes
   // A slot's descriptor is written one cycle after its grant, which keeps the burst splitter's
@@ -348,7 +347,7 @@ module akg_front_rdata (
       follow_match[i] = valid_reg[i] && !head_reg[i] && (pred_reg[i] == ram_idx);
     end
   end
-  wire [ SLOTS-1:0] follow = follow_match & {SLOTS{ram_pick}};
+  wire [ SLOTS-1:0] follow = follow_match & {SLOTS{ram_read}};
 
   // Advance the ID head from the registered pick
   // This catches the successor of a bypass and a successor linked in its predecessor's pick
@@ -509,7 +508,7 @@ module akg_front_rdata (
       ram1_valid_reg <= 1'b0;
       ram2_valid_reg <= 1'b0;
     end else begin
-      ram1_valid_reg <= ram_pick;
+      ram1_valid_reg <= ram_read;
       ram2_valid_reg <= ram1_valid_reg;
     end
   end
