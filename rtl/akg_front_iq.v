@@ -46,6 +46,8 @@ module akg_front_iq (
   localparam LINE_W = `AKG_LINE_W;
   localparam PART_W = `AKG_PART_W;
   localparam SLOT_W = `AKG_SLOT_W;
+  // Entry: write, line, partition, allocating partition, stash, slot, halves, full halves
+  localparam ENTRY_W = 1 + LINE_W + PART_W + PART_W + 1 + SLOT_W + 2 + 2;
 
   reg write_reg[0:DEPTH-1];
   reg [LINE_W-1:0] line_reg[0:DEPTH-1];
@@ -61,6 +63,7 @@ module akg_front_iq (
   reg [PTR_W-1:0] issue_reg;
   reg [PTR_W-1:0] tail_reg;
   reg parked_reg;
+  reg [ENTRY_W-1:0] offer_reg;
 
   // Decode the pointers
   wire [QID_W-1:0] issue_idx = issue_reg[QID_W-1:0];
@@ -72,21 +75,51 @@ module akg_front_iq (
   assign enq_ready = !full;
   assign enq_qid = tail_reg[QID_W-1:0];
 
+  // Read an entry
+  function [ENTRY_W-1:0] entry;
+    input [QID_W-1:0] idx;
+    begin
+      entry = {
+        write_reg[idx],
+        line_reg[idx],
+        part_reg[idx],
+        alloc_reg[idx],
+        stash_reg[idx],
+        slot_reg[idx],
+        half_reg[idx],
+        half_full_reg[idx]
+      };
+    end
+  endfunction
+
+  wire [ENTRY_W-1:0] enq_entry = {
+    enq_write, enq_line, enq_part, enq_alloc_part, enq_stash, enq_slot, enq_half, enq_half_full
+  };
+
   // Offer the next op
-  // A new op is offered in the cycle it arrives when nothing is waiting.
+  // A waiting op is offered from a register that holds the entry at the issue pointer, so the
+  // tag pipe's set index does not wait for the queue's read mux. A new op is offered in the
+  // cycle it arrives when nothing is waiting.
+  wire [ENTRY_W-1:0] offer = pending ? offer_reg : enq_entry;
+
   assign fe_op_valid = !parked_reg && (pending || enq_valid);
   assign fe_op_qid = issue_idx;
-  assign fe_op_write = pending ? write_reg[issue_idx] : enq_write;
-  assign fe_op_line = pending ? line_reg[issue_idx] : enq_line;
-  assign fe_op_part = pending ? part_reg[issue_idx] : enq_part;
-  assign fe_op_alloc_part = pending ? alloc_reg[issue_idx] : enq_alloc_part;
-  assign fe_op_stash = pending ? stash_reg[issue_idx] : enq_stash;
-  assign fe_op_slot = pending ? slot_reg[issue_idx] : enq_slot;
-  assign fe_op_half = pending ? half_reg[issue_idx] : enq_half;
-  assign fe_op_half_full = pending ? half_full_reg[issue_idx] : enq_half_full;
+  assign {fe_op_write, fe_op_line, fe_op_part, fe_op_alloc_part, fe_op_stash, fe_op_slot,
+          fe_op_half, fe_op_half_full} = offer;
   assign fe_kill = kill_reg;
 
   wire taken = fe_op_valid && tp_op_ready;
+
+  // Load the entry behind the issue pointer
+  // The candidates for a replay, a take and a hold are read from registers and chosen last. An
+  // entry that is enqueued in this cycle is taken from the enqueue port. A replay restarts at an
+  // entry that is already written.
+  wire [PTR_W-1:0] issue_inc = issue_reg + 1'b1;
+  wire [ENTRY_W-1:0] replay_entry = entry(head_reg[QID_W-1:0]);
+  wire [ENTRY_W-1:0] stored_entry = entry(issue_inc[QID_W-1:0]);
+  wire [ENTRY_W-1:0] next_entry = (enq_valid && (issue_inc == tail_reg)) ? enq_entry : stored_entry;
+  wire [ENTRY_W-1:0] hold_entry = pending ? offer_reg : enq_entry;
+  wire [ENTRY_W-1:0] offer_next = replay ? replay_entry : (taken ? next_entry : hold_entry);
 
   // Report commits
   assign cmt_valid  = commit;
@@ -106,7 +139,7 @@ module akg_front_iq (
       if (enq_valid) tail_reg <= tail_reg + 1'b1;
       if (commit) head_reg <= head_reg + 1'b1;
       if (replay) issue_reg <= head_reg;
-      else if (taken) issue_reg <= issue_reg + 1'b1;
+      else if (taken) issue_reg <= issue_inc;
       if (replay && tp_cmt_park && !tp_unpark) parked_reg <= 1'b1;
       else if (tp_unpark) parked_reg <= 1'b0;
     end
@@ -124,6 +157,7 @@ module akg_front_iq (
 
   // Store entries
   always @(posedge clk) begin
+    offer_reg <= offer_next;
     if (enq_valid) begin
       write_reg[enq_qid] <= enq_write;
       line_reg[enq_qid] <= enq_line;
