@@ -40,6 +40,9 @@ module akg_front_chk (
     input logic [`AKG_QID_W:0] iq_head,
     input logic [`AKG_QID_W:0] iq_issue,
     input logic [`AKG_QID_W:0] iq_tail,
+    input logic iq_pending,
+    input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_offer,
+    input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_issue_entry,
     input logic [`AKG_SLOTS-1:0] rdb_valid,
     input logic [`AKG_SLOTS-1:0] rdb_ready,
     input logic [`AKG_SLOTS-1:0] rdb_head,
@@ -161,6 +164,10 @@ module akg_front_chk (
   ) && $stable(
       fe_op_half
   ));
+
+  // Offer a waiting op from a register equal to its entry
+  a_iq_offer :
+  assert property (iq_pending |-> iq_offer == iq_issue_entry);
 
   // Keep the issue queue pointers ordered
   a_iq_depth :
