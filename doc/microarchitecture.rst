@@ -164,8 +164,12 @@ cycles after its predecessor. The front checker asserts that the compare promote
 successor that the table holds for the picked slot (``a_rdb_follow``), and that the successor of a
 buffer read is already a head when the registered pick looks it up (``a_rdb_head_kept``).
 
-A returning line is always bound for a valid slot, so the bypass decision needs only the head flag
-of that slot, and it is selected by a tree of two-way choices on ``dt_ret_slot``. Each slot also
+A returning line bypasses the RDB only in a cycle without a buffer read. The read takes
+precedence, so the pick does not depend on ``dt_ret_slot``, and each slot's own flags are updated
+from its own decode of the return slot with no OR over all slots behind it. A head line that
+arrives beside a buffer read is written into the RDB and read later. A returning line is always
+bound for a valid slot, so the bypass decision needs only the head flag of that slot, and it is
+selected by a tree of two-way choices on ``dt_ret_slot``. Each slot also
 keeps a flag for a descriptor of one beat, and the buffer read carries that flag beside the
 descriptor. The line queue decides the push of a buffer read and that of a bypass apart from these
 flags, forms both outcomes of its count, and lets the push choose last. The line queue keeps its
@@ -176,13 +180,17 @@ between them last. A returning line bypasses the RDB only with no buffer read in
 credit check reads the queue count alone. None of these changes adds a cycle, and the read-hit
 latency stays at 9 cycles.
 
-On the write side the tracker at the release pointer, in binary and one-hot form, the tracker at
-the W pointer and the oldest staged line op are kept in registers and loaded ahead of the decisions
-that use them. The zero flag of each tracker's pending count is derived from the previous flag and
-the count's increment and decrement, not from the new count. These registers hold the same values as the lookups they
-replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the released write
-ops keep their oldest entry in a register of its own, so the line of a write op reaches the issue
-queue and the tag pipeline without a read mux.
+On the write side the tracker at the release pointer, in binary and one-hot form, the tracker at the
+W pointer and the oldest staged line op are kept in registers and loaded ahead of the decisions that
+use them. The zero flag of each tracker's pending count is derived from the previous flag and the
+count's increment and decrement, not from the new count. These registers hold the same values as the
+lookups they replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the
+released write ops keep their oldest entry in a register of its own, so the line of a write op
+reaches the issue queue and the tag pipeline without a read mux. The issue queue likewise offers a
+waiting op from a register that holds the entry at its issue pointer. The register is loaded from
+the entry at the head on a replay, from the next entry when the tag pipe takes the op, and from the
+enqueue port when that entry is written in the same cycle, so the tag pipe's set index starts at a
+flop. An op that arrives while nothing waits is still offered straight from the enqueue port.
 
 Data ops
 --------
