@@ -75,23 +75,6 @@ module akg_front_iq (
   assign enq_ready = !full;
   assign enq_qid = tail_reg[QID_W-1:0];
 
-  // Read an entry
-  function [ENTRY_W-1:0] entry;
-    input [QID_W-1:0] idx;
-    begin
-      entry = {
-        write_reg[idx],
-        line_reg[idx],
-        part_reg[idx],
-        alloc_reg[idx],
-        stash_reg[idx],
-        slot_reg[idx],
-        half_reg[idx],
-        half_full_reg[idx]
-      };
-    end
-  endfunction
-
   wire [ENTRY_W-1:0] enq_entry = {
     enq_write, enq_line, enq_part, enq_alloc_part, enq_stash, enq_slot, enq_half, enq_half_full
   };
@@ -115,8 +98,28 @@ module akg_front_iq (
   // entry that is enqueued in this cycle is taken from the enqueue port. A replay restarts at an
   // entry that is already written.
   wire [PTR_W-1:0] issue_inc = issue_reg + 1'b1;
-  wire [ENTRY_W-1:0] replay_entry = entry(head_reg[QID_W-1:0]);
-  wire [ENTRY_W-1:0] stored_entry = entry(issue_inc[QID_W-1:0]);
+  wire [QID_W-1:0] head_idx = head_reg[QID_W-1:0];
+  wire [QID_W-1:0] inc_idx = issue_inc[QID_W-1:0];
+  wire [ENTRY_W-1:0] replay_entry = {
+    write_reg[head_idx],
+    line_reg[head_idx],
+    part_reg[head_idx],
+    alloc_reg[head_idx],
+    stash_reg[head_idx],
+    slot_reg[head_idx],
+    half_reg[head_idx],
+    half_full_reg[head_idx]
+  };
+  wire [ENTRY_W-1:0] stored_entry = {
+    write_reg[inc_idx],
+    line_reg[inc_idx],
+    part_reg[inc_idx],
+    alloc_reg[inc_idx],
+    stash_reg[inc_idx],
+    slot_reg[inc_idx],
+    half_reg[inc_idx],
+    half_full_reg[inc_idx]
+  };
   wire [ENTRY_W-1:0] next_entry = (enq_valid && (issue_inc == tail_reg)) ? enq_entry : stored_entry;
   wire [ENTRY_W-1:0] hold_entry = pending ? offer_reg : enq_entry;
   wire [ENTRY_W-1:0] offer_next = replay ? replay_entry : (taken ? next_entry : hold_entry);
