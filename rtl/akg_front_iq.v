@@ -64,6 +64,7 @@ module akg_front_iq (
   reg [PTR_W-1:0] tail_reg;
   reg parked_reg;
   reg [ENTRY_W-1:0] offer_reg;
+  reg room_reg;
 
   // Decode the pointers
   wire [QID_W-1:0] issue_idx = issue_reg[QID_W-1:0];
@@ -158,10 +159,28 @@ module akg_front_iq (
     end
   end
 
+  // Keep a copy of the room flag for the entry writes
+  // It is a register of its own, so the enables of every entry do not load the full flag on the
+  // enqueue grant's path.
+  wire [PTR_W-1:0] tail_next = enq_valid ? (tail_reg + 1'b1) : tail_reg;
+  wire [PTR_W-1:0] head_next = commit ? (head_reg + 1'b1) : head_reg;
+  wire full_next = (tail_next[QID_W] != head_next[QID_W])
+      && (tail_next[QID_W-1:0] == head_next[QID_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_reg <= 1'b1;
+    end else begin
+      room_reg <= !full_next;
+    end
+  end
+
   // Store entries
+  // The tail entry is written in every cycle with room, granted or not, because nothing reads it
+  // before it is enqueued. That keeps the enqueue grant off the enables of every entry.
   always @(posedge clk) begin
     offer_reg <= offer_next;
-    if (enq_valid) begin
+    if (room_reg) begin
       write_reg[enq_qid] <= enq_write;
       line_reg[enq_qid] <= enq_line;
       part_reg[enq_qid] <= enq_part;
