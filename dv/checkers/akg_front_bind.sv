@@ -39,6 +39,8 @@ bind akg_front akg_front_chk u_chk (
     .iq_issue(u_iq.issue_reg),
     .iq_tail(u_iq.tail_reg),
     .iq_pending(u_iq.pending),
+    .iq_full(u_iq.full),
+    .iq_room(u_iq.room_reg),
     .iq_offer(u_iq.offer_reg),
     .iq_issue_entry({
       u_iq.write_reg[u_iq.issue_idx],

@@ -41,6 +41,8 @@ module akg_front_chk (
     input logic [`AKG_QID_W:0] iq_issue,
     input logic [`AKG_QID_W:0] iq_tail,
     input logic iq_pending,
+    input logic iq_full,
+    input logic iq_room,
     input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_offer,
     input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_issue_entry,
     input logic [`AKG_SLOTS-1:0] rdb_valid,
@@ -164,6 +166,10 @@ module akg_front_chk (
   ) && $stable(
       fe_op_half
   ));
+
+  // Keep the entries' room flag equal to the queue's
+  a_iq_room :
+  assert property (iq_room == !iq_full);
 
   // Offer a waiting op from a register equal to its entry
   a_iq_offer :
