@@ -190,7 +190,9 @@ reaches the issue queue and the tag pipeline without a read mux. The issue queue
 waiting op from a register that holds the entry at its issue pointer. The register is loaded from
 the entry at the head on a replay, from the next entry when the tag pipe takes the op, and from the
 enqueue port when that entry is written in the same cycle, so the tag pipe's set index starts at a
-flop. An op that arrives while nothing waits is still offered straight from the enqueue port.
+flop. An op that arrives while nothing waits is still offered straight from the enqueue port. The
+tail entry is written in every cycle in which the queue has room, whether or not an op is enqueued,
+so the enqueue grant does not reach the enables of the entries.
 
 Data ops
 --------
