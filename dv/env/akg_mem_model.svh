@@ -65,6 +65,18 @@ class akg_mem_model;
   int unsigned reads_done = 0;
   int unsigned writes_done = 0;
 
+  // Front write line operations by line, kept by the scoreboard. A write of a line to memory
+  // needs one of them accepted since the line's last write or open at that write, one still
+  // open, or a refusal of that last write, so one eviction written twice is caught. A write with every strobe clear needs an
+  // open front write that strobes nothing in the line.
+  int unsigned front_new[bit [33:0]];
+  int unsigned front_open[bit [33:0]];
+  int unsigned front_blank[bit [33:0]];
+  bit refused_last[bit [33:0]];
+  bit check_write_backs = 1;
+  int unsigned blank_writes = 0;
+  int unsigned repeated_writes = 0;
+
   local akg_mem_op read_queue[$];
   local akg_mem_op write_queue[$];
   local akg_mem_op write_wait_data[$];
@@ -89,6 +101,29 @@ class akg_mem_model;
 
   function void poke(bit [33:0] line, bit [511:0] value);
     image[line] = value;
+  endfunction
+
+  function void front_write_accepted(bit [33:0] line, int unsigned ops);
+    front_new[line] = (front_new.exists(line) ? front_new[line] : 0) + ops;
+    front_open[line] = (front_open.exists(line) ? front_open[line] : 0) + ops;
+  endfunction
+
+  function void front_write_done(bit [33:0] line, int unsigned ops);
+    if (!front_open.exists(line)) return;
+    front_open[line] = front_open[line] > ops ? front_open[line] - ops : 0;
+  endfunction
+
+  function void front_blank_open(bit [33:0] line, bit done);
+    if (!done) front_blank[line] = (front_blank.exists(line) ? front_blank[line] : 0) + 1;
+    else if (front_blank.exists(line) && front_blank[line] > 0) front_blank[line]--;
+  endfunction
+
+  // Forget the front writes, because none survives a reset
+  function void forget_front_writes();
+    front_new.delete();
+    front_open.delete();
+    front_blank.delete();
+    refused_last.delete();
   endfunction
 
   function bit idle();
@@ -244,6 +279,7 @@ class akg_mem_model;
     op.beats = int'(vif.mem_cb.awlen) + 1;
     op.poison = vif.mem_cb.awuser;
     op.start_cycle = now;
+    check_repeat(op.line, op.poison, now);
     write_wait_data.push_back(op);
     attach_beats(now);
   endfunction
@@ -274,11 +310,37 @@ class akg_mem_model;
       op.count++;
       if (op.count == op.beats) begin
         void'(write_wait_data.pop_front());
+        check_blank(op, now);
         op.resp = pick_error(op.line, 1);
         op.due = now + latency();
         write_queue.push_back(op);
       end
     end
+  endfunction
+
+  // Flag a second write of a line that no front write or refusal accounts for
+  local function void check_repeat(bit [33:0] line, bit poison, longint unsigned now);
+    bit allowed;
+    if (!check_write_backs) return;
+    allowed = (front_new.exists(line) && front_new[line] > 0) || (front_open.exists(line) && front_open[line] > 0) ||
+              (refused_last.exists(line) && refused_last[line]);
+
+    // Keep a license for each write still open, which may be applied after this write
+    front_new[line] = front_open.exists(line) ? front_open[line] : 0;
+    refused_last[line] = 0;
+    if (allowed) return;
+    repeated_writes++;
+    akg_report::fail($sformatf("manager wrote line %09h again (poison %0d, cycle %0d) with no front write of it since its last write and no refusal of that write",
+                               line, poison, now));
+  endfunction
+
+  // Flag a write that strobes no byte, unless an open front write strobes none of the line
+  local function void check_blank(akg_mem_op op, longint unsigned now);
+    if (!check_write_backs || op.strb != '0) return;
+    if (front_blank.exists(op.line) && front_blank[op.line] > 0) return;
+    blank_writes++;
+    akg_report::fail($sformatf("manager wrote line %09h with every strobe clear (poison %0d, cycle %0d)", op.line,
+                               op.poison, now));
   endfunction
 
   // Choose the oldest due read of an ID, at random across IDs
@@ -379,6 +441,7 @@ class akg_mem_model;
     bit [511:0] value;
     writes_done++;
     if (op.resp != RESP_OKAY) begin
+      refused_last[op.line] = 1;
       write_errors.push_back('{op.line, now, op.resp, op.strb, op.data});
       return;
     end

@@ -123,6 +123,7 @@ class akg_scoreboard extends akg_axi_listener;
     write_error_seen = mem.write_errors.size();
     write_seen = mem.writes.size();
     evict_refused.delete();
+    mem.forget_front_writes();
   endfunction
 
   virtual function void read_accepted(akg_axi_burst b);
@@ -142,18 +143,57 @@ class akg_scoreboard extends akg_axi_listener;
   endfunction
 
   virtual function void write_accepted(akg_axi_burst b);
+    int unsigned ops[bit [33:0]];
     b.bad = b.check_addr(parts);
     b.lines(b.line_list);
     write_log.push_back(b);
     writes_open.push_back(b);
+    line_op_counts(b, ops);
+    foreach (ops[line]) mem.front_write_accepted(line, ops[line]);
+  endfunction
+
+  // Count the line operations of a burst in each line, two for a WRAP burst's start line when it
+  // visits that line twice
+  local function void line_op_counts(akg_axi_burst b, ref int unsigned ops[bit [33:0]]);
+    bit [33:0] line;
+    bit [33:0] previous;
+    ops.delete();
+    if (b.size > 5) begin
+      ops[b.addr[39:6]] = 1;
+      return;
+    end
+    for (int unsigned i = 0; i < b.beats(); i++) begin
+      line = b.beat_addr(i) >> 6;
+      if (i == 0 || line != previous) ops[line] = (ops.exists(line) ? ops[line] : 0) + 1;
+      previous = line;
+    end
+  endfunction
+
+  // Give the lines in which a write strobes no byte
+  local function void blank_lines(akg_axi_burst b, ref bit [33:0] result[$]);
+    bit strobed[bit [33:0]];
+    bit [39:0] a;
+    int unsigned low;
+    int unsigned high;
+    result.delete();
+    for (int unsigned i = 0; i < b.beats(); i++) begin
+      a = b.beat_addr(i);
+      b.lanes(i, low, high);
+      if (!strobed.exists(a[39:6])) strobed[a[39:6]] = 0;
+      for (int unsigned k = low; k <= high; k++) if (b.wstrb[i][k]) strobed[a[39:6]] = 1;
+    end
+    foreach (strobed[line]) if (!strobed[line]) result.push_back(line);
   endfunction
 
   virtual function void write_data_done(akg_axi_burst b);
     int unsigned low;
     int unsigned high;
     bit [39:0] a;
+    bit [33:0] blank[$];
     if (b.bad == BAD_NONE) b.bad = b.check_wlast();
     if (b.bad != BAD_NONE) return;
+    blank_lines(b, blank);
+    foreach (blank[i]) mem.front_blank_open(blank[i], 0);
     for (int unsigned i = 0; i < b.beats(); i++) begin
       b.lanes(i, low, high);
       a = b.beat_addr(i);
@@ -169,9 +209,17 @@ class akg_scoreboard extends akg_axi_listener;
     bit [3:0] others;
     bit exact;
     string text;
+    int unsigned ops[bit [33:0]];
+    bit [33:0] blank[$];
     remove(writes_open, b);
     writes_checked++;
     b.resolved = 1;
+    line_op_counts(b, ops);
+    foreach (ops[line]) mem.front_write_done(line, ops[line]);
+    if (b.bad == BAD_NONE && b.wstrb.size() == b.beats()) begin
+      blank_lines(b, blank);
+      foreach (blank[i]) mem.front_blank_open(blank[i], 1);
+    end
     if (b.bad != BAD_NONE) begin
       if (b.bresp == RESP_SLVERR) akg_report::pass();
       else akg_report::fail($sformatf("BRESP %0d, expected SLVERR for malformed %s", b.bresp, b.describe()));

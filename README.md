@@ -148,7 +148,10 @@ review, with its reason.
   misses, because the forward path carries no error code.
 - **An uncorrectable word in the write-back data RAM costs an extra write.** The address goes out
   before the row is read, so the line is first written with every strobe clear (memory keeps its
-  copy) and then written again with poison. The first AW of such a line carries no poison.
+  copy) and then written again with poison. The first AW of such a line carries no poison. An
+  uncorrectable eviction must reach memory as exactly one poisoned write, so the memory model now
+  fails every run with such a blank write or a second write of one eviction. `flip_buffers` and
+  `error_log` fail in both builds for this reason.
 - **Flops between a buffer RAM and its consumer hold data without check bits** (the write data
   hold rows, the line queue, the assembly and beat registers).
 - **A bad buffer row is logged on every read of it,** so a poisoned eviction or a forward logs it
