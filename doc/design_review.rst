@@ -311,8 +311,8 @@ exist yet says so.
        retire waits joins that retire. A retire waits up to 15 cycles for the undecided writes to
        its row, and a write still undecided when the retire commits counts as applied.
      - the data unit testbench (a second failed write, a write with a bad buffer row, a failed
-       write after a fill without a fetch); ``a_rt_flag_applied`` in the data checker; no
-       top-level test
+       write after a fill without a fetch); ``a_rt_flag_applied`` in the data checker;
+       ``retire_bad_writes`` at the top level, which fails on this design
    * - 42
      - A full-line write merged behind the failed one covers every word, yet the line is retired
        and written back with poison, so later reads of data answered OKAY get SLVERR.
@@ -338,7 +338,8 @@ exist yet says so.
      - Open. Either the retire writes back only the words that applied writes covered, as a
        strobed write, or the MSHR fetches the line when the first write's row is uncorrectable.
      - the data unit testbench checks the poisoned write-back that the specification now states;
-       listed in the README known issues
+       ``full_write_word_merge`` checks the outcome that keeps the write's data and memory's copy,
+       and fails on this design; listed in the README known issues
    * - 45
      - Reads of such a line before its retire, a scrub read of it and the retire's own eviction
        each log DATA_UE, although the event was logged once as WDB_UE.
@@ -354,7 +355,7 @@ exist yet says so.
      - The pop clears the head's valid bit before the push sets the tail's, so the raise takes the
        freed slot as the new tail, and the row match keeps the new tail.
      - the data unit testbench (a raise meeting a pop with 16 and with 15 retires queued);
-       ``a_rt_count_valid`` in the data checker
+       ``a_rt_count_valid`` in the data checker; ``retire_overflow`` at the top level
    * - 47
      - A write-back that fails twice while the failed-line table is full sets IRQ_STATUS.FLT, and
        the drop's error event sets it again a cycle later, so software that clears the cause in

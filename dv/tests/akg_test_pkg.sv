@@ -20,6 +20,7 @@ package akg_test_pkg;
   `include "errors/akg_full_write_tests.svh"
   `include "directed/akg_review_tests.svh"
   `include "errors/akg_partial_merge_tests.svh"
+  `include "errors/akg_integrity_tests.svh"
   `include "maint/akg_counter_event_tests.svh"
 
   // Requests and register writes that meet

@@ -620,6 +620,7 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       if (test == null) test = akg_create_full_write_test(name, env);
       if (test == null) test = akg_create_review_test(name, env);
       if (test == null) test = akg_create_partial_merge_test(name, env);
+      if (test == null) test = akg_create_integrity_test(name, env);
       if (test == null) test = akg_create_counter_event_test(name, env);
       if (test == null) test = akg_create_meet_test(name, env);
       if (test == null) test = akg_create_maint_meet_test(name, env);

@@ -7,6 +7,10 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
   int unsigned reached = 0;
   int unsigned rounds = 0;
 
+  // Check a whole-word merge against the outcome it must have: its OKAY data and memory's copy
+  // of the other words read back, and memory never takes the line with poison
+  bit keep_good_words = 0;
+
   function new(akg_env env);
     super.new(env);
     name = "full_write_partial_merge";
@@ -86,6 +90,31 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
     poisoned_writes = 0;
     for (int unsigned i = since; i < aw_line.size(); i++)
       if (aw_line[i] == addr[39:6] && aw_poison[i]) poisoned_writes++;
+  endfunction
+
+  // Expect memory to have taken the line once without poison, every strobed byte as the applied
+  // writes left it, and to hold the whole line as the reads saw it
+  function void check_good_words(bit [39:0] addr, int unsigned since_aw, int unsigned since_write, string what);
+    bit [511:0] line;
+    int unsigned count;
+    line = expected_line(addr);
+    count = memory_writes(addr, since_write);
+    expect_true(count == 1 && poisoned_writes(addr, since_aw) == 0,
+                $sformatf("%s: line %010h written %0d times, %0d poisoned, expected one write without poison", what,
+                          addr, count, poisoned_writes(addr, since_aw)));
+    for (int unsigned i = since_write; i < env.mem.writes.size(); i++) begin
+      if (env.mem.writes[i].line != addr[39:6]) continue;
+      akg_report::info($sformatf("%s: memory took %010h with strobes %016h", what, addr, env.mem.writes[i].strb));
+      if (poisoned_writes(addr, since_aw) != 0) continue;
+      for (int unsigned k = 0; k < 64; k++)
+        if (env.mem.writes[i].strb[k] && env.mem.writes[i].data[8*k+:8] != line[8*k+:8]) begin
+          akg_report::fail($sformatf("%s: memory took byte %0d of %010h as %02h, expected %02h", what, k, addr,
+                                     env.mem.writes[i].data[8*k+:8], line[8*k+:8]));
+          break;
+        end
+    end
+    expect_true(env.mem.peek(addr[39:6]) == line && !(env.mem.poison.exists(addr[39:6]) && env.mem.poison[addr[39:6]]),
+                $sformatf("%s: memory holds %010h with wrong data or poison", what, addr));
   endfunction
 
   // A full-line write miss of L with two zero-strobe write hits behind it in one burst, then a
@@ -229,7 +258,8 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
     // A merge is a miss of the late write's partition without a fetch or a write-through
     expected = '{'{2, 1, 0, 0}, '{0, 1, 0, 0}};
     check_counters(expected, what);
-    expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line %010h fetched", what, addr));
+    if (!(keep_good_words && kind == 2))
+      expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line %010h fetched", what, addr));
 
     // Read the line while its retire may still wait, then after it
     since_read = env.mem.fetches.size();
@@ -246,7 +276,9 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
         check_line(addr, what);
         expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line %010h left the cache", what, addr));
       end
-      2: begin
+      2: if (keep_good_words) begin
+        check_line(addr, what);
+      end else begin
         // The retire wrote the line back with poison, so memory refuses every read of it
         read = line_op(0, addr, -1, 0);
         run_one(read);
@@ -269,7 +301,8 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
     // Memory keeps its copy unless an applied write needs the line written back, with poison
     evict_set(env.set_of(addr));
     idle(300);
-    check_memory_writes(addr, since_aw, since_write, kind == 2, what);
+    if (keep_good_words && kind == 2) check_good_words(addr, since_aw, since_write, what);
+    else check_memory_writes(addr, since_aw, since_write, kind == 2, what);
     for (int unsigned i = since_write; i < env.mem.writes.size(); i++)
       if (env.mem.writes[i].line == addr[39:6])
         akg_report::info($sformatf("%s: memory took a write of %010h at cycle %0d, %0d cycles after the merge", what,
@@ -278,9 +311,10 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
       0: expect_true(memory_writes(addr, since_write) == 1 && poisoned_writes(addr, since_aw) == 0,
                      $sformatf("%s: line %010h written %0d times, %0d poisoned, expected one clean write-back", what,
                                addr, memory_writes(addr, since_write), poisoned_writes(addr, since_aw)));
-      2: expect_true(memory_writes(addr, since_write) == 1 && poisoned_writes(addr, since_aw) == 1,
-                     $sformatf("%s: line %010h written %0d times, %0d poisoned, expected one poisoned write-back", what,
-                               addr, memory_writes(addr, since_write), poisoned_writes(addr, since_aw)));
+      2: if (!keep_good_words)
+        expect_true(memory_writes(addr, since_write) == 1 && poisoned_writes(addr, since_aw) == 1,
+                    $sformatf("%s: line %010h written %0d times, %0d poisoned, expected one poisoned write-back", what,
+                              addr, memory_writes(addr, since_write), poisoned_writes(addr, since_aw)));
       default: expect_true(memory_writes(addr, since_write) == 0,
                            $sformatf("%s: line %010h written %0d times, expected memory to keep its copy", what, addr,
                                      memory_writes(addr, since_write)));
@@ -311,11 +345,39 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
   endtask
 endclass
 
+// Whole-word merges into a failed full-line write, against the outcome that keeps good data
+
+class akg_test_full_write_word_merge extends akg_test_full_write_partial_merge;
+  function new(akg_env env);
+    super.new(env);
+    name = "full_write_word_merge";
+    keep_good_words = 1;
+  endfunction
+
+  virtual task body();
+    bit present;
+    log_present(present);
+    if (!present) return;
+    clear_log();
+    watch_writes();
+    watch_memory();
+    round(0, 0);
+    for (int unsigned i = 0; i < 6; i++) round(2, i % 2);
+    round(0, 1);
+    akg_report::info($sformatf("%s: the late write merged into the pending fill in %0d of %0d rounds", name, reached,
+                               rounds));
+    expect_true(reached == rounds, $sformatf("%s: %0d of %0d rounds merged", name, reached, rounds));
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_partial_merge_test(string name, akg_env env);
   akg_test_full_write_partial_merge full_write_partial_merge;
+  akg_test_full_write_word_merge full_write_word_merge;
   case (name)
     "full_write_partial_merge": begin full_write_partial_merge = new(env); return full_write_partial_merge; end
+    "full_write_word_merge": begin full_write_word_merge = new(env); return full_write_word_merge; end
     default: return null;
   endcase
 endfunction

@@ -163,7 +163,9 @@ review, with its reason.
   waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
   failing rows could still fill the queue, and a raise into the full queue is then lost unless
   the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
-  write-back entry keeps its claim until akg_data offers it again.
+  write-back entry keeps its claim until akg_data offers it again. `retire_overflow` reads 48
+  failing rows back to back and fails in both builds: the queue's overflow and count assertions
+  fire, and about half of the lines (24 of 48 in most passes) are never retired and still hit.
 - **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
   cycles.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
@@ -176,12 +178,20 @@ review, with its reason.
 - **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
   retire waits and that is still undecided when the retire commits (in the tag pipe already, or
   after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
-  write then fails. No test reaches this window, and every retire now starts at least one cycle
-  later.
+  write then fails. Every retire now starts at least one cycle later. `retire_bad_writes` reaches
+  this window and fails in both builds: writes with uncorrectable buffered data sent 0 to 2 cycles
+  after the read that raised the retire (committing 12 to 14 cycles after it) get the clean line
+  written back with poison, and memory's good copy is lost.
+- **A refused write leaves a clean line dirty.** A write hit whose write data buffer row is
+  uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
+  own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
+  for this too, because the specification lets such a write send nothing to memory.
 - **A write of whole words merged into a full-line write whose buffered data is uncorrectable**
   is answered OKAY, and the line is then written back with poison, so that write's data and
   memory's good copy of the rest of the line read SLVERR afterwards (review row 44). A merged write
   of part of a word is refused with SLVERR and changes nothing (row 43).
+  `full_write_word_merge` checks the outcome that keeps the write's data and memory's copy of the
+  other words, and fails in both builds.
   `full_write_partial_merge` checks such a whole-word merge against the poisoned write-back that
   the specification states.
 - **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
