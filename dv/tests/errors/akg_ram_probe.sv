@@ -82,6 +82,8 @@ module akg_commit_probe (
     end
     if (rst_n && tp_cmt_valid && !tp_cmt_replay && entry_write[tp_cmt_qid] === 1'b1)
       akg_commit_log::add(entry_line[tp_cmt_qid], cycle);
+    if (rst_n && tp_cmt_valid && tp_cmt_replay && entry_write[tp_cmt_qid] === 1'b1)
+      akg_commit_log::add_replay(entry_line[tp_cmt_qid], cycle);
   end
 endmodule
 
