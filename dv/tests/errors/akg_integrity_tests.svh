@@ -395,13 +395,218 @@ class akg_test_retire_overflow extends akg_integrity_test;
   endtask
 endclass
 
+// Accesses to a line that is valid in its way and also held in the failed-line table
+
+class akg_test_failed_line_resident extends akg_integrity_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "failed_line_resident";
+  endfunction
+
+  task zero_counters();
+    reg_write(AKG_SLC_CNT_HIT_OFFSET(0), 0);
+    reg_write(AKG_SLC_CNT_MISS_OFFSET(0), 0);
+  endtask
+
+  task expect_counts(int unsigned hits, int unsigned misses, string what);
+    bit [31:0] hit;
+    bit [31:0] miss;
+    idle(8);
+    reg_read(AKG_SLC_CNT_HIT_OFFSET(0), hit);
+    reg_read(AKG_SLC_CNT_MISS_OFFSET(0), miss);
+    expect_true(hit == hits && miss == misses, $sformatf("%s: HIT0 %0d MISS0 %0d, expected %0d and %0d", what, hit, miss,
+                                                         hits, misses));
+  endtask
+
+  // Clean one line by range and wait for MAINT_STATUS.DONE
+  task clean_line(bit [39:0] addr, string what);
+    bit [31:0] status;
+    int unsigned waited;
+    reg_write(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK);
+    reg_write(AKG_SLC_MAINT_BASE_LO_OFFSET, addr[31:0]);
+    reg_write(AKG_SLC_MAINT_BASE_HI_OFFSET, 32'(addr[39:32]));
+    reg_write(AKG_SLC_MAINT_LINES_OFFSET, 1);
+    reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_RANGE, 0));
+    waited = 0;
+    do begin
+      idle(20);
+      waited += 20;
+      reg_read(AKG_SLC_MAINT_STATUS_OFFSET, status);
+    end while (!status[AKG_SLC_MAINT_STATUS_DONE_SHIFT] && waited < 20000);
+    expect_true(status[AKG_SLC_MAINT_STATUS_DONE_SHIFT], $sformatf("%s: clean of %010h still busy", what, addr));
+  endtask
+
+  // Find the table entry that holds a line, or -1
+  task flt_entry(bit [39:0] addr, output int entry);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    entry = -1;
+    reg_read(FLT_STATUS, status);
+    for (int i = 0; i < 4; i++) begin
+      if (!status[i]) continue;
+      reg_read(FLT_LINE0_LO + 12'(8 * i), low);
+      reg_read(FLT_LINE0_LO + 12'(8 * i + 4), high);
+      if ({high[7:0], low} == line_of(addr)) entry = i;
+    end
+  endtask
+
+  // A dirty line whose clean memory refuses twice stays in its way, clean, and enters the table.
+  // Reads and writes of it are then answered SLVERR without a fetch and counted as misses, and
+  // after the entry is cleared the cached copy is read again and counted as a hit.
+  task round(bit whole_write);
+    akg_axi_burst read;
+    akg_axi_burst write;
+    bit [39:0] addr;
+    bit [31:0] status;
+    int unsigned since_fetch;
+    int unsigned since_write;
+    int entry;
+    string what;
+    addr = fresh_line(fresh_set());
+    what = $sformatf("%s: line %010h, %s write", name, addr, whole_write ? "whole-line" : "partial");
+    akg_report::info(what);
+
+    // Leave the line dirty and make memory refuse its write-back twice
+    write_line(addr);
+    idle(50);
+    env.mem.b_error_line[addr[39:6]] = RESP_SLVERR;
+    env.mem.b_error_times[addr[39:6]] = 2;
+    clear_log();
+    since_write = env.mem.writes.size();
+    clean_line(addr, what);
+    flt_entry(addr, entry);
+    expect_true(entry >= 0, $sformatf("%s: line not in the failed-line table after its clean failed twice", what));
+    if (entry < 0) return;
+    expect_log(WBACK, line_of(addr), 1, 1, what);
+
+    // Read and write the line while it is in the table
+    zero_counters();
+    since_fetch = env.mem.fetches.size();
+    read = line_op(0, addr, -1, 0);
+    env.scoreboard.expect_read_error(read, addr[39:6], 2'b11);
+    run_one(read);
+    expect_true(read.done && read.rresp[0] == RESP_SLVERR && read.rresp[1] == RESP_SLVERR,
+                $sformatf("%s: read while in the table answered %p, expected SLVERR", what, read.rresp));
+    write = whole_write ? line_op(1, addr, -1, 0) : make(1, addr + 40'(8 * $urandom_range(7)), 0, 3, BURST_INCR, -1, 0);
+    env.scoreboard.expect_write_refused(write);
+    run_one(write);
+    expect_true(write.done && write.bresp == RESP_SLVERR,
+                $sformatf("%s: write while in the table answered %0d, expected SLVERR", what, write.bresp));
+    expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line fetched while in the table", what));
+    expect_counts(0, 2, what);
+
+    // Clear the entry, and the clean copy in the way answers again
+    reg_write(FLT_CLEAR, 32'h1 << entry);
+    reg_read(FLT_STATUS, status);
+    expect_true(!status[entry], $sformatf("%s: FLT_STATUS %08h after the clear of entry %0d", what, status, entry));
+    zero_counters();
+    since_fetch = env.mem.fetches.size();
+    check_line(addr, what);
+    expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line fetched after the clear", what));
+    expect_counts(1, 0, what);
+
+    // Evicting the clean copy writes nothing
+    env.mem.b_error_line.delete(addr[39:6]);
+    env.mem.b_error_times.delete(addr[39:6]);
+    since_write = env.mem.writes.size();
+    since_cycle = env.sys.cycle;
+    evict_set(env.set_of(addr));
+    idle(300);
+    expect_true(writes_of(addr, since_write) == 0, $sformatf("%s: the clean copy was written back", what));
+    clear_log();
+  endtask
+
+  virtual task body();
+    bit present;
+    log_present(present);
+    if (!present) return;
+    clear_log();
+    watch_writes();
+    round(0);
+    round(1);
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
+// The B of a write against the commit of its line operation, with and without replays
+
+class akg_test_write_commit_b extends akg_integrity_test;
+  int unsigned replayed = 0;
+  int unsigned writes_seen = 0;
+  int min_gap = 1;
+
+  function new(akg_env env);
+    super.new(env);
+    name = "write_commit_b";
+  endfunction
+
+  // Check that the B of a one-line write came after the last commit of its line op, and count
+  // the replays of that op
+  function void check_b(akg_axi_burst w, string what);
+    longint unsigned committed;
+    int unsigned replays;
+    committed = akg_commit_log::find_last(w.addr[39:6], w.data_cycle, w.done_cycle);
+    replays = akg_commit_log::replays(w.addr[39:6], w.data_cycle, w.done_cycle);
+    writes_seen++;
+    if (replays != 0) replayed++;
+    if (committed == 0) begin
+      akg_report::fail($sformatf("%s: no commit of %s before its B", what, w.describe()));
+      return;
+    end
+    expect_true(longint'(w.done_cycle) - longint'(committed) >= min_gap,
+                $sformatf("%s: B of %s %0d cycles after its last commit, after %0d replays", what, w.describe(),
+                          longint'(w.done_cycle) - longint'(committed), replays));
+    akg_report::debug($sformatf("%s: B %0d cycles after the commit, %0d replays", what, w.done_cycle - committed,
+                                replays));
+  endfunction
+
+  // A read of a line and a write of it the given number of cycles later, from other IDs. A read
+  // miss allocates the line, so a write right behind it replays.
+  task pair(bit resident, bit whole, int unsigned gap);
+    akg_axi_burst read;
+    akg_axi_burst write;
+    bit [39:0] addr;
+    string what;
+    addr = fresh_line(fresh_set());
+    what = $sformatf("%s: %s, %s write %0d cycles after the read", name, resident ? "hit" : "miss",
+                     whole ? "whole-line" : "partial", gap);
+    if (resident) begin
+      read_line(addr);
+      idle(30);
+    end
+    read = line_op(0, addr, 8'h21, 0);
+    write = whole ? line_op(1, addr, 8'h22, 0) : make(1, addr + 40'(32 * $urandom_range(1)), 0, 4, BURST_INCR, 8'h22, 0);
+    note_write(write);
+    send(read);
+    idle(gap);
+    send(write);
+    env.axi.wait_done(read, 5000);
+    env.axi.wait_done(write, 5000);
+    expect_true(write.done && write.bresp == RESP_OKAY, $sformatf("%s: write answered %0d", what, write.bresp));
+    if (write.done) check_b(write, what);
+  endtask
+
+  virtual task body();
+    for (int unsigned gap = 0; gap <= 6; gap++)
+      for (int unsigned kind = 0; kind < 4; kind++) pair(kind[1], kind[0], gap);
+    akg_report::info($sformatf("%s: %0d of %0d writes replayed before their commit", name, replayed, writes_seen));
+    expect_true(replayed != 0, $sformatf("%s: no write replayed", name));
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
 // Return the test of the given name, or null
 function automatic akg_test akg_create_integrity_test(string name, akg_env env);
   akg_test_retire_bad_writes retire_bad_writes;
   akg_test_retire_overflow retire_overflow;
+  akg_test_failed_line_resident failed_line_resident;
+  akg_test_write_commit_b write_commit_b;
   case (name)
     "retire_bad_writes": begin retire_bad_writes = new(env); return retire_bad_writes; end
     "retire_overflow": begin retire_overflow = new(env); return retire_overflow; end
+    "failed_line_resident": begin failed_line_resident = new(env); return failed_line_resident; end
+    "write_commit_b": begin write_commit_b = new(env); return write_commit_b; end
     default: return null;
   endcase
 endfunction
