@@ -27,6 +27,7 @@ package akg_test_pkg;
   `include "directed/akg_meet_tests.svh"
   `include "maint/akg_maint_meet_tests.svh"
   `include "directed/akg_meet2_tests.svh"
+  `include "errors/akg_log_latency_tests.svh"
 
   `include "akg_tests.svh"
 endpackage

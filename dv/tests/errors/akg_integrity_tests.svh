@@ -452,16 +452,25 @@ class akg_test_failed_line_resident extends akg_integrity_test;
   endtask
 
   // A dirty line whose clean memory refuses twice stays in its way, clean, and enters the table.
-  // Reads and writes of it are then answered SLVERR without a fetch and counted as misses, and
-  // after the entry is cleared the cached copy is read again and counted as a hit.
+  // Reads and writes of it are then answered SLVERR without a fetch and counted as misses, with
+  // the tag, the replacement state and the log left alone. After the entry is cleared the cached
+  // copy is read again, counted as a hit, and its tag repaired.
   task round(bit whole_write);
     akg_axi_burst read;
     akg_axi_burst write;
     bit [39:0] addr;
     bit [31:0] status;
+    akg_ram_access tags;
+    akg_ram_access state;
+    bit [AKG_RAM_MAX_W-1:0] tag_before;
+    bit [AKG_RAM_MAX_W-1:0] tag_flipped;
+    bit [AKG_RAM_MAX_W-1:0] tag_after;
+    bit [AKG_RAM_MAX_W-1:0] state_before;
+    bit [AKG_RAM_MAX_W-1:0] state_after;
     int unsigned since_fetch;
     int unsigned since_write;
     int entry;
+    int way;
     string what;
     addr = fresh_line(fresh_set());
     what = $sformatf("%s: line %010h, %s write", name, addr, whole_write ? "whole-line" : "partial");
@@ -480,6 +489,18 @@ class akg_test_failed_line_resident extends akg_integrity_test;
     if (entry < 0) return;
     expect_log(WBACK, line_of(addr), 1, 1, what);
 
+    // Flip a bit of the way's first tag copy and keep the set's replacement state, neither of
+    // which an access answered from the table may touch
+    find_way(addr, way);
+    if (way < 0) return;
+    tags = ram(tag_ram(way));
+    state = ram("u_repl.u_state_ram");
+    if (tags == null || state == null) return;
+    tags.peek(env.set_of(addr), tag_before);
+    tags.flip_bit(env.set_of(addr), $urandom_range(tag_entry_width() - 1));
+    tags.peek(env.set_of(addr), tag_flipped);
+    state.peek(env.set_of(addr), state_before);
+
     // Read and write the line while it is in the table
     zero_counters();
     since_fetch = env.mem.fetches.size();
@@ -495,8 +516,15 @@ class akg_test_failed_line_resident extends akg_integrity_test;
                 $sformatf("%s: write while in the table answered %0d, expected SLVERR", what, write.bresp));
     expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line fetched while in the table", what));
     expect_counts(0, 2, what);
+    tags.peek(env.set_of(addr), tag_after);
+    state.peek(env.set_of(addr), state_after);
+    expect_true(tag_after == tag_flipped, $sformatf("%s: tag entry repaired by an access answered from the table", what));
+    expect_true(state_after == state_before,
+                $sformatf("%s: replacement state %0h changed to %0h by accesses answered from the table", what,
+                          state_before, state_after));
+    expect_quiet(what);
 
-    // Clear the entry, and the clean copy in the way answers again
+    // Clear the entry, and the clean copy in the way answers again and repairs its tag
     reg_write(FLT_CLEAR, 32'h1 << entry);
     reg_read(FLT_STATUS, status);
     expect_true(!status[entry], $sformatf("%s: FLT_STATUS %08h after the clear of entry %0d", what, status, entry));
@@ -505,6 +533,10 @@ class akg_test_failed_line_resident extends akg_integrity_test;
     check_line(addr, what);
     expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line fetched after the clear", what));
     expect_counts(1, 0, what);
+    expect_log(TAG_CE, set_way_field(env.set_of(addr), way), 1, 1, what);
+    idle(10);
+    tags.peek(env.set_of(addr), tag_after);
+    expect_true(tag_after == tag_before, $sformatf("%s: tag entry not repaired by the hit after the clear", what));
 
     // Evicting the clean copy writes nothing
     env.mem.b_error_line.delete(addr[39:6]);
@@ -536,9 +568,36 @@ class akg_test_write_commit_b extends akg_integrity_test;
   int unsigned writes_seen = 0;
   int min_gap = 1;
 
+  // Cycles of the last R beat of each fetch, by manager ID
+  longint unsigned last_beat[$];
+  bit [5:0] last_beat_id[$];
+
   function new(akg_env env);
     super.new(env);
     name = "write_commit_b";
+  endfunction
+
+  task watch_beats();
+    fork
+      forever begin
+        @(negedge env.mem.vif.clk);
+        if (env.mem.vif.rst_n !== 1'b1) continue;
+        if (env.mem.vif.rvalid && env.mem.vif.rready && env.mem.vif.rlast) begin
+          last_beat.push_back(env.mem.vif.cycle);
+          last_beat_id.push_back(env.mem.vif.rid);
+        end
+      end
+    join_none
+  endtask
+
+  // Return the cycle of the last beat of the first fetch of a line after the given cycle, or 0
+  function longint unsigned fill_cycle(bit [39:0] addr, longint unsigned after);
+    foreach (fetch_line[i]) begin
+      if (fetch_line[i] != addr[39:6] || fetch_cycle[i] < after) continue;
+      foreach (last_beat[k]) if (last_beat_id[k] == fetch_id[i] && last_beat[k] > fetch_cycle[i]) return last_beat[k];
+      return 0;
+    end
+    return 0;
   endfunction
 
   // Check that the B of a one-line write came after the last commit of its line op, and count
@@ -567,6 +626,7 @@ class akg_test_write_commit_b extends akg_integrity_test;
     akg_axi_burst read;
     akg_axi_burst write;
     bit [39:0] addr;
+    longint unsigned filled;
     string what;
     addr = fresh_line(fresh_set());
     what = $sformatf("%s: %s, %s write %0d cycles after the read", name, resident ? "hit" : "miss",
@@ -585,11 +645,49 @@ class akg_test_write_commit_b extends akg_integrity_test;
     env.axi.wait_done(write, 5000);
     expect_true(write.done && write.bresp == RESP_OKAY, $sformatf("%s: write answered %0d", what, write.bresp));
     if (write.done) check_b(write, what);
+
+    // A write that allocates or merges into the read's miss completes when the fill applies it
+    if (!resident && write.done) begin
+      filled = fill_cycle(addr, read.addr_cycle);
+      expect_true(filled != 0 && write.done_cycle > filled,
+                  $sformatf("%s: B of %s at cycle %0d, fill data in at %0d", what, write.describe(), write.done_cycle,
+                            filled));
+    end
+  endtask
+
+  // A write miss and a write hit of one ID: the hit's B waits behind the miss's
+  task same_id(bit whole);
+    akg_axi_burst miss;
+    akg_axi_burst hit;
+    bit [39:0] cached;
+    string what;
+    what = $sformatf("%s: %s write hit behind a write miss of its ID", name, whole ? "whole-line" : "partial");
+    cached = fresh_line(fresh_set());
+    read_line(cached);
+    idle(30);
+    miss = make(1, fresh_line(fresh_set()), 0, 4, BURST_INCR, 8'h23, 0);
+    hit = whole ? line_op(1, cached, 8'h23, 0) : make(1, cached, 0, 4, BURST_INCR, 8'h23, 0);
+    note_write(miss);
+    note_write(hit);
+    send(miss);
+    send(hit);
+    env.axi.wait_done(miss, 5000);
+    env.axi.wait_done(hit, 5000);
+    expect_true(miss.done && hit.done && hit.done_cycle > miss.done_cycle,
+                $sformatf("%s: B of the hit at cycle %0d, of the miss at %0d", what, hit.done_cycle, miss.done_cycle));
+    if (hit.done) check_b(hit, what);
+    if (miss.done) check_b(miss, what);
   endtask
 
   virtual task body();
+    watch_memory();
+    watch_beats();
+    env.mem.fixed_latency = 40;
     for (int unsigned gap = 0; gap <= 6; gap++)
       for (int unsigned kind = 0; kind < 4; kind++) pair(kind[1], kind[0], gap);
+    same_id(0);
+    same_id(1);
+    env.mem.fixed_latency = 0;
     akg_report::info($sformatf("%s: %0d of %0d writes replayed before their commit", name, replayed, writes_seen));
     expect_true(replayed != 0, $sformatf("%s: no write replayed", name));
     akg_report::info($sformatf("%s: done", name));
