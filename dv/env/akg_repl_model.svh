@@ -228,6 +228,13 @@ class akg_repl_model;
   longint unsigned maint_lines = 0;
   int maint_set = -1;
 
+  // Dirty lines that invalidate steps dropped, for the test to give memory's copy, and the
+  // scoreboard that is offered that copy at once
+  bit [33:0] dropped_dirty[$];
+  akg_scoreboard scoreboard;
+  longint unsigned step_invalidations = 0;
+  longint unsigned other_invalidations = 0;
+
   // Outcome log for measurements, kept only while enabled
   bit keep_log = 0;
   akg_outcome_rec log[$];
@@ -462,28 +469,53 @@ class akg_repl_model;
     return !maint_range || (line >= maint_first && line - maint_first < maint_lines);
   endfunction
 
-  // Apply the tag writes that steps make without a write-back, once the command has completed.
-  // A step that invalidates a clean line shows nothing at T4, so these are applied only when no
-  // front op or fill ran beside the command, where the end state does not depend on step timing.
+  // End the command. Its steps' invalidations were applied as the commit monitor saw them.
   function void maint_end();
-    int unsigned invalidated;
-    invalidated = 0;
-    if (maint_op == AKG_SLC_MAINT_OP_INVALIDATE || maint_op == AKG_SLC_MAINT_OP_CLEAN_INVALIDATE) begin
-      foreach (mshr[i])
-        if (mshr[i].active)
-          akg_report::fail($sformatf("replacement model: MSHR %0d active at the end of an invalidating command, whose steps the model cannot place",
-                                     i));
-      foreach (state[set])
-        foreach (state[set].valid[w])
-          if (state[set].valid[w] && !state[set].rsv[w] && maint_covers(set, w, state[set].tag[w])) begin
-            state[set].valid[w] = 0;
-            state[set].dirty[w] = 0;
-            invalidated++;
-          end
-    end
-    akg_report::debug($sformatf("replacement model: maintenance command %0d ends, %0d clean ways invalidated",
-                                maint_op, invalidated));
+    akg_report::debug($sformatf("replacement model: maintenance command %0d ends, %0d ways invalidated by steps so far",
+                                maint_op, step_invalidations));
     maint_op = AKG_SLC_MAINT_OP_NONE;
+  endfunction
+
+  // Follow a tag write that leaves a valid way invalid, in the cycle it commits. A step that
+  // wrote the line back in this cycle has already freed the way in system_write_back.
+  local function void apply_invalidation(akg_commit_rec r);
+    akg_repl_set s;
+    int unsigned way;
+    bit written_back;
+    string what;
+    way = r.inv_way;
+    what = $sformatf("invalidation of line %09h in set %0d way %0d, cause %0d", r.inv_line, r.inv_set, way,
+                     r.inv_cause);
+    if (way >= ways || r.inv_set >= sets) begin
+      fail(r, $sformatf("%s, outside the build", what));
+      return;
+    end
+    s = set_state(r.inv_set);
+    written_back = r.dop_valid && r.dop_kind == AKG_DOP_EVICT && r.wb_alloc && r.dop_set == r.inv_set &&
+                   r.dop_way == way;
+    if (r.inv_cause == AKG_INV_MAINT) begin
+      step_invalidations++;
+      check(maint_op == AKG_SLC_MAINT_OP_INVALIDATE || maint_op == AKG_SLC_MAINT_OP_CLEAN_INVALIDATE, r,
+            $sformatf("%s while no invalidating command runs", what));
+      check(set_of(r.inv_line) == r.inv_set && maint_covers(r.inv_set, way, r.inv_line), r,
+            $sformatf("%s, outside the command's ways and lines", what));
+      if (strict && !written_back)
+        check(s.valid[way] && !s.rsv[way] && s.tag[way] == r.inv_line, r,
+              $sformatf("%s, where the model holds valid %0d reserved %0d line %09h", what, s.valid[way], s.rsv[way],
+                        s.tag[way]));
+      if (!written_back && maint_op == AKG_SLC_MAINT_OP_INVALIDATE && s.valid[way] && s.tag[way] == r.inv_line &&
+          s.dirty[way] != 0) begin
+        dropped_dirty.push_back(r.inv_line);
+        if (scoreboard != null) scoreboard.offer_memory_copy(r.inv_line);
+      end
+    end else other_invalidations++;
+
+    // A lost tag gives only its set, and a retire acts only on the line it names
+    if (r.inv_cause == AKG_INV_RETIRE && strict && !written_back)
+      check(s.valid[way] && s.tag[way] == r.inv_line, r,
+            $sformatf("%s, where the model holds valid %0d line %09h", what, s.valid[way], s.tag[way]));
+    s.valid[way] = 0;
+    s.dirty[way] = 0;
   endfunction
 
   // Advance the pipe shadow by one cycle and check what commits at T4
@@ -527,6 +559,7 @@ class akg_repl_model;
     else if (r.dop_valid && r.dop_kind == AKG_DOP_EVICT && r.wb_alloc && !r.wb_alloc_wthru) system_write_back(r);
     else if (r.dop_valid || r.ms_alloc || r.ms_merge || r.wb_alloc || r.upd_valid)
       fail(r, "T4 updates in a cycle without a commit");
+    if (r.inv_valid) apply_invalidation(r);
 
     // A replay cancels every younger front op, including the one entering T0 now
     if (r.cmt_valid && r.cmt_replay)
@@ -576,9 +609,6 @@ class akg_repl_model;
       return;
     end
     commits++;
-    if (maint_op == AKG_SLC_MAINT_OP_INVALIDATE || maint_op == AKG_SLC_MAINT_OP_CLEAN_INVALIDATE)
-      fail(r, $sformatf("front op on line %09h committed while an invalidating command runs, whose steps the model cannot place",
-                        op.line));
     set = set_of(op.line);
     s = set_state(set);
     what = $sformatf("%s of line %09h (set %0d, partition %0d allocating in %0d)", op.write ? "write" : "read",

@@ -102,6 +102,16 @@ class akg_scoreboard extends akg_axi_listener;
       failing_halves.delete($sformatf("%s:%09h", key(b), b.beat_addr(i) >> 6));
   endfunction
 
+  // Offer memory's copy of a line beside its images, for a dirty line that an invalidate dropped
+  // while a read of it may be open. The test takes memory's copy alone once the read is done.
+  function void offer_memory_copy(bit [33:0] line);
+    if (!image.exists(line)) begin
+      image[line] = new();
+      image[line].images.push_back('{akg_initial_line(line), 64'd0});
+    end
+    add_image(image[line].images, '{mem.peek(line), 64'd0});
+  endfunction
+
   function int unsigned outstanding();
     return reads_open.size() + writes_open.size();
   endfunction

@@ -11,6 +11,7 @@ package akg_test_pkg;
 
   // Replacement and miss-handling tests
   `include "repl/akg_repl_tests.svh"
+  `include "repl/akg_repl_maint_tests.svh"
 
   // Counters under pipelined traffic and data rate figures
   `include "maint/akg_counter_tests.svh"

@@ -615,6 +615,7 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       if (test == null) test = akg_create_error_test(name, env);
       if (test == null) test = akg_create_model_case_test(name, env);
       if (test == null) test = akg_create_repl_test(name, env);
+      if (test == null) test = akg_create_repl_maint_test(name, env);
       if (test == null) test = akg_create_counter_test(name, env);
       if (test == null) test = akg_create_rate_test(name, env);
       if (test == null) test = akg_create_full_write_test(name, env);

@@ -384,7 +384,7 @@ class akg_test_repl_predict extends akg_repl_test;
     return mask;
   endfunction
 
-  function akg_axi_burst random_request();
+  virtual function akg_axi_burst random_request();
     akg_axi_burst b;
     bit [39:0] addr;
     int unsigned kind;
@@ -409,6 +409,9 @@ class akg_test_repl_predict extends akg_repl_test;
     end
     return b;
   endfunction
+
+  virtual task between_requests(int unsigned n);
+  endtask
 
   virtual task body();
     akg_axi_burst b;
@@ -441,6 +444,7 @@ class akg_test_repl_predict extends akg_repl_test;
       run_alone(b);
       clear_flt();
       mark_refusing();
+      between_requests(n);
       if (n % 250 == 249) summary();
     end
     foreach (refusing[l]) env.mem.b_error_line.delete(l[39:6]);

@@ -197,11 +197,6 @@ review, with its reason.
 - **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
   so 32-byte read hits from one ID reach 16 bytes per cycle (`read_hit_one_id`), against 31.86
   with random IDs.
-- **Invalidating maintenance under traffic is not followed by the replacement model.**
-  `counters_events` checks every partition's counters exactly while maintenance commands run. The
-  commit monitor shows nothing for a step that invalidates without a write-back, so the
-  testbench's replacement model applies such invalidations when the command ends, and follows
-  invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
 - **Not run yet.** `make pnr` and equivalence checking.
