@@ -141,8 +141,6 @@ endclass
 // Writes with bad buffered data to a clean line whose retire waits
 
 class akg_test_retire_bad_writes extends akg_integrity_test;
-  int unsigned refused_early = 0;
-
   function new(akg_env env);
     super.new(env);
     name = "retire_bad_writes";
