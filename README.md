@@ -148,7 +148,10 @@ review, with its reason.
   misses, because the forward path carries no error code.
 - **An uncorrectable word in the write-back data RAM costs an extra write.** The address goes out
   before the row is read, so the line is first written with every strobe clear (memory keeps its
-  copy) and then written again with poison. The first AW of such a line carries no poison.
+  copy) and then written again with poison. The first AW of such a line carries no poison. An
+  uncorrectable eviction must reach memory as exactly one poisoned write, so the memory model now
+  fails every run with such a blank write or a second write of one eviction. `flip_buffers` and
+  `error_log` fail in both builds for this reason.
 - **Flops between a buffer RAM and its consumer hold data without check bits** (the write data
   hold rows, the line queue, the assembly and beat registers).
 - **A bad buffer row is logged on every read of it,** so a poisoned eviction or a forward logs it
@@ -160,7 +163,9 @@ review, with its reason.
   waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
   failing rows could still fill the queue, and a raise into the full queue is then lost unless
   the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
-  write-back entry keeps its claim until akg_data offers it again.
+  write-back entry keeps its claim until akg_data offers it again. `retire_overflow` reads 48
+  failing rows back to back and fails in both builds: the queue's overflow and count assertions
+  fire, and about half of the lines (24 of 48 in most passes) are never retired and still hit.
 - **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
   cycles.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
@@ -182,19 +187,22 @@ review, with its reason.
 - **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
   retire waits and that is still undecided when the retire commits (in the tag pipe already, or
   after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
-  write then fails. No test reaches this window, and every retire now starts at least one cycle
-  later.
+  write then fails. Every retire now starts at least one cycle later. `retire_bad_writes` reaches
+  this window and fails in both builds: writes with uncorrectable buffered data sent 0 to 2 cycles
+  after the read that raised the retire (committing 12 to 14 cycles after it) get the clean line
+  written back with poison, and memory's good copy is lost.
+- **A refused write leaves a clean line dirty.** A write hit whose write data buffer row is
+  uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
+  own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
+  for this too, because the specification lets such a write send nothing to memory.
 - **A write of whole words merged into a full-line write whose buffered data is uncorrectable**
   is answered OKAY, and the line is then written back with poison, so that write's data and
   memory's good copy of the rest of the line read SLVERR afterwards (review row 44). A merged write
   of part of a word is refused with SLVERR and changes nothing (row 43).
+  `full_write_word_merge` checks the outcome that keeps the write's data and memory's copy of the
+  other words, and fails in both builds.
   `full_write_partial_merge` checks such a whole-word merge against the poisoned write-back that
   the specification states.
-- **Invalidating maintenance under traffic is not followed by the replacement model.**
-  `counters_events` checks every partition's counters exactly while maintenance commands run. The
-  commit monitor shows nothing for a step that invalidates without a write-back, so the
-  testbench's replacement model applies such invalidations when the command ends, and follows
-  invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
 - **Not run yet.** `make pnr` and equivalence checking.
