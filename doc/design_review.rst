@@ -364,3 +364,36 @@ exist yet says so.
        or drops its line.
      - ``irq_flt_meets_insert``; the register unit testbench (an overflow error event alone
        leaves the cause clear)
+   * - 48
+     - An eviction whose write-back data row turns out uncorrectable after its address went out
+       without poison is sent with every strobe clear, then sent again with poison, so memory
+       sees two writes of one line and the first carries no poison.
+     - wrong write
+     - The row is read and decoded before the address, which carries the poison of what the
+       beats hold. A write-through with an uncorrectable row sends nothing and completes with
+       SLVERR. The address leaves three cycles later than before.
+     - ``flip_buffers`` and ``error_log`` (flipped rows held behind four lines that wait for W);
+       ``a_aw_after_decode`` and ``a_aw_poison_known`` in the write-back buffer checker; the
+       memory model counts the writes of each eviction
+   * - 49
+     - A strobed eviction writes only some words, and a double-bit flip in a word outside them
+       while the entry waits poisons the address, so memory marks a good write poisoned.
+     - wrong response
+     - The check before the address counts only the words the eviction writes, for poison and
+       for the log.
+     - ``full_write_partial_merge``
+   * - 50
+     - The AW latency check expected an address one cycle after an eviction's data arrived, which
+       no longer holds when the hold ahead of the W channel is full or a forward read takes the
+       RAM port.
+     - false check
+     - The check now asserts that a decoded row offers its address in the next cycle
+       (``a_aw_offer``), and the invariant checker keeps the bound on how many other addresses
+       may pass.
+     - every top-level test with W backpressure (``backpressure``, ``flip_buffers``)
+   * - 51
+     - A write-back that memory fails is read and decoded again for its second attempt, and the
+       same uncorrectable word is logged a second time.
+     - log wrong
+     - An entry logs WBUF_UE once, on the first read that finds the word, forward reads included.
+     - ``error_log``; ``failed_lines``

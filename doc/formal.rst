@@ -60,7 +60,7 @@ Results
      - pass
      - 2 s
      - ``make formal-mshr_live``
-   * - A write-back entry sends its address within 7 cycles and its last data beat within 18 of
+   * - A write-back entry sends its address within 12 cycles and its last data beat within 21 of
        its data arriving
      - akg_wbuf
      - BMC

@@ -109,7 +109,7 @@ signal                    width  notes
 ``m_axi_awqos``           4      always 0
 ``m_axi_awuser``          1      poison: the line held uncorrectable data
 ``m_axi_wdata``           256
-``m_axi_wstrb``           32     all ones for an eviction, the writer's strobes for a write-through
+``m_axi_wstrb``           32     an eviction's words (all ones unless it is strobed), the writer's strobes for a write-through
 ``m_axi_wlast``           1
 ``m_axi_bid``             6
 ``m_axi_bresp``           2

@@ -271,13 +271,19 @@ The line buffer row is not rewritten before it has been read for that fill.
 Write-back entries
 ------------------
 
-An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. It then
-writes the line to memory (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison bit)
-and frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
+An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. The entry
+is then read round robin with the others that wait, once the hold ahead of the W channel has room
+for four lines counting reads still in the RAM. The row is decoded two cycles after its read and
+placed in the hold with its line and its poison bit, which is the entry's poison OR an
+uncorrectable word inside ``dt_wb_words``. Addresses go out in hold order, so the W beats of the
+hold's head follow the AW order (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison
+bit). Data arriving in cycle a gives AWVALID in a+5 at the earliest and the first W beat in the
+same cycle. A strobed eviction (``dt_wb_words`` not all ones) writes byte strobes only on its
+words. An eviction frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
 its B response it offers a completion with memory's code on ``wb_dt_cmp_*`` and frees when akg_data
 takes it. A fetch whose line matches an outstanding AW waits for that write's B response.
-``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived and
-is not poisoned, because the forward path carries no error code. A read of a poisoned line
+``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived,
+that writes every word and is not poisoned, because the forward path carries no error code. A read of a poisoned line
 therefore replays until the write-back is answered and then misses. A freed entry's data stays
 readable until the entry is allocated again, and the tag pipe replays a forward whose entry was
 reallocated by one of the three commits ahead of it.

@@ -360,12 +360,14 @@ its strobe row holds, so a strobe error on an eviction has no effect and is not 
 of a buffer row is one logged event, and a read that finds both kinds of error logs only the
 uncorrectable one.
 
-The write-back buffer sends the write address of an entry before it reads the entry's row for the
-W channel. When that read finds an uncorrectable word and the address went out without poison,
-the beats are sent with every strobe clear, so memory keeps its old copy. An eviction is then
-written again with ``m_axi_awuser[0]`` set, and a write-through completes with SLVERR whatever
-memory answers. Memory's answer to such a blank write is neither retried nor logged, and a read
-of the line waits until the entry frees, so no agent can read the line in between.
+The write-back buffer reads and checks an entry's row as soon as the line has arrived, and sends
+the write address only after that check, so the address carries the poison bit of what the W
+beats will hold. Up to four checked lines wait ahead of the W channel, and an entry's row stays in
+the RAM until one of them has room. An eviction with an uncorrectable word among the words it
+writes goes to memory once, with ``m_axi_awuser[0]`` set. A write-through with an uncorrectable
+data or strobe word sends no write at all and completes with SLVERR. An entry logs WBUF_UE once,
+on the first read that finds the bad word (a forward or the check before the address), so the
+second attempt after a failed write-back, or a later forward, logs nothing more.
 
 A lookup logs at most one tag error. If any way has both copies bad, the event is TAG_UE with the
 lowest such way; otherwise it is TAG_CE with the lowest way that has one bad copy. Only that way is

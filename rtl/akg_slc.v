@@ -232,6 +232,10 @@ module akg_slc #(
   wire [`AKG_LINE_BITS-1:0] dt_wb_data;
   wire [63:0] dt_wb_strb;
   wire dt_wb_poison;
+  wire [7:0] dt_wb_words;
+
+  // Write every word of an eviction until the data unit sends its word mask
+  assign dt_wb_words = 8'hff;
   wire dt_wb_rd_valid;
   wire [WBUF_W-1:0] dt_wb_rd_idx;
   wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data;
@@ -782,6 +786,7 @@ module akg_slc #(
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),

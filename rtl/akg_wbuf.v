@@ -75,6 +75,7 @@ module akg_wbuf #(
     input wire [`AKG_LINE_BITS-1:0] dt_wb_data,
     input wire [63:0] dt_wb_strb,
     input wire dt_wb_poison,
+    input wire [7:0] dt_wb_words,
     input wire dt_wb_drop,
     input wire dt_wb_rd_valid,
     input wire [WBUF_W-1:0] dt_wb_rd_idx,
@@ -106,6 +107,8 @@ module akg_wbuf #(
   localparam DATA_ROW_W = WORDS * 72;
   localparam STRB_ROW_W = 72;
   localparam [3:0] RAM_ID = 4'd3;
+  localparam HOLD_ROWS = 4;
+  localparam HOLD_W = 2;
 
   // Entry state
   reg     [      WBUFS-1:0] valid_reg;
@@ -117,8 +120,8 @@ module akg_wbuf #(
   reg     [      WBUFS-1:0] send_reg;
   reg     [      WBUFS-1:0] done_reg;
   reg     [      WBUFS-1:0] cmp_reg;
-  reg     [      WBUFS-1:0] sent_poison_reg;
-  reg     [      WBUFS-1:0] blank_reg;
+  reg     [      WBUFS-1:0] logged_reg;
+  reg     [            7:0] words_reg        [0:WBUFS-1];
   reg     [     LINE_W-1:0] line_reg         [0:WBUFS-1];
   reg     [`AKG_SLOT_W-1:0] slot_reg         [0:WBUFS-1];
   reg     [            1:0] bresp_reg        [0:WBUFS-1];
@@ -145,7 +148,8 @@ module akg_wbuf #(
   reg     [      WBUFS-1:0] taken_match;
   reg     [      WBUFS-1:0] kept_match;
 
-  wire    [     WBUF_W-1:0] aw_pick;
+  reg     [     WBUF_W-1:0] read_pick;
+  reg     [     WBUF_W-1:0] read_last_reg;
 
 
   // Row reads
@@ -176,10 +180,13 @@ module akg_wbuf #(
 
   wire                      fetch_hazard;
   wire                      aw_start;
-  wire                      order_nonempty;
-  wire    [     WBUF_W-1:0] order_head_idx;
-  wire    [            2:0] hold_used;
-  wire    [            1:0] hold_valid;
+  wire                      aw_take;
+  wire                      cand_valid;
+  wire    [     WBUF_W-1:0] cand_idx;
+  wire    [     LINE_W-1:0] cand_line;
+  wire                      cand_poison;
+  wire    [       HOLD_W:0] hold_count;
+  wire    [       HOLD_W:0] hold_used;
   wire                      w_done;
   wire                      w_read;
   wire                      ram_rd_en;
@@ -197,16 +204,23 @@ module akg_wbuf #(
   wire                      row_wthru;
   wire                      row_ue;
   wire                      row_ce;
-  wire                      row_blank;
+  wire                      row_poison;
+  wire                      row_refused;
+  wire                      row_hold;
+  wire    [      WORDS-1:0] row_words;
+  wire    [     STRB_W-1:0] row_word_strb;
+  wire                      ram_log_ue;
   wire                      ram_ue;
   wire                      ram_ce;
+  wire    [     WBUF_W-1:0] ram_err_idx;
+  wire                      ram_err_log;
+  wire    [      WBUFS-1:0] ram_err_log_sel;
   wire                      b_take;
   wire    [     WBUF_W-1:0] b_idx;
   wire                      b_error;
   wire                      b_free;
   wire                      b_retry;
   wire                      b_log;
-  wire                      b_blank;
   wire    [ `AKG_ERR_W-1:0] b_log_code;
   wire                      cmp_load;
   wire                      cmp_start;
@@ -214,9 +228,9 @@ module akg_wbuf #(
   wire    [      WBUFS-1:0] alloc_sel;
   wire    [      WBUFS-1:0] data_sel;
   wire    [      WBUFS-1:0] drop_sel;
-  wire    [      WBUFS-1:0] aw_sel;
+  wire    [      WBUFS-1:0] read_sel;
   wire    [      WBUFS-1:0] b_sel;
-  wire    [      WBUFS-1:0] blank_sel;
+  wire    [      WBUFS-1:0] refuse_sel;
   wire    [      WBUFS-1:0] cmp_sel;
   wire    [      WBUFS-1:0] taken_sel;
   wire    [      WBUFS-1:0] free_sel;
@@ -270,33 +284,42 @@ module akg_wbuf #(
   end
 
   // Decode the registered response
-  // The answer to a blank write is not a write-back result, so it neither retries nor logs.
   assign b_take = b_valid_reg;
   assign b_idx = b_idx_reg;
   assign b_error = b_resp_reg[1];
-  assign b_blank = blank_reg[b_idx];
-  assign b_retry = b_take && !wthru_reg[b_idx] && !b_blank && b_error && !retried_reg[b_idx];
-  assign b_free = b_take && !wthru_reg[b_idx] && !b_blank && !b_retry;
-  assign b_log = b_take && !b_blank && b_error && (wthru_reg[b_idx] || retried_reg[b_idx]);
+  assign b_retry = b_take && !wthru_reg[b_idx] && b_error && !retried_reg[b_idx];
+  assign b_free = b_take && !wthru_reg[b_idx] && !b_retry;
+  assign b_log = b_take && b_error && (wthru_reg[b_idx] || retried_reg[b_idx]);
   assign b_log_code = wthru_reg[b_idx] ? `AKG_ERR_WTHRU : `AKG_ERR_WBACK;
 
-  // Check W-channel rows
-  // The address has gone out by now, so a row that turns out uncorrectable is sent with every
-  // strobe clear and writes nothing. An eviction is then sent again with poison, and a
-  // write-through completes with SLVERR. An eviction whose address already carried poison is
-  // sent as it is. Strobes of an eviction are all ones whatever the strobe RAM holds.
+  // Check rows before their address goes out
+  // An eviction counts only the words it writes, so an uncorrectable word outside a strobed
+  // eviction's mask neither poisons it nor is logged. An uncorrectable eviction row goes out once,
+  // with poison. A write-through with an uncorrectable data or strobe row sends nothing and
+  // completes with SLVERR. Strobes of an eviction come from its word mask, never from the strobe
+  // RAM.
   assign row_wthru = wthru_reg[read2_idx_reg];
-  assign row_ue = (|data_double) || (row_wthru && strb_double);
-  assign row_ce = (|data_single) || (row_wthru && strb_single);
-  assign row_blank = read2_valid_reg && row_ue && !sent_poison_reg[read2_idx_reg];
+  assign row_words = row_wthru ? {WORDS{1'b1}} : words_reg[read2_idx_reg];
+  assign row_ue = (|(data_double & row_words)) || (row_wthru && strb_double);
+  assign row_ce = (|(data_single & row_words)) || (row_wthru && strb_single);
+  assign row_poison = poison_reg[read2_idx_reg] || row_ue;
+  assign row_refused = read2_valid_reg && row_wthru && row_ue;
+  assign row_hold = read2_valid_reg && !row_refused;
+
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_word_strb
+      assign row_word_strb[8*word+:8] = {8{row_words[word]}};
+    end
+  endgenerate
 
   // Select entries
   assign alloc_sel = {{(WBUFS - 1) {1'b0}}, tp_wb_alloc_valid} << tp_wb_alloc_idx;
   assign data_sel = dt_wb_valid ? {{(WBUFS - 1) {1'b0}}, 1'b1} << dt_wb_idx : {WBUFS{1'b0}};
   assign drop_sel = dt_wb_drop ? data_sel : {WBUFS{1'b0}};
-  assign aw_sel = {{(WBUFS - 1) {1'b0}}, aw_start} << aw_pick;
+  assign read_sel = {{(WBUFS - 1) {1'b0}}, w_read} << read_pick;
   assign b_sel = {{(WBUFS - 1) {1'b0}}, b_take} << b_idx;
-  assign blank_sel = {{(WBUFS - 1) {1'b0}}, row_blank} << read2_idx_reg;
+  assign refuse_sel = {{(WBUFS - 1) {1'b0}}, row_refused} << read2_idx_reg;
   assign cmp_sel = {{(WBUFS - 1) {1'b0}}, cmp_start} << cmp_pick;
   assign taken_sel = {{(WBUFS - 1) {1'b0}}, cmp_taken} << cmp_idx_reg;
   assign free_sel = ({WBUFS{b_free}} & b_sel) | taken_sel | (drop_sel & ~wthru_reg);
@@ -316,7 +339,7 @@ module akg_wbuf #(
       send_reg    <= {WBUFS{1'b0}};
       done_reg    <= {WBUFS{1'b0}};
       cmp_reg     <= {WBUFS{1'b0}};
-      blank_reg   <= {WBUFS{1'b0}};
+      logged_reg  <= {WBUFS{1'b0}};
     end else begin
       valid_reg <= valid_next;
       for (i = 0; i < WBUFS; i = i + 1) begin
@@ -328,7 +351,7 @@ module akg_wbuf #(
           send_reg[i]    <= 1'b0;
           done_reg[i]    <= 1'b0;
           cmp_reg[i]     <= 1'b0;
-          blank_reg[i]   <= 1'b0;
+          logged_reg[i]  <= 1'b0;
         end
         if (data_sel[i] && !dt_wb_drop) begin
           arrived_reg[i] <= 1'b1;
@@ -339,16 +362,14 @@ module akg_wbuf #(
           done_reg[i] <= 1'b1;
           cmp_reg[i]  <= 1'b1;
         end
-        if (aw_sel[i]) send_reg[i] <= 1'b0;
-        if (blank_sel[i]) begin
-          blank_reg[i] <= 1'b1;
-          if (!wthru_reg[i]) poison_reg[i] <= 1'b1;
+        if (read_sel[i]) send_reg[i] <= 1'b0;
+        if (row_hold && read2_idx_reg == i[WBUF_W-1:0] && row_ue) poison_reg[i] <= 1'b1;
+        if (refuse_sel[i]) begin
+          done_reg[i] <= 1'b1;
+          cmp_reg[i]  <= 1'b1;
         end
+        if (ram_err_log_sel[i]) logged_reg[i] <= 1'b1;
         if (b_sel[i]) begin
-          if (b_blank && !wthru_reg[i]) begin
-            blank_reg[i] <= 1'b0;
-            send_reg[i]  <= 1'b1;
-          end
           if (b_retry) begin
             retried_reg[i] <= 1'b1;
             send_reg[i]    <= 1'b1;
@@ -371,9 +392,9 @@ module akg_wbuf #(
         line_reg[i] <= tp_wb_alloc_line;
         slot_reg[i] <= tp_wb_alloc_slot;
       end
-      if (b_sel[i]) bresp_reg[i] <= b_blank ? `AKG_RESP_SLVERR : b_resp_reg;
-      if (drop_sel[i]) bresp_reg[i] <= `AKG_RESP_SLVERR;
-      if (aw_sel[i]) sent_poison_reg[i] <= poison_reg[i];
+      if (data_sel[i]) words_reg[i] <= dt_wb_words;
+      if (b_sel[i]) bresp_reg[i] <= b_resp_reg;
+      if (drop_sel[i] || refuse_sel[i]) bresp_reg[i] <= `AKG_RESP_SLVERR;
     end
   end
 
@@ -393,8 +414,9 @@ module akg_wbuf #(
   end
 
   // Match the T1 line
-  // A poisoned line is not offered for forwarding, because the forward port carries no
-  // error. The read replays until the entry frees and then misses to memory.
+  // A poisoned or strobed line is not offered for forwarding, because the forward port carries
+  // no error and a strobed entry holds only part of the line. The read replays until the entry
+  // frees and then misses to memory.
   always @(*) begin
     cam_idx = {WBUF_W{1'b0}};
     cam_fwd = 1'b0;
@@ -402,7 +424,7 @@ module akg_wbuf #(
       cam_hit[i] = valid_reg[i] && (line_reg[i] == tp_t1_line);
       if (cam_hit[i]) begin
         cam_idx = cam_idx | i[WBUF_W-1:0];
-        cam_fwd = cam_fwd | (!wthru_reg[i] && arrived_reg[i] && !poison_reg[i]);
+        cam_fwd = cam_fwd | (!wthru_reg[i] && arrived_reg[i] && !poison_reg[i] && (&words_reg[i]));
       end
     end
   end
@@ -432,17 +454,19 @@ module akg_wbuf #(
 
   assign fetch_hazard = ms_fetch_taken ? (|taken_match) : (|kept_match);
 
-  // Issue write addresses and keep their order
+  // Issue write addresses in hold order
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+
   akg_wbuf_aw #(
       .WBUFS (WBUFS),
       .WBUF_W(WBUF_W)
   ) u_aw (
       .clk(clk),
       .rst_n(rst_n),
-      .send(send_reg),
-      .pick_line(line_reg[aw_pick]),
-      .pick_poison(poison_reg[aw_pick]),
-      .w_read(w_read),
+      .cand_valid(cand_valid),
+      .cand_idx(cand_idx),
+      .cand_line(cand_line),
+      .cand_poison(cand_poison),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),
@@ -455,22 +479,29 @@ module akg_wbuf #(
       .m_axi_awuser(m_axi_awuser),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
-      .aw_start(aw_start),
-      .aw_pick(aw_pick),
-      .order_head_idx(order_head_idx),
-      .order_nonempty(order_nonempty)
+      .aw_start(aw_start)
   );
 
-  // Read W-channel rows
-  // Two rows are held, counting reads still in the RAM; a row whose last beat goes out
-  // this cycle is counted free, which keeps W beats back to back.
-  assign hold_used = {2'b00, read1_valid_reg} + {2'b00, read2_valid_reg} + {2'b00, hold_valid[0]} +
-      {2'b00, hold_valid[1]} - {2'b00, w_done};
-  assign w_read = order_nonempty && !dt_wb_rd_valid && (hold_used < 3'd2);
+  // Read rows round robin
+  // An entry is read as soon as its data has arrived, and its address waits for the decode.
+  // Rows are held counting reads still in the RAM; a row whose last beat goes out this cycle is
+  // counted free, which keeps W beats back to back.
+  always @(*) begin
+    read_pick = rotate_pick(send_reg, read_last_reg);
+  end
+
+  assign hold_used = hold_count + {{HOLD_W{1'b0}}, read1_valid_reg} +
+      {{HOLD_W{1'b0}}, read2_valid_reg} - {{HOLD_W{1'b0}}, w_done};
+  assign w_read = (|send_reg) && !dt_wb_rd_valid && (hold_used < HOLD_ROWS[HOLD_W:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) read_last_reg <= {WBUF_W{1'b0}};
+    else if (w_read) read_last_reg <= read_pick;
+  end
 
   // Share the data RAM with forward reads
   assign ram_rd_en = dt_wb_rd_valid || w_read;
-  assign ram_rd_addr = dt_wb_rd_valid ? dt_wb_rd_idx : order_head_idx;
+  assign ram_rd_addr = dt_wb_rd_valid ? dt_wb_rd_idx : read_pick;
 
   // Encode arriving data and strobes
   akg_data_row_enc #(
@@ -512,7 +543,7 @@ module akg_wbuf #(
   ) u_strb_ram (
       .clk(clk),
       .rd_en(w_read),
-      .rd_addr(order_head_idx),
+      .rd_addr(read_pick),
       .rd_data(strb_row_out),
       .wr_en(dt_wb_valid),
       .wr_addr(dt_wb_idx),
@@ -560,28 +591,40 @@ module akg_wbuf #(
   end
 
   always @(posedge clk) begin
-    read1_idx_reg <= order_head_idx;
+    read1_idx_reg <= read_pick;
     read2_idx_reg <= read1_idx_reg;
     fwd1_idx_reg  <= dt_wb_rd_idx;
     fwd2_idx_reg  <= fwd1_idx_reg;
   end
 
 
-  // Send held rows on W
-  akg_wbuf_wbeat u_wbeat (
+  // Hold checked rows and send them on W
+  akg_wbuf_wbeat #(
+      .WBUFS    (WBUFS),
+      .WBUF_W   (WBUF_W),
+      .HOLD_ROWS(HOLD_ROWS),
+      .HOLD_W   (HOLD_W)
+  ) u_wbeat (
       .clk(clk),
       .rst_n(rst_n),
-      .row_valid(read2_valid_reg),
+      .row_valid(row_hold),
+      .row_idx(read2_idx_reg),
+      .row_line(line_reg[read2_idx_reg]),
+      .row_poison(row_poison),
       .row_data(row_data),
-      .row_strb(row_strb),
-      .row_blank(row_blank),
-      .row_wthru(row_wthru),
+      .row_strb(row_wthru ? row_strb : row_word_strb),
+      .cand_valid(cand_valid),
+      .cand_idx(cand_idx),
+      .cand_line(cand_line),
+      .cand_poison(cand_poison),
+      .aw_start(aw_start),
+      .aw_take(aw_take),
       .m_axi_wdata(m_axi_wdata),
       .m_axi_wstrb(m_axi_wstrb),
       .m_axi_wlast(m_axi_wlast),
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
-      .hold_valid(hold_valid),
+      .hold_count(hold_count),
       .w_done(w_done)
   );
 
@@ -663,18 +706,23 @@ module akg_wbuf #(
   end
 
   // Report data and strobe RAM errors
-  // A read with an uncorrectable word reports that class only.
+  // A read with an uncorrectable word reports that class only. An entry logs its uncorrectable
+  // rows once, so a retry or a forward of a row already logged reports nothing.
   assign ram_ue = fwd2_valid_reg ? (|data_double) : row_ue;
   assign ram_ce = fwd2_valid_reg ? (|data_single) : row_ce;
+  assign ram_err_idx = fwd2_valid_reg ? fwd2_idx_reg : read2_idx_reg;
+  assign ram_log_ue = ram_ue && !logged_reg[ram_err_idx];
+  assign ram_err_log = (read2_valid_reg || fwd2_valid_reg) && (ram_log_ue || (!ram_ue && ram_ce));
+  assign ram_err_log_sel = {{(WBUFS - 1) {1'b0}}, ram_err_log && ram_ue} << ram_err_idx;
 
   always @(posedge clk) begin
     if (!rst_n) ram_err_valid_reg <= 1'b0;
-    else ram_err_valid_reg <= (read2_valid_reg || fwd2_valid_reg) && (ram_ue || ram_ce);
+    else ram_err_valid_reg <= ram_err_log;
   end
 
   always @(posedge clk) begin
     ram_err_code_reg <= ram_ue ? `AKG_ERR_WBUF_UE : `AKG_ERR_BUF_CE;
-    ram_err_row_reg  <= fwd2_valid_reg ? fwd2_idx_reg : read2_idx_reg;
+    ram_err_row_reg  <= ram_err_idx;
   end
 
   // Drive the manager port

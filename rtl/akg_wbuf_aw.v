@@ -7,10 +7,10 @@ module akg_wbuf_aw #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire [WBUFS-1:0] send,
-    input wire [`AKG_LINE_W-1:0] pick_line,
-    input wire pick_poison,
-    input wire w_read,
+    input wire cand_valid,
+    input wire [WBUF_W-1:0] cand_idx,
+    input wire [`AKG_LINE_W-1:0] cand_line,
+    input wire cand_poison,
     output wire [`AKG_MID_W-1:0] m_axi_awid,
     output wire [`AKG_ADDR_W-1:0] m_axi_awaddr,
     output wire [7:0] m_axi_awlen,
@@ -23,10 +23,7 @@ module akg_wbuf_aw #(
     output wire m_axi_awuser,
     output wire m_axi_awvalid,
     input wire m_axi_awready,
-    output wire aw_start,
-    output reg [WBUF_W-1:0] aw_pick,
-    output wire [WBUF_W-1:0] order_head_idx,
-    output wire order_nonempty
+    output wire aw_start
 );
 
   localparam LINE_W = `AKG_LINE_W;
@@ -41,86 +38,21 @@ module akg_wbuf_aw #(
   reg aw_poison_reg;
   wire aw_load;
 
-  // Write data order
-  reg [WBUF_W-1:0] order_store_reg[0:WBUFS-1];
-  reg [WBUF_W-1:0] order_head_reg;
-  reg [WBUF_W-1:0] order_tail_reg;
-  reg [WBUF_W:0] order_count_reg;
-  reg [WBUF_W:0] order_count_next;
-
-  // Pick the lowest set bit
-  function automatic [WBUF_W-1:0] lowest;
-    input [WBUFS-1:0] vector;
-    integer k;
-    begin
-      lowest = {WBUF_W{1'b0}};
-      for (k = WBUFS - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) lowest = k[WBUF_W-1:0];
-      end
-    end
-  endfunction
-
-  // Pick round robin after the last grant
-  function automatic [WBUF_W-1:0] rotate_pick;
-    input [WBUFS-1:0] vector;
-    input [WBUF_W-1:0] last;
-    reg [WBUFS-1:0] upper;
-    begin
-      upper = vector & ~({WBUFS{1'b1}} >> (WBUFS - 1 - {{(32 - WBUF_W) {1'b0}}, last}));
-      rotate_pick = (|upper) ? lowest(upper) : lowest(vector);
-    end
-  endfunction
-
-  // Issue write addresses round robin
+  // Issue the oldest held row's address
   assign aw_load  = !aw_valid_reg || m_axi_awready;
-  assign aw_start = aw_load && (|send);
-
-  always @(*) begin
-    aw_pick = rotate_pick(send, aw_idx_reg);
-  end
+  assign aw_start = aw_load && cand_valid;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_valid_reg <= 1'b0;
-      aw_idx_reg   <= {WBUF_W{1'b0}};
-    end else if (aw_load) begin
-      aw_valid_reg <= aw_start;
-      if (aw_start) aw_idx_reg <= aw_pick;
-    end
+    if (!rst_n) aw_valid_reg <= 1'b0;
+    else if (aw_load) aw_valid_reg <= cand_valid;
   end
 
   always @(posedge clk) begin
     if (aw_start) begin
-      aw_line_reg   <= pick_line;
-      aw_poison_reg <= pick_poison;
+      aw_idx_reg    <= cand_idx;
+      aw_line_reg   <= cand_line;
+      aw_poison_reg <= cand_poison;
     end
-  end
-
-  // Queue write data in address order
-  assign order_nonempty = (order_count_reg != {(WBUF_W + 1) {1'b0}});
-  assign order_head_idx = order_store_reg[order_head_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      order_head_reg  <= {WBUF_W{1'b0}};
-      order_tail_reg  <= {WBUF_W{1'b0}};
-      order_count_reg <= {(WBUF_W + 1) {1'b0}};
-    end else begin
-      if (aw_start) order_tail_reg <= order_tail_reg + 1'b1;
-      if (w_read) order_head_reg <= order_head_reg + 1'b1;
-      order_count_reg <= order_count_next;
-    end
-  end
-
-  // Count queued writes
-  // The row read decision arrives late, so both sums are formed first and it only selects.
-  always @(*) begin
-    if (aw_start) order_count_next = w_read ? order_count_reg : order_count_reg + 1'b1;
-    else order_count_next = w_read ? order_count_reg - 1'b1 : order_count_reg;
-  end
-
-  always @(posedge clk) begin
-    if (aw_start) order_store_reg[order_tail_reg] <= aw_pick;
   end
 
   // Drive the write address channel

@@ -1,73 +1,118 @@
-// Write-back buffer W channel
+// Write-back buffer hold rows and W channel
 `include "akg_defs.vh"
 
-module akg_wbuf_wbeat (
+module akg_wbuf_wbeat #(
+    parameter WBUFS     = 16,
+    parameter WBUF_W    = $clog2(WBUFS),
+    parameter HOLD_ROWS = 4,
+    parameter HOLD_W    = $clog2(HOLD_ROWS)
+) (
     input wire clk,
     input wire rst_n,
     input wire row_valid,
+    input wire [WBUF_W-1:0] row_idx,
+    input wire [`AKG_LINE_W-1:0] row_line,
+    input wire row_poison,
     input wire [2*`AKG_BEAT_W-1:0] row_data,
     input wire [63:0] row_strb,
-    input wire row_blank,
-    input wire row_wthru,
+    output wire cand_valid,
+    output wire [WBUF_W-1:0] cand_idx,
+    output wire [`AKG_LINE_W-1:0] cand_line,
+    output wire cand_poison,
+    input wire aw_start,
+    input wire aw_take,
     output wire [`AKG_BEAT_W-1:0] m_axi_wdata,
     output wire [31:0] m_axi_wstrb,
     output wire m_axi_wlast,
     output wire m_axi_wvalid,
     input wire m_axi_wready,
-    output wire [1:0] hold_valid,
+    output wire [HOLD_W:0] hold_count,
     output wire w_done
 );
 
   localparam BEAT_W = `AKG_BEAT_W;
   localparam STRB_W = 64;
+  localparam LINE_W = `AKG_LINE_W;
 
   // Held rows
-  reg [1:0] hold_valid_reg;
-  reg hold_head_reg;
-  reg hold_tail_reg;
+  reg [HOLD_ROWS-1:0] hold_valid_reg;
+  reg [HOLD_ROWS-1:0] hold_sent_reg;
+  reg [HOLD_ROWS-1:0] hold_acked_reg;
+  reg [HOLD_W-1:0] aw_row_reg;
+  reg [HOLD_W-1:0] hold_head_reg;
+  reg [HOLD_W-1:0] hold_tail_reg;
+  reg [HOLD_W-1:0] hold_aw_reg;
+  reg [HOLD_W:0] hold_count_reg;
   reg hold_beat_reg;
-  reg [2*BEAT_W-1:0] hold_data_reg[0:1];
-  reg [STRB_W-1:0] hold_strb_reg[0:1];
+  reg [2*BEAT_W-1:0] hold_data_reg[0:HOLD_ROWS-1];
+  reg [STRB_W-1:0] hold_strb_reg[0:HOLD_ROWS-1];
+  reg [WBUF_W-1:0] hold_idx_reg[0:HOLD_ROWS-1];
+  reg [LINE_W-1:0] hold_line_reg[0:HOLD_ROWS-1];
+  reg [HOLD_ROWS-1:0] hold_poison_reg;
   wire w_take;
 
   assign w_take = m_axi_wvalid && m_axi_wready;
   assign w_done = w_take && hold_beat_reg;
-  assign hold_valid = hold_valid_reg;
+  assign hold_count = hold_count_reg;
 
-  // Hold checked rows and send their beats
+  // Track held rows and their addresses
+  // A row's address goes out in hold order, and its beats only after memory took the address,
+  // so W beats follow the AW order.
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_valid_reg <= 2'b00;
-      hold_head_reg  <= 1'b0;
-      hold_tail_reg  <= 1'b0;
+      hold_valid_reg <= {HOLD_ROWS{1'b0}};
+      hold_sent_reg  <= {HOLD_ROWS{1'b0}};
+      hold_acked_reg <= {HOLD_ROWS{1'b0}};
+      aw_row_reg     <= {HOLD_W{1'b0}};
+      hold_head_reg  <= {HOLD_W{1'b0}};
+      hold_tail_reg  <= {HOLD_W{1'b0}};
+      hold_aw_reg    <= {HOLD_W{1'b0}};
+      hold_count_reg <= {(HOLD_W + 1) {1'b0}};
       hold_beat_reg  <= 1'b0;
     end else begin
       if (row_valid) begin
         hold_valid_reg[hold_tail_reg] <= 1'b1;
-        hold_tail_reg <= !hold_tail_reg;
+        hold_sent_reg[hold_tail_reg]  <= 1'b0;
+        hold_acked_reg[hold_tail_reg] <= 1'b0;
+        hold_tail_reg <= hold_tail_reg + 1'b1;
+      end
+      if (aw_take) hold_acked_reg[aw_row_reg] <= 1'b1;
+      if (aw_start) begin
+        hold_sent_reg[hold_aw_reg] <= 1'b1;
+        aw_row_reg <= hold_aw_reg;
+        hold_aw_reg <= hold_aw_reg + 1'b1;
       end
       if (w_take) hold_beat_reg <= !hold_beat_reg;
       if (w_done) begin
         hold_valid_reg[hold_head_reg] <= 1'b0;
-        hold_head_reg <= !hold_head_reg;
+        hold_head_reg <= hold_head_reg + 1'b1;
       end
+      hold_count_reg <= hold_count_reg + {{HOLD_W{1'b0}}, row_valid} - {{HOLD_W{1'b0}}, w_done};
     end
   end
 
   always @(posedge clk) begin
     if (row_valid) begin
       hold_data_reg[hold_tail_reg] <= row_data;
-      hold_strb_reg[hold_tail_reg] <= row_blank ? {STRB_W{1'b0}} :
-          (row_wthru ? row_strb : {STRB_W{1'b1}});
+      hold_strb_reg[hold_tail_reg] <= row_strb;
+      hold_idx_reg[hold_tail_reg] <= row_idx;
+      hold_line_reg[hold_tail_reg] <= row_line;
+      hold_poison_reg[hold_tail_reg] <= row_poison;
     end
   end
 
-  // Send the head row's beats
-  assign m_axi_wdata   = hold_beat_reg ? hold_data_reg[hold_head_reg][BEAT_W+:BEAT_W] :
+  // Offer the oldest row without an address
+  assign cand_valid = hold_valid_reg[hold_aw_reg] && !hold_sent_reg[hold_aw_reg];
+  assign cand_idx = hold_idx_reg[hold_aw_reg];
+  assign cand_line = hold_line_reg[hold_aw_reg];
+  assign cand_poison = hold_poison_reg[hold_aw_reg];
+
+  // Send the head row's beats once its address was taken
+  assign m_axi_wdata = hold_beat_reg ? hold_data_reg[hold_head_reg][BEAT_W+:BEAT_W] :
       hold_data_reg[hold_head_reg][0+:BEAT_W];
-  assign m_axi_wstrb   = hold_beat_reg ? hold_strb_reg[hold_head_reg][32+:32] :
+  assign m_axi_wstrb = hold_beat_reg ? hold_strb_reg[hold_head_reg][32+:32] :
       hold_strb_reg[hold_head_reg][0+:32];
   assign m_axi_wlast = hold_beat_reg;
-  assign m_axi_wvalid = hold_valid_reg[hold_head_reg];
+  assign m_axi_wvalid = hold_valid_reg[hold_head_reg] && hold_acked_reg[hold_head_reg];
 
 endmodule

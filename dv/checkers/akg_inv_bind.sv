@@ -26,6 +26,7 @@ bind akg_slc akg_inv_chk #(
     .wb_valid(u_wbuf.valid_reg),
     .wb_line(u_wbuf.line_reg),
     .wb_send(u_wbuf.send_reg),
+    .wb_refused(u_wbuf.refuse_sel),
     .tp_t1_valid(tp_t1_valid),
     .tp_t1_line(tp_t1_line),
     .ms_t2_hit(ms_t2_hit),

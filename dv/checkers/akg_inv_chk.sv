@@ -37,6 +37,7 @@ module akg_inv_chk #(
     input wire [WBUFS-1:0] wb_valid,
     input wire [`AKG_LINE_W-1:0] wb_line[0:WBUFS-1],
     input wire [WBUFS-1:0] wb_send,
+    input wire [WBUFS-1:0] wb_refused,
 
     input wire tp_t1_valid,
     input wire [`AKG_LINE_W-1:0] tp_t1_line,
@@ -283,7 +284,6 @@ module akg_inv_chk #(
           (tp_ms_alloc_valid && tp_ms_alloc_idx == e && !tp_ms_alloc_fetch);
 
       always_ff @(posedge clk) begin
-        waited <= rst_n && waiting;
         if (!rst_n) begin
           waiting <= 1'b0;
           grants  <= '0;
@@ -306,28 +306,29 @@ module akg_inv_chk #(
 
     for (e = 0; e < WBUFS; e = e + 1) begin : g_wbuf
       reg waiting;
-      reg waited;
       reg [WBUF_W:0] others;
       wire aw_take = m_axi_awvalid && m_axi_awready;
 
       always_ff @(posedge clk) begin
-        waited <= rst_n && waiting;
         if (!rst_n) begin
           waiting <= 1'b0;
           others  <= '0;
         end else if (dt_wb_valid && dt_wb_idx == e && !dt_wb_drop) begin
           waiting <= 1'b1;
           others  <= '0;
+        end else if (wb_refused[e]) begin
+          waiting <= 1'b0;
         end else if (waiting && aw_take) begin
           if (m_axi_awid[WBUF_W-1:0] == e) waiting <= 1'b0;
           else others <= others + 1'b1;
         end
       end
 
+      // An entry's row is read and decoded before its address goes out, so the wait depends on
+      // the hold and on forward reads. The write-back buffer checker bounds the last step, and
+      // the order here bounds how many other addresses may pass.
       a_aw_order :
       assert property (waiting |-> others < WBUFS);
-      a_aw_busy :
-      assert property (waiting && waited |-> m_axi_awvalid);
     end
   endgenerate
 

@@ -11,11 +11,20 @@ module akg_wbuf_chk #(
     input wire [      WBUFS-1:0] wthru_reg,
     input wire [      WBUFS-1:0] arrived_reg,
     input wire [      WBUFS-1:0] done_reg,
-    input wire [       WBUF_W:0] order_count_reg,
+    input wire [            2:0] hold_count,
+    input wire [      WBUFS-1:0] send_reg,
+    input wire [      WBUFS-1:0] poison_reg,
+    input wire                   cand_valid,
+    input wire [     WBUF_W-1:0] cand_idx,
+    input wire                   cand_poison,
+    input wire                   aw_start,
+    input wire                   row_hold,
+    input wire                   row_wthru,
+    input wire [            7:0] row_words,
     input wire                   ram_rd_en,
     input wire [     WBUF_W-1:0] ram_rd_addr,
     input wire                   w_read,
-    input wire [     WBUF_W-1:0] order_head_idx,
+    input wire [     WBUF_W-1:0] read_pick,
     input wire                   b_log,
     input wire [ `AKG_ERR_W-1:0] b_log_code,
     input wire                   fail2_valid_reg,
@@ -23,7 +32,8 @@ module akg_wbuf_chk #(
     input wire                   fwd2_valid_reg,
     input wire                   ram_ue,
     input wire                   ram_ce,
-    input wire                   row_blank,
+    input wire [      WBUFS-1:0] logged_reg,
+    input wire [     WBUF_W-1:0] ram_err_idx,
     input wire [ `AKG_MID_W-1:0] m_axi_arid,
     input wire [`AKG_ADDR_W-1:0] m_axi_araddr,
     input wire                   m_axi_arvalid,
@@ -166,9 +176,28 @@ module akg_wbuf_chk #(
       wb_dt_cmp_resp
   ));
 
-  // Never overflow the queues
-  a_wq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count_reg <= WBUFS);
+  // Never overflow the hold
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_count <= 3'd4);
+
+  // Send an address only for a decoded row, with the poison that its decode left
+  a_aw_after_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_start |-> valid_reg[cand_idx] && arrived_reg[cand_idx] && !send_reg[cand_idx]);
+
+  a_aw_poison_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_start |-> cand_poison == poison_reg[cand_idx]);
+
+  // Offer a held row's address in the next cycle unless one waits
+  a_aw_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid && !m_axi_awvalid |=> m_axi_awvalid);
+
+  // Never hold an eviction row that writes nothing
+  a_eviction_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_hold && !row_wthru |-> row_words != 8'h00);
 
   // Never read a row in the cycle it is written
   a_data_ram_collision :
@@ -177,7 +206,7 @@ module akg_wbuf_chk #(
 
   a_strb_ram_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(w_read && dt_wb_valid && order_head_idx == dt_wb_idx));
+      !(w_read && dt_wb_valid && read_pick == dt_wb_idx));
 
   // Report every error event, one cycle later
   a_wr_event :
@@ -191,17 +220,22 @@ module akg_wbuf_chk #(
   a_fill_event :
   assert property (@(posedge clk) disable iff (!rst_n) wb_fill_err_valid == fail2_valid_reg);
 
+  // Log an entry's uncorrectable rows once, and every correctable read
   a_ram_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (read2_valid_reg || fwd2_valid_reg) && (ram_ue || ram_ce) |=> wb_ram_err_valid &&
-      wb_ram_err_code == ($past(ram_ue) ? 4'd13 : 4'd15));
+      (read2_valid_reg || fwd2_valid_reg) && ((ram_ue && !logged_reg[ram_err_idx]) || (!ram_ue && ram_ce))
+      |=> wb_ram_err_valid && wb_ram_err_code == ($past(ram_ue) ? 4'd13 : 4'd15));
+
+  a_ram_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read2_valid_reg || fwd2_valid_reg) && ram_ue && logged_reg[ram_err_idx] |=> !wb_ram_err_valid);
 
   // Keep forward and W-channel checks apart
   a_ram_read_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(read2_valid_reg && fwd2_valid_reg));
 
-  c_row_blank :
-  cover property (@(posedge clk) disable iff (!rst_n) row_blank);
+  c_aw_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_start && cand_poison);
 
   c_event_pair :
   cover property (@(posedge clk) disable iff (!rst_n) wb_fill_err_valid && wb_wr_err_valid);

@@ -6,8 +6,8 @@ module akg_wbuf_formal #(
     parameter WBUFS = 2,
     parameter READY_WAIT = 2,
     parameter FWD_RUN = 2,
-    parameter AW_BOUND = 7,
-    parameter W_BOUND = 18
+    parameter AW_BOUND = 12,
+    parameter W_BOUND = 21
 ) (
     input wire clk,
     input wire alloc_valid,
@@ -17,6 +17,7 @@ module akg_wbuf_formal #(
     input wire dt_wb_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_idx,
     input wire dt_wb_poison,
+    input wire [7:0] dt_wb_words,
     input wire dt_wb_rd_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_rd_idx,
     input wire dt_wb_cmp_ready,
@@ -116,6 +117,7 @@ module akg_wbuf_formal #(
       .dt_wb_data({`AKG_LINE_BITS{1'b0}}),
       .dt_wb_strb({64{1'b1}}),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(),
@@ -197,6 +199,7 @@ module akg_wbuf_formal #(
     if (rst_n) begin
       if (alloc_valid) assume (wb_free_valid);
       if (dt_wb_valid) assume (u_wbuf.valid_reg[dt_wb_idx] && !u_wbuf.arrived_reg[dt_wb_idx]);
+      if (dt_wb_valid) assume (dt_wb_words != 8'h00);
       if (m_axi_bvalid) assume (m_axi_bid < WBUFS && aw_open_reg[b_idx] && w_done_reg[b_idx]);
       if (aw_wait_reg == READY_WAIT) assume (m_axi_awready);
       if (w_wait_reg == READY_WAIT) assume (m_axi_wready);

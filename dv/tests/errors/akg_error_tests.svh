@@ -698,14 +698,17 @@ class akg_test_flip_buffers extends akg_error_test;
     env.apb.write(AKG_SLC_GMASK_OFFSET(0), 32'hF >> (4 - env.ways / 4), slverr);
   endtask
 
-  // Evict two dirty lines while memory refuses AW and W. The later one is flipped, because the
-  // older one's first beat may already sit in the W registers.
-  task hold_two_evictions(ref bit [39:0] victims[$], output int row);
+  // Evict dirty lines while memory refuses AW and W, one more than the write-back buffer holds
+  // checked ahead of the W channel. The last one is flipped, because its row has not been read
+  // yet, while the rows of the others may already be held.
+  localparam int unsigned HELD_LINES = 4;
+
+  task hold_evictions(ref bit [39:0] victims[$], output int row);
     bit [63:0] words[$];
     int unsigned sets[$];
     int unsigned reads;
     victims.delete();
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < HELD_LINES + 1; i++) begin
       sets.push_back(fresh_set());
       victims.push_back(fresh_line(sets[i]));
       write_line(victims[i]);
@@ -725,7 +728,7 @@ class akg_test_flip_buffers extends akg_error_test;
       end
     end
     idle(30);
-    line_words(expected_line(victims[1]), words);
+    line_words(expected_line(victims[HELD_LINES]), words);
     find_row("u_wbuf.u_data_ram", words, 0, row);
   endtask
 
@@ -742,24 +745,24 @@ class akg_test_flip_buffers extends akg_error_test;
     int unsigned half;
     int row;
     int found;
-    hold_two_evictions(victims, row);
+    hold_evictions(victims, row);
     half = $urandom_range(1);
     flip_word("u_wbuf.u_data_ram", row, 4 * half + $urandom_range(3), count,
-              $sformatf("half %0d of the second victim %010h", half, victims[1]));
+              $sformatf("half %0d of the last victim %010h", half, victims[HELD_LINES]));
 
     // A read of the victim is forwarded from the held entry
-    b = line_op(0, victims[1], -1, 0);
-    if (count == 2) env.scoreboard.expect_read_error(b, victims[1][39:6], 2'b01 << half);
+    b = line_op(0, victims[HELD_LINES], -1, 0);
+    if (count == 2) env.scoreboard.expect_read_error(b, victims[HELD_LINES][39:6], 2'b01 << half);
     run_one(b);
-    line = expected_line(victims[1]);
+    line = expected_line(victims[HELD_LINES]);
     for (int h = 0; h < 2; h++) begin
       if (count == 2 && h == half)
         expect_true(b.done && b.rresp[h] == RESP_SLVERR,
-                    $sformatf("%s: forwarded beat %0d of %010h answered %0d, expected SLVERR", name, h, victims[1],
+                    $sformatf("%s: forwarded beat %0d of %010h answered %0d, expected SLVERR", name, h, victims[HELD_LINES],
                               b.done ? b.rresp[h] : 2'bxx));
       else
         expect_true(b.done && b.rresp[h] == RESP_OKAY && b.rdata[h] == line[256*h+:256],
-                    $sformatf("%s: forwarded beat %0d of %010h is wrong", name, h, victims[1]));
+                    $sformatf("%s: forwarded beat %0d of %010h is wrong", name, h, victims[HELD_LINES]));
     end
     release_memory();
 
@@ -770,7 +773,7 @@ class akg_test_flip_buffers extends akg_error_test;
         akg_report::fail($sformatf("%s: line %010h was never written back", name, victims[i]));
         continue;
       end
-      if (count == 2 && i == 1) begin
+      if (count == 2 && i == HELD_LINES) begin
         expect_true(env.mem.poison.exists(victims[i][39:6]) && env.mem.poison[victims[i][39:6]],
                     $sformatf("%s: write-back of %010h had m_axi_awuser[0] low", name, victims[i]));
         b = line_op(0, victims[i], -1, 0);
@@ -791,10 +794,10 @@ class akg_test_flip_buffers extends akg_error_test;
     bit [39:0] victims[$];
     int row;
     int found;
-    hold_two_evictions(victims, row);
+    hold_evictions(victims, row);
     if (row < 0) return;
     check_strobe_word("u_wbuf.u_strb_ram", row, 0, '1);
-    flip_word("u_wbuf.u_strb_ram", row, 0, count, $sformatf("strobes of the second victim %010h", victims[1]));
+    flip_word("u_wbuf.u_strb_ram", row, 0, count, $sformatf("strobes of the last victim %010h", victims[HELD_LINES]));
     release_memory();
     foreach (victims[i]) begin
       wait_write_back(victims[i], found);
@@ -816,41 +819,46 @@ class akg_test_flip_buffers extends akg_error_test;
       if (env.mem.write_errors[i].line == addr[39:6] && env.mem.write_errors[i].strb != 0) strobed_writes++;
   endfunction
 
-  // A full-line write-through waits in the write-back buffer behind an eviction whose first W beat
-  // memory refuses, so neither its data row nor its strobe row has been read yet. An
-  // uncorrectable word keeps it from memory and answers SLVERR.
+  // A full-line write-through waits in the write-back buffer behind evictions that fill the rows
+  // held ahead of the W channel, which memory refuses, so neither its data row nor its strobe row
+  // has been read yet. An uncorrectable word keeps it from memory and answers SLVERR.
   task write_back_through(int unsigned count);
     akg_axi_burst b;
-    bit [39:0] victim;
+    bit [39:0] victims[$];
+    int unsigned sets[$];
     bit [39:0] addr;
     bit [511:0] old_line;
     bit [63:0] words[$];
     bit slverr;
     bit strobes;
-    int unsigned set;
     int unsigned reads;
     int unsigned writes;
     int unsigned errors;
     int row;
     int found;
 
-    // Hold an eviction ahead of the write-through
-    set = fresh_set();
-    victim = fresh_line(set);
-    write_line(victim);
-    idle(100);
+    // Hold evictions ahead of the write-through
+    for (int i = 0; i < HELD_LINES; i++) begin
+      sets.push_back(fresh_set());
+      victims.push_back(fresh_line(sets[i]));
+      write_line(victims[i]);
+    end
+    idle(200);
     env.mem.aw_ready_pct = 0;
     env.mem.w_ready_pct = 0;
-    line_words(expected_line(victim), words);
-    reads = 0;
-    search_row("u_wbuf.u_data_ram", words, 0, row);
-    while (row < 0 && reads < 4 * env.ways) begin
-      read_line(fresh_line(set));
-      idle(20);
-      reads++;
+    foreach (victims[i]) begin
+      line_words(expected_line(victims[i]), words);
+      reads = 0;
       search_row("u_wbuf.u_data_ram", words, 0, row);
+      while (row < 0 && reads < 4 * env.ways) begin
+        read_line(fresh_line(sets[i]));
+        idle(20);
+        reads++;
+        search_row("u_wbuf.u_data_ram", words, 0, row);
+      end
+      if (row < 0)
+        akg_report::fail($sformatf("%s: eviction of %010h not found in the write-back buffer", name, victims[i]));
     end
-    if (row < 0) akg_report::fail($sformatf("%s: eviction of %010h not found in the write-back buffer", name, victim));
 
     addr = fresh_line(fresh_set());
     old_line = env.mem.peek(addr[39:6]);
@@ -871,7 +879,7 @@ class akg_test_flip_buffers extends akg_error_test;
       flip_word("u_wbuf.u_data_ram", row, $urandom_range(7), count, $sformatf("data of write-through %010h", addr));
     release_memory();
     env.axi.wait_done(b, 50000);
-    check_write_back(victim, $sformatf("%s eviction ahead of a write-through", name));
+    foreach (victims[i]) check_write_back(victims[i], $sformatf("%s eviction ahead of a write-through", name));
     if (count == 1) begin
       note_write(b);
       expect_true(b.done && b.bresp == RESP_OKAY, $sformatf("%s: write-through %010h answered %0d", name, addr, b.bresp));

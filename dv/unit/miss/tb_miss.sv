@@ -300,6 +300,7 @@ module tb_miss;
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_words(8'hff),
       .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
@@ -388,7 +389,7 @@ module tb_miss;
   // Write-back reference entries
   bit w_valid[WBUFS];
   longint w_arrive_cyc[WBUFS];
-  bit w_blank[WBUFS];
+  bit w_refused[WBUFS];
   bit [7:0] m_flip_ue[MSHRS];
   logic [WBUFS-1:0] w_busy_prev = '0;
   bit [LINE_W-1:0] w_line[WBUFS];
@@ -958,7 +959,7 @@ module tb_miss;
     end
   endtask
 
-  // Flip bits in a write-through row in the cycle after its data arrived, before its W read
+  // Flip bits in a write-through row in the cycle after its data arrived, before its check read
   task automatic flip_write_through();
     int word;
     int bits;
@@ -982,9 +983,11 @@ module tb_miss;
         e.addr = {28'd0, 4'd3, 8'(i)};
         err_exp.push_back(e);
       end
+      // An uncorrectable row sends nothing and completes with SLVERR
       if (bits == 2) begin
-        w_blank[i] = 1;
-        w_strb[i]  = '0;
+        w_refused[i] = 1;
+        w_done[i] = 1;
+        w_bresp[i] = `AKG_RESP_SLVERR;
       end
     end
   endtask
@@ -1072,7 +1075,7 @@ module tb_miss;
       w_wthru[i] = tp_wb_alloc_wthru;
       w_slot[i] = tp_wb_alloc_slot;
       w_arrived[i] = 0;
-      w_blank[i] = 0;
+      w_refused[i] = 0;
       w_poison[i] = 0;
       w_due[i] = cyc + $urandom_range(1, 20);
       w_aws[i] = 0;
@@ -1166,7 +1169,7 @@ module tb_miss;
       i = m_axi_awid;
       line = m_axi_awaddr[39:6];
       check(
-          i < WBUFS && w_valid[i] && w_arrived[i] && line == w_line[i] &&
+          i < WBUFS && w_valid[i] && w_arrived[i] && !w_refused[i] && line == w_line[i] &&
             m_axi_awaddr[5:0] == 0 && m_axi_awuser == w_poison[i],
           $sformatf("AW for entry %0d line %h", i, line));
       check(
@@ -1229,9 +1232,9 @@ module tb_miss;
             (!wb_fail_valid || wb_fail_line == w_line[i]), "failed write-back flag");
       if (w_wthru[i]) begin
         w_done[i]  = 1;
-        w_bresp[i] = w_blank[i] ? `AKG_RESP_SLVERR : b_prev.resp;
+        w_bresp[i] = b_prev.resp;
         check(w_aws[i] == 1, "write-through sent more than once");
-        if (b_prev.resp[1] && !w_blank[i]) begin
+        if (b_prev.resp[1]) begin
           err_exp_t e;
           e.code = `AKG_ERR_WTHRU;
           e.addr = {w_line[i], 6'b000000};

@@ -146,13 +146,11 @@ review, with its reason.
   cycle with 1,024 replays for 2,048 reads, in both builds, with one ID or random IDs.
 - **Poisoned evictions are not forwarded.** A read of such a line waits for its write-back and then
   misses, because the forward path carries no error code.
-- **An uncorrectable word in the write-back data RAM costs an extra write.** The address goes out
-  before the row is read, so the line is first written with every strobe clear (memory keeps its
-  copy) and then written again with poison. The first AW of such a line carries no poison.
 - **Flops between a buffer RAM and its consumer hold data without check bits** (the write data
   hold rows, the line queue, the assembly and beat registers).
-- **A bad buffer row is logged on every read of it,** so a poisoned eviction or a forward logs it
-  more than once, and `error_log` checks those counts as ranges.
+- **A bad buffer row is logged on every read of it** in the read data, write data and MSHR line
+  buffers, so a line read twice logs it twice, and `error_log` checks those counts as ranges. The
+  write-back buffer logs an entry's uncorrectable row once.
 - **A clean line whose maintenance write-back failed twice can later read stale data** once
   software clears its failed-line entry (review row 33). The specification defines the line's
   contents as undefined after the clear.
