@@ -46,8 +46,8 @@ module akg_front_iq (
   localparam LINE_W = `AKG_LINE_W;
   localparam PART_W = `AKG_PART_W;
   localparam SLOT_W = `AKG_SLOT_W;
-  // Entry: write, line, partition, allocating partition, stash, slot, halves, full halves
-  localparam ENTRY_W = 1 + LINE_W + PART_W + PART_W + 1 + SLOT_W + 2 + 2;
+  // Low line bits held in the index register, enough for the 2,048 sets of the large build
+  localparam INDEX_W = 11;
 
   reg write_reg[0:DEPTH-1];
   reg [LINE_W-1:0] line_reg[0:DEPTH-1];
@@ -63,7 +63,7 @@ module akg_front_iq (
   reg [PTR_W-1:0] issue_reg;
   reg [PTR_W-1:0] tail_reg;
   reg parked_reg;
-  reg [ENTRY_W-1:0] offer_reg;
+  reg [INDEX_W-1:0] index_reg;
   reg room_reg;
 
   // Decode the pointers
@@ -76,54 +76,42 @@ module akg_front_iq (
   assign enq_ready = !full;
   assign enq_qid = tail_reg[QID_W-1:0];
 
-  wire [ENTRY_W-1:0] enq_entry = {
-    enq_write, enq_line, enq_part, enq_alloc_part, enq_stash, enq_slot, enq_half, enq_half_full
-  };
-
   // Offer the next op
-  // A waiting op is offered from a register that holds the entry at the issue pointer, so the
-  // tag pipe's set index does not wait for the queue's read mux. A new op is offered in the
-  // cycle it arrives when nothing is waiting.
-  wire [ENTRY_W-1:0] offer = pending ? offer_reg : enq_entry;
+  // Only the set index is offered from a register, because it addresses the tag RAMs in the cycle
+  // it is offered. The other fields are read from the entry at the issue pointer and go into a
+  // register in the tag pipe. A new op is offered in the cycle it arrives when nothing is waiting.
+  wire [QID_W-1:0] head_idx = head_reg[QID_W-1:0];
 
   assign fe_op_valid = !parked_reg && (pending || enq_valid);
   assign fe_op_qid = issue_idx;
-  assign {fe_op_write, fe_op_line, fe_op_part, fe_op_alloc_part, fe_op_stash, fe_op_slot,
-          fe_op_half, fe_op_half_full} = offer;
+  assign fe_op_write = pending ? write_reg[issue_idx] : enq_write;
+  assign fe_op_line[LINE_W-1:INDEX_W] = pending ? line_reg[issue_idx][LINE_W-1:INDEX_W] :
+      enq_line[LINE_W-1:INDEX_W];
+  assign fe_op_line[INDEX_W-1:0] = pending ? index_reg : enq_line[INDEX_W-1:0];
+  assign fe_op_part = pending ? part_reg[issue_idx] : enq_part;
+  assign fe_op_alloc_part = pending ? alloc_reg[issue_idx] : enq_alloc_part;
+  assign fe_op_stash = pending ? stash_reg[issue_idx] : enq_stash;
+  assign fe_op_slot = pending ? slot_reg[issue_idx] : enq_slot;
+  assign fe_op_half = pending ? half_reg[issue_idx] : enq_half;
+  assign fe_op_half_full = pending ? half_full_reg[issue_idx] : enq_half_full;
   assign fe_kill = kill_reg;
 
   wire taken = fe_op_valid && tp_op_ready;
 
-  // Load the entry behind the issue pointer
-  // The candidates for a replay, a take and a hold are read from registers and chosen last. An
-  // entry that is enqueued in this cycle is taken from the enqueue port. A replay restarts at an
-  // entry that is already written.
+  // Load the index behind the issue pointer
+  // The tag pipe's ready comes late, so it makes the last choice, between a take and a hold that
+  // are both worked out without it. A replay restarts at an entry that is already written, and an
+  // entry enqueued in this cycle is taken from the enqueue port.
   wire [PTR_W-1:0] issue_inc = issue_reg + 1'b1;
-  wire [QID_W-1:0] head_idx = head_reg[QID_W-1:0];
   wire [QID_W-1:0] inc_idx = issue_inc[QID_W-1:0];
-  wire [ENTRY_W-1:0] replay_entry = {
-    write_reg[head_idx],
-    line_reg[head_idx],
-    part_reg[head_idx],
-    alloc_reg[head_idx],
-    stash_reg[head_idx],
-    slot_reg[head_idx],
-    half_reg[head_idx],
-    half_full_reg[head_idx]
-  };
-  wire [ENTRY_W-1:0] stored_entry = {
-    write_reg[inc_idx],
-    line_reg[inc_idx],
-    part_reg[inc_idx],
-    alloc_reg[inc_idx],
-    stash_reg[inc_idx],
-    slot_reg[inc_idx],
-    half_reg[inc_idx],
-    half_full_reg[inc_idx]
-  };
-  wire [ENTRY_W-1:0] next_entry = (enq_valid && (issue_inc == tail_reg)) ? enq_entry : stored_entry;
-  wire [ENTRY_W-1:0] hold_entry = pending ? offer_reg : enq_entry;
-  wire [ENTRY_W-1:0] offer_next = replay ? replay_entry : (taken ? next_entry : hold_entry);
+  wire [INDEX_W-1:0] replay_index = line_reg[head_idx][INDEX_W-1:0];
+  wire [INDEX_W-1:0] stored_index = line_reg[inc_idx][INDEX_W-1:0];
+  wire [INDEX_W-1:0] next_index = (enq_valid && (issue_inc == tail_reg)) ?
+      enq_line[INDEX_W-1:0] : stored_index;
+  wire [INDEX_W-1:0] hold_index = pending ? index_reg : enq_line[INDEX_W-1:0];
+  wire [INDEX_W-1:0] index_held = replay ? replay_index : hold_index;
+  wire [INDEX_W-1:0] index_taken = replay ? replay_index : (fe_op_valid ? next_index : hold_index);
+  wire [INDEX_W-1:0] index_next = tp_op_ready ? index_taken : index_held;
 
   // Report commits
   assign cmt_valid  = commit;
@@ -179,7 +167,7 @@ module akg_front_iq (
   // The tail entry is written in every cycle with room, granted or not, because nothing reads it
   // before it is enqueued. That keeps the enqueue grant off the enables of every entry.
   always @(posedge clk) begin
-    offer_reg <= offer_next;
+    index_reg <= index_next;
     if (room_reg) begin
       write_reg[enq_qid] <= enq_write;
       line_reg[enq_qid] <= enq_line;

@@ -43,8 +43,8 @@ module akg_front_chk (
     input logic iq_pending,
     input logic iq_full,
     input logic iq_room,
-    input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_offer,
-    input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_issue_entry,
+    input logic [10:0] iq_index,
+    input logic [`AKG_LINE_W-1:0] iq_issue_line,
     input logic [`AKG_SLOTS-1:0] rdb_valid,
     input logic [`AKG_SLOTS-1:0] rdb_ready,
     input logic [`AKG_SLOTS-1:0] rdb_head,
@@ -171,9 +171,9 @@ module akg_front_chk (
   a_iq_room :
   assert property (iq_room == !iq_full);
 
-  // Offer a waiting op from a register equal to its entry
-  a_iq_offer :
-  assert property (iq_pending |-> iq_offer == iq_issue_entry);
+  // Offer a waiting op's set index from a register equal to its entry
+  a_iq_index :
+  assert property (iq_pending |-> iq_index == iq_issue_line[10:0]);
 
   // Keep the issue queue pointers ordered
   a_iq_depth :
