@@ -23,7 +23,6 @@ module akg_front_skid #(
   wire push = in_valid && ready_reg;
   wire pop = out_valid && out_ready;
   wire [1:0] count_next = count_reg + {1'b0, push} - {1'b0, pop};
-  wire head_free = (count_reg == 2'd0) || ((count_reg == 2'd1) && pop);
 
   // Drive the ports
   assign in_ready  = ready_reg;
@@ -42,11 +41,15 @@ module akg_front_skid #(
   end
 
   // Store entries
-  // READY is low while both entries are full, so a push never meets a full buffer.
+  // Both outcomes for the head are formed without the pop, which comes late from the consumer and
+  // makes the last choice. An empty head and an unused spare may load anything, because nothing
+  // reads them, so the spare loads whenever exactly one entry is held.
+  wire [WIDTH-1:0] head_after_pop = (count_reg == 2'd2) ? spare_reg : in_data;
+  wire [WIDTH-1:0] head_after_hold = (count_reg == 2'd0) ? in_data : head_reg;
+
   always @(posedge clk) begin
-    if (push && head_free) head_reg <= in_data;
-    else if (pop && (count_reg == 2'd2)) head_reg <= spare_reg;
-    if (push && !head_free) spare_reg <= in_data;
+    head_reg <= pop ? head_after_pop : head_after_hold;
+    if (count_reg == 2'd1) spare_reg <= in_data;
   end
 
 endmodule
