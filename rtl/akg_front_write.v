@@ -555,8 +555,11 @@ module akg_front_write #(
   // An entry that is written in the same cycle is taken from the AW being accepted.
   wire [TRK_W:0] order_w_inc = order_w_reg + 1'b1;
   wire [TRK_W:0] order_w_next = w_load ? order_w_inc : order_w_reg;
-  wire [TRK_W-1:0] order_w_trk_next = (aw_pop && (order_w_next == order_tail_reg)) ? trk_idx :
-      (w_load ? order_reg[order_w_inc[TRK_W-1:0]] : order_w_trk_reg);
+  wire [TRK_W-1:0] order_w_trk_load = (aw_pop && (order_w_inc == order_tail_reg)) ? trk_idx :
+      order_reg[order_w_inc[TRK_W-1:0]];
+  wire [TRK_W-1:0] order_w_trk_hold = (aw_pop && (order_w_reg == order_tail_reg)) ? trk_idx :
+      order_w_trk_reg;
+  wire [TRK_W-1:0] order_w_trk_next = w_load ? order_w_trk_load : order_w_trk_hold;
 
   // Advance order pointers
   always @(posedge clk) begin
@@ -636,11 +639,12 @@ module akg_front_write #(
   end
 
   // Stage flushed ops
-  // The head is a register loaded from the entry behind it, or from a flush into that entry.
+  // The head is a register loaded from the entry behind it. While the head would be empty it loads
+  // the assembly entry in every cycle, flushed or not, so the late flush stays off its select.
   wire [STG_W-1:0] stg_entry = {asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full};
   wire [SLOT_W:0] stg_rd_inc = stg_rd_reg + 1'b1;
-  wire [STG_W-1:0] stg_head_cur = (flush && (stg_wr_reg == stg_rd_reg)) ? stg_entry : stg_head_reg;
-  wire [STG_W-1:0] stg_head_inc = (flush && (stg_wr_reg == stg_rd_inc)) ? stg_entry :
+  wire [STG_W-1:0] stg_head_cur = (stg_wr_reg == stg_rd_reg) ? stg_entry : stg_head_reg;
+  wire [STG_W-1:0] stg_head_inc = (stg_wr_reg == stg_rd_inc) ? stg_entry :
       stg_reg[stg_rd_inc[SLOT_W-1:0]];
 
   always @(posedge clk) begin
