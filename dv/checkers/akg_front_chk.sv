@@ -62,6 +62,9 @@ module akg_front_chk (
     input logic w_order_avail,
     input logic [4:0] w_order_trk,
     input logic [4:0] w_order_lookup,
+    input logic w_stg_any,
+    input logic [`AKG_LINE_W+`AKG_SLOT_W+8:0] w_stg_head,
+    input logic [`AKG_LINE_W+`AKG_SLOT_W+8:0] w_stg_lookup,
     input logic [2:0] lq_count,
     input logic lq_empty,
     input logic rdb_rd_en,
@@ -213,6 +216,10 @@ module akg_front_chk (
   // Keep the tracker at the W pointer equal to the order table
   a_w_order_trk :
   assert property (w_order_avail |-> w_order_trk == w_order_lookup);
+
+  // Keep the staged head equal to the staged entry at the read pointer
+  a_w_stg_head :
+  assert property (w_stg_any |-> w_stg_head == w_stg_lookup);
 
   // Promote exactly the successor of a buffer pick, unless it is linked in that cycle
   a_rdb_follow :
