@@ -125,6 +125,8 @@ module akg_front_write #(
   reg [STG_W-1:0] stg_reg[0:SLOTS-1];
   reg [SLOT_W:0] stg_rd_reg;
   reg [SLOT_W:0] stg_wr_reg;
+  reg stg_empty_reg;
+  reg stg_one_reg;
   reg [STG_W-1:0] stg_head_reg;
   reg [TRK_W-1:0] slot_trk_reg[0:SLOTS-1];
 
@@ -323,7 +325,7 @@ module akg_front_write #(
   wire [TRK_W-1:0] rel_trk = rel_trk_reg;
   wire rel_ready = order_rel_avail && (|(wlast_reg & rel_onehot_reg)) &&
       !(asm_valid_reg && (asm_trk_reg == rel_trk));
-  wire stg_any = (stg_rd_reg != stg_wr_reg);
+  wire stg_any = !stg_empty_reg;
   wire [TRK_W-1:0] stg_trk;
   wire [SLOT_W-1:0] stg_slot;
   wire [LINE_W-1:0] stg_line;
@@ -640,20 +642,32 @@ module akg_front_write #(
 
   // Stage flushed ops
   // The head is a register loaded from the entry behind it. While the head would be empty it loads
-  // the assembly entry in every cycle, flushed or not, so the late flush stays off its select.
+  // the assembly entry in every cycle, flushed or not, so the late flush stays off its select. The
+  // empty and one-entry flags are registers, because comparing the pointers there would fan out
+  // behind an incrementer.
   wire [STG_W-1:0] stg_entry = {asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full};
   wire [SLOT_W:0] stg_rd_inc = stg_rd_reg + 1'b1;
-  wire [STG_W-1:0] stg_head_cur = (stg_wr_reg == stg_rd_reg) ? stg_entry : stg_head_reg;
-  wire [STG_W-1:0] stg_head_inc = (stg_wr_reg == stg_rd_inc) ? stg_entry :
-      stg_reg[stg_rd_inc[SLOT_W-1:0]];
+  wire [STG_W-1:0] stg_head_cur = stg_empty_reg ? stg_entry : stg_head_reg;
+  wire [STG_W-1:0] stg_head_inc = stg_one_reg ? stg_entry : stg_reg[stg_rd_inc[SLOT_W-1:0]];
+
+  // Count the staged entries
+  wire [SLOT_W:0] stg_count = stg_wr_reg - stg_rd_reg;
+  wire stg_two = (stg_count == 2);
+  wire stg_empty_next = !flush && (stg_pop ? stg_one_reg : stg_empty_reg);
+  wire stg_one_next = flush ? (stg_pop ? stg_one_reg : stg_empty_reg) :
+      (stg_pop ? stg_two : stg_one_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stg_rd_reg <= {(SLOT_W + 1) {1'b0}};
       stg_wr_reg <= {(SLOT_W + 1) {1'b0}};
+      stg_empty_reg <= 1'b1;
+      stg_one_reg <= 1'b0;
     end else begin
       if (flush) stg_wr_reg <= stg_wr_reg + 1'b1;
       if (stg_pop) stg_rd_reg <= stg_rd_inc;
+      stg_empty_reg <= stg_empty_next;
+      stg_one_reg <= stg_one_next;
     end
   end
 
