@@ -63,6 +63,9 @@ module akg_front_chk (
     input logic [4:0] w_order_trk,
     input logic [4:0] w_order_lookup,
     input logic w_stg_any,
+    input logic w_stg_empty,
+    input logic w_stg_one,
+    input logic [6:0] w_stg_count,
     input logic [`AKG_LINE_W+`AKG_SLOT_W+8:0] w_stg_head,
     input logic [`AKG_LINE_W+`AKG_SLOT_W+8:0] w_stg_lookup,
     input logic [2:0] lq_count,
@@ -220,6 +223,12 @@ module akg_front_chk (
   // Keep the staged head equal to the staged entry at the read pointer
   a_w_stg_head :
   assert property (w_stg_any |-> w_stg_head == w_stg_lookup);
+
+  // Keep the staged flags equal to the pointer compares
+  a_w_stg_empty :
+  assert property (w_stg_empty == (w_stg_count == 7'd0));
+  a_w_stg_one :
+  assert property (w_stg_one == (w_stg_count == 7'd1));
 
   // Promote exactly the successor of a buffer pick, unless it is linked in that cycle
   a_rdb_follow :
