@@ -101,16 +101,16 @@ module akg_front_iq (
   // Load the index behind the issue pointer
   // The tag pipe's ready comes late, so it makes the last choice, between a take and a hold that
   // are both worked out without it. A replay restarts at an entry that is already written, and an
-  // entry enqueued in this cycle is taken from the enqueue port.
+  // entry enqueued in this cycle is taken from the enqueue port. The enqueue grant is left out of
+  // these choices, because it is late too and the index is not read when nothing is waiting.
   wire [PTR_W-1:0] issue_inc = issue_reg + 1'b1;
   wire [QID_W-1:0] inc_idx = issue_inc[QID_W-1:0];
   wire [INDEX_W-1:0] replay_index = line_reg[head_idx][INDEX_W-1:0];
   wire [INDEX_W-1:0] stored_index = line_reg[inc_idx][INDEX_W-1:0];
-  wire [INDEX_W-1:0] next_index = (enq_valid && (issue_inc == tail_reg)) ?
-      enq_line[INDEX_W-1:0] : stored_index;
+  wire [INDEX_W-1:0] next_index = (issue_inc == tail_reg) ? enq_line[INDEX_W-1:0] : stored_index;
   wire [INDEX_W-1:0] hold_index = pending ? index_reg : enq_line[INDEX_W-1:0];
   wire [INDEX_W-1:0] index_held = replay ? replay_index : hold_index;
-  wire [INDEX_W-1:0] index_taken = replay ? replay_index : (fe_op_valid ? next_index : hold_index);
+  wire [INDEX_W-1:0] index_taken = replay ? replay_index : (parked_reg ? hold_index : next_index);
   wire [INDEX_W-1:0] index_next = tp_op_ready ? index_taken : index_held;
 
   // Report commits
