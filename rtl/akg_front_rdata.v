@@ -96,6 +96,8 @@ module akg_front_rdata (
   // Read pipeline and line queue
   reg ram1_valid_reg;
   reg ram2_valid_reg;
+  reg ram2_desc_valid_reg;
+  reg ram2_data_valid_reg;
   reg [SLOT_W-1:0] ram1_idx_reg;
   reg [SLOT_W-1:0] ram2_idx_reg;
   reg [DESC_W-1:0] ram2_desc_reg;
@@ -503,13 +505,20 @@ module akg_front_rdata (
       .double_error(ram_double)
   );
 
+  // Keep copies of the second-cycle flag for the wide selects
+  // The descriptor and the line each take their own copy, so that neither select sits behind the
+  // buffering of the other or of the control logic.
   always @(posedge clk) begin
     if (!rst_n) begin
       ram1_valid_reg <= 1'b0;
       ram2_valid_reg <= 1'b0;
+      ram2_desc_valid_reg <= 1'b0;
+      ram2_data_valid_reg <= 1'b0;
     end else begin
       ram1_valid_reg <= ram_read;
       ram2_valid_reg <= ram1_valid_reg;
+      ram2_desc_valid_reg <= ram1_valid_reg;
+      ram2_data_valid_reg <= ram1_valid_reg;
     end
   end
 
@@ -544,8 +553,8 @@ module akg_front_rdata (
   // returning line can be the beat's source only when no other line is queued or read, and
   // without a bypass the beat is not emitted.
   wire in_valid = ram2_valid_reg || bypass;
-  wire [DESC_W-1:0] in_desc = ram2_valid_reg ? ram2_desc : bypass_desc;
-  wire [LINE_BITS-1:0] in_data = ram2_valid_reg ? ram_rd_data : ret_data;
+  wire [DESC_W-1:0] in_desc = ram2_desc_valid_reg ? ram2_desc : bypass_desc;
+  wire [LINE_BITS-1:0] in_data = ram2_data_valid_reg ? ram_rd_data : ret_data;
 
   // Write the line queue early
   // A returning line is written ahead of the bypass decision. The entry at the write pointer is
@@ -555,7 +564,7 @@ module akg_front_rdata (
 
   wire lq_empty = lq_empty_reg;
   wire src_valid = !lq_empty || in_valid;
-  wire src_bypass = lq_empty && !ram2_valid_reg;
+  wire src_bypass = lq_empty && !ram2_data_valid_reg;
   wire [DESC_W-1:0] queue_desc = lq_desc_reg[lq_rd_reg];
   wire [DESC_W-1:0] held_desc = lq_empty ? ram2_desc : queue_desc;
   wire [LINE_BITS-1:0] held_data = lq_empty ? ram_rd_data : lq_data_reg[lq_rd_reg];
@@ -580,7 +589,7 @@ module akg_front_rdata (
     err_reg[ret_slot],
     ret_resp
   };
-  wire [DESC_W-1:0] in_stepped = ram2_valid_reg ? ram2_stepped : bypass_stepped;
+  wire [DESC_W-1:0] in_stepped = ram2_desc_valid_reg ? ram2_stepped : bypass_stepped;
   wire [DESC_W-1:0] src_desc = lq_empty ? in_desc : queue_desc;
 
   wire [SID_W-1:0] src_id = src_desc[P_ID+:SID_W];
