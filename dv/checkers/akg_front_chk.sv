@@ -63,6 +63,9 @@ module akg_front_chk (
     input logic [4:0] w_order_trk,
     input logic [4:0] w_order_lookup,
     input logic w_stg_any,
+    input logic rdb_ram2_valid,
+    input logic rdb_ram2_desc_valid,
+    input logic rdb_ram2_data_valid,
     input logic w_stg_empty,
     input logic w_stg_one,
     input logic [6:0] w_stg_count,
@@ -215,6 +218,12 @@ module akg_front_chk (
   assert property (rdb_eligible == (rdb_valid & rdb_head & rdb_ready));
   a_lq_empty :
   assert property (lq_empty == (lq_count == 3'd0));
+
+  // Keep the copies of the read buffer's second-cycle flag equal to it
+  a_rdb_ram2_desc_valid :
+  assert property (rdb_ram2_desc_valid == rdb_ram2_valid);
+  a_rdb_ram2_data_valid :
+  assert property (rdb_ram2_data_valid == rdb_ram2_valid);
 
   // Keep the tracker at the W pointer equal to the order table
   a_w_order_trk :
