@@ -184,15 +184,33 @@ On the write side the tracker at the release pointer, in binary and one-hot form
 W pointer and the oldest staged line op are kept in registers and loaded ahead of the decisions that
 use them. The zero flag of each tracker's pending count is derived from the previous flag and the
 count's increment and decrement, not from the new count. These registers hold the same values as the
-lookups they replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the
-released write ops keep their oldest entry in a register of its own, so the line of a write op
-reaches the issue queue and the tag pipeline without a read mux. The issue queue likewise offers a
-waiting op from a register that holds the entry at its issue pointer. The register is loaded from
-the entry at the head on a replay, from the next entry when the tag pipe takes the op, and from the
-enqueue port when that entry is written in the same cycle, so the tag pipe's set index starts at a
-flop. An op that arrives while nothing waits is still offered straight from the enqueue port. The
-tail entry is written in every cycle in which the queue has room, whether or not an op is enqueued,
-so the enqueue grant does not reach the enables of the entries.
+lookups they replace, and no write takes an extra cycle. The staged ops also keep an empty flag and
+a one-entry flag in registers, updated from the flush and the pop. While the staged head would be
+empty it loads the assembly entry in every cycle, so neither the flush nor a pointer compare
+reaches the select of the head. The skid buffers on AR, AW, W and the released write ops keep their
+oldest entry in a register of its own, so the line of a write op reaches the issue queue and the
+tag pipeline without a read mux. A skid buffer forms the head it would have after a pop and the
+head it would keep without one, and the pop chooses last, because it comes late from the consumer.
+
+The issue queue offers the set index of a waiting op (the low 11 line bits, enough for the large
+build) from a register that equals the entry at its issue pointer. The set index addresses the tag
+RAMs in the cycle that it is offered, while the other fields go into the T0 register, so they are
+read from the entry at the issue pointer. The index register is loaded from the entry at the head
+on a replay, from the next entry when the tag pipe takes the op, and from the enqueue port when
+that entry is written in the same cycle. The take and the hold are both formed without
+``tp_op_ready``, which then selects between them, so the late ready drives 11 register inputs
+instead of every field of the op. The enqueue grant is left out of these choices as well, because
+the index is not read while nothing waits. An op that arrives while nothing waits is still offered
+straight from the enqueue port. The tail entry is written in every cycle in which the queue has
+room, whether or not an op is enqueued, so the enqueue grant does not reach the enables of the
+entries.
+
+The RDB's second read cycle has one valid flag for control and two registered copies of it, one
+that selects between the buffered and the returning descriptor and one that selects between the
+buffered and the returning line. Each wide select then has a driver of its own. The front checker
+asserts that the index register, the staged head, the staged flags and the flag copies each equal
+the lookup, compare or flag that they stand for (``a_iq_index``, ``a_w_stg_head``,
+``a_w_stg_empty``, ``a_w_stg_one``, ``a_rdb_ram2_desc_valid`` and ``a_rdb_ram2_data_valid``).
 
 Data ops
 --------
