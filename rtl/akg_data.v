@@ -57,6 +57,7 @@ module akg_data #(
     output wire [63:0] dt_wb_strb,
     output wire dt_wb_poison,
     output wire dt_wb_drop,
+    output wire [7:0] dt_wb_words,
     output wire dt_wb_rd_valid,
     output wire [WBUF_W-1:0] dt_wb_rd_idx,
     input wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
@@ -73,10 +74,11 @@ module akg_data #(
     output wire [WAY_W-1:0] dt_rt_way,
     output wire [TAG_W-1:0] dt_rt_tag,
     output wire dt_rt_any,
-    output wire dt_rt_clean,
+    output wire dt_rt_room,
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
-    input wire tp_rt_done_retry
+    input wire tp_rt_done_retry,
+    input wire tp_rt_done_wb
 );
 
   localparam ROWS = SETS * WAYS;
@@ -120,7 +122,6 @@ module akg_data #(
   wire wq_query_write_hit;
   wire wq_check_hit;
   wire [WQ_DEPTH-1:0] wq_check_rows;
-  wire wq_pend_hit;
   wire [ROW_W-1:0] rt_row;
   wire wq_upd_valid;
   wire wq_head_valid;
@@ -152,7 +153,7 @@ module akg_data #(
   wire fill_rt_req;
   wire [ROW_W-1:0] fill_rt_row;
   wire [TAG_W-1:0] fill_rt_tag;
-  wire fill_rt_clean;
+  wire [7:0] fill_rt_words;
   wire [FILL_W-1:0] fill_rt_entry;
   wire fill_rt_grant;
   wire [ROW_W-1:0] fill_find_row;
@@ -160,6 +161,7 @@ module akg_data #(
   wire fill_find_hit;
   wire [FILL_W-1:0] fill_find_entry;
   wire fill_settle;
+  wire fill_credit_free;
   wire [FILL_W-1:0] fill_settle_entry;
 
   // Decode the op at D0
@@ -240,7 +242,7 @@ module akg_data #(
   ) u_scrub (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(init_done_reg),
+      .enable(init_done_reg && dt_rt_room),
       .idle(scrub_idle),
       .op_valid(tp_dop_valid),
       .sel(scrub_sel),
@@ -333,6 +335,7 @@ module akg_data #(
   wire [1:0] merge_halves;
   wire [575:0] merge_row_code;
   wire apply_valid;
+  wire [7:0] apply_words;
   wire rt_throttle;
 
   // Treat every word of a line filled without a fetch as bad
@@ -394,7 +397,7 @@ module akg_data #(
       .fill_rt_req(fill_rt_req),
       .fill_rt_row(fill_rt_row),
       .fill_rt_tag(fill_rt_tag),
-      .fill_rt_clean(fill_rt_clean),
+      .fill_rt_words(fill_rt_words),
       .fill_rt_entry(fill_rt_entry),
       .fill_find_hit(fill_find_hit),
       .fill_find_entry(fill_find_entry),
@@ -402,12 +405,12 @@ module akg_data #(
       .fill_settle_entry(fill_settle_entry),
       .ext_valid(ext_valid),
       .ext_fill(ext_fill),
-      .ext_write(ext_write),
       .ext_evict(ext_evict),
+      .rt_take_op(ext_valid && (ext_read || (ext_write && (ext_rmw != 2'b00)))),
+      .rt_take_fill(fill_cap && d2_land && ms_dt_fill_nofetch),
       .ext_defer(ext_defer),
       .ext_row(ext_row),
       .wq_check_rows(wq_check_rows),
-      .wq_pend_hit(wq_pend_hit),
       .wq_tail_idx(wq_tail_idx),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
@@ -415,6 +418,8 @@ module akg_data #(
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_wb(tp_rt_done_wb),
+      .fill_credit_free(fill_credit_free),
       .d1_fill(d1_fill),
       .d2_fill(d2_fill),
       .d2_land(d2_land),
@@ -434,6 +439,7 @@ module akg_data #(
       .merge_halves(merge_halves),
       .merge_row_code(merge_row_code),
       .apply_valid(apply_valid),
+      .apply_words(apply_words),
       .rt_row(rt_row),
       .fill_find_row(fill_find_row),
       .fill_find_tag(fill_find_tag),
@@ -450,13 +456,14 @@ module akg_data #(
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
       .dt_wb_drop(dt_wb_drop),
+      .dt_wb_words(dt_wb_words),
       .dt_err_valid(dt_err_valid),
       .dt_err_code(dt_err_code),
       .dt_err_addr(dt_err_addr),
       .dt_rt_valid(dt_rt_valid),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean)
+      .dt_rt_room(dt_rt_room)
   );
 
   assign wq_upd_valid = merge_valid && !merge_rewrite;
@@ -508,8 +515,6 @@ module akg_data #(
       .check_row(merge_row),
       .check_hit(wq_check_hit),
       .check_rows(wq_check_rows),
-      .pend_row(rt_row),
-      .pend_hit(wq_pend_hit),
       .upd_valid(wq_upd_valid),
       .upd_idx(merge_idx),
       .upd_cancel(merge_cancel),
@@ -560,6 +565,7 @@ module akg_data #(
       .cap_tag(d2_tag),
       .write_valid(apply_valid),
       .write_row(merge_row),
+      .write_words(apply_words),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),
       .wdb_grant(!d0_wdb),
@@ -578,7 +584,7 @@ module akg_data #(
       .rt_req(fill_rt_req),
       .rt_row(fill_rt_row),
       .rt_tag(fill_rt_tag),
-      .rt_clean(fill_rt_clean),
+      .rt_words(fill_rt_words),
       .rt_entry(fill_rt_entry),
       .rt_grant(fill_rt_grant),
       .find_row(fill_find_row),
@@ -587,6 +593,7 @@ module akg_data #(
       .find_entry(fill_find_entry),
       .settle_valid(fill_settle),
       .settle_entry(fill_settle_entry),
+      .credit_free(fill_credit_free),
       .count(fill_count)
   );
 

@@ -27,6 +27,7 @@ module akg_data_fill #(
 
     input wire             write_valid,
     input wire [ROW_W-1:0] write_row,
+    input wire [      7:0] write_words,
 
     output wire                      wdb_req,
     output wire [   `AKG_SLOT_W-1:0] wdb_slot,
@@ -49,7 +50,7 @@ module akg_data_fill #(
     output wire             rt_req,
     output wire [ROW_W-1:0] rt_row,
     output wire [TAG_W-1:0] rt_tag,
-    output wire             rt_clean,
+    output wire [      7:0] rt_words,
     output wire [DEPTH_W-1:0] rt_entry,
     input  wire             rt_grant,
 
@@ -59,6 +60,7 @@ module akg_data_fill #(
     output wire [DEPTH_W-1:0] find_entry,
     output wire               settle_valid,
     output wire [DEPTH_W-1:0] settle_entry,
+    output wire               credit_free,
 
     output wire [DEPTH_W:0] count
 );
@@ -77,7 +79,7 @@ module akg_data_fill #(
   reg [7:0] bad_reg[0:DEPTH-1];
   reg [DEPTH-1:0] nofetch_reg;
   reg [DEPTH-1:0] live_reg;
-  reg [DEPTH-1:0] clean_reg;
+  reg [7:0] words_reg[0:DEPTH-1];
   reg [ROW_W-1:0] row_reg[0:DEPTH-1];
   reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
   reg retire_reg;
@@ -144,7 +146,7 @@ module akg_data_fill #(
   reg [4*`AKG_SLOT_W-1:0] head_tgt_slot_sel;
   reg [7:0] head_bad_sel;
   reg head_nofetch_sel;
-  reg head_clean_sel;
+  reg [7:0] head_words_sel;
   reg [ROW_W-1:0] head_row_sel;
   reg [TAG_W-1:0] head_tag_sel;
   integer i;
@@ -156,12 +158,12 @@ module akg_data_fill #(
     head_tgt_slot_sel = {(4 * `AKG_SLOT_W) {1'b0}};
     head_bad_sel = 8'h00;
     head_nofetch_sel = 1'b0;
-    head_clean_sel = 1'b0;
+    head_words_sel = 8'h00;
     head_row_sel = {ROW_W{1'b0}};
     head_tag_sel = {TAG_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       head_nofetch_sel = head_nofetch_sel | (nofetch_reg[i] & head_sel_reg[i]);
-      head_clean_sel = head_clean_sel | (clean_reg[i] & head_sel_reg[i]);
+      head_words_sel = head_words_sel | (words_reg[i] & {8{head_sel_reg[i]}});
       head_row_sel = head_row_sel | (row_reg[i] & {ROW_W{head_sel_reg[i]}});
       head_tag_sel = head_tag_sel | (tag_reg[i] & {TAG_W{head_sel_reg[i]}});
       head_line_sel = head_line_sel | (entry_line[i] & {`AKG_LINE_BITS{line_sel_reg[i]}});
@@ -266,8 +268,9 @@ module akg_data_fill #(
   // Track bad fill words
   // A target that covers a bad word whole makes it good. One that writes part of a bad word is
   // answered SLVERR and dropped whole, because the rest of that word cannot be trusted. A dropped
-  // target leaves the line, its bad words and the clean flag as they were.
+  // target leaves the line, its bad words and its word mask as they were.
   wire [7:0] covered;
+  wire [7:0] touched;
   wire merge_apply;
   wire merge_fail;
   wire [1:0] merge_tgt;
@@ -277,6 +280,7 @@ module akg_data_fill #(
   generate
     for (w = 0; w < 8; w = w + 1) begin : g_word
       assign covered[w] = &wdb_strb_reg[w*8+:8];
+      assign touched[w] = |wdb_strb_reg[w*8+:8];
     end
   endgenerate
 
@@ -371,10 +375,10 @@ module akg_data_fill #(
       !(retire_reg && !rt_grant) && !(finish && head_retire);
 
   // Retire a line filled without a fetch that kept uncorrectable words
-  // Such a line never held memory's data, so it is retired at once as a failed read-modify-write.
-  // It stays clean, and is dropped without a write-back, unless a write merged into the fill or
-  // committed to its row since the fill. The request is registered after the finish, which keeps
-  // the finish decision off the retire queue's row match.
+  // Such a line never held memory's data, so it is retired at once with the words that applied
+  // merges and later writes to its row changed. Memory still holds every other word. The request
+  // is registered after the finish, which keeps the finish decision off the retire queue's row
+  // match.
   assign head_retire = head_land_sel && head_nofetch_sel && (head_bad_sel != 8'h00);
 
   always @(posedge clk) begin
@@ -394,10 +398,13 @@ module akg_data_fill #(
   assign rt_req = retire_reg;
   assign rt_row = rt_row_reg;
   assign rt_tag = rt_tag_reg;
-  assign rt_clean = head_clean_sel;
+  assign rt_words = head_words_sel;
   assign rt_entry = head_index;
   assign settle_valid = (done_reg && !retire_reg) || pop;
   assign settle_entry = head_index;
+
+  // Give back the retire credit of a fill that can raise and did not
+  assign credit_free = pop && head_land_sel && head_nofetch_sel && !head_retire;
 
   // Find the fill that installed a line
   // A deferred eviction asks for it, and waits for that fill's retire decision when exactly one
@@ -495,12 +502,13 @@ module akg_data_fill #(
     if (merge_apply) bad_reg[head_index] <= bad_merged;
   end
 
-  // Start clean, and clear the flag on an applied merge or a write to the row
+  // Collect the words that applied merges and writes to the row changed
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (cap_valid && (tail_reg == i[DEPTH_W-1:0])) clean_reg[i] <= 1'b1;
-      else if ((merge_apply && head_sel_reg[i]) || (write_valid && (write_row == row_reg[i])))
-        clean_reg[i] <= 1'b0;
+      if (cap_valid && (tail_reg == i[DEPTH_W-1:0])) words_reg[i] <= 8'h00;
+      else
+        words_reg[i] <= words_reg[i] | ((merge_apply && head_sel_reg[i]) ? touched : 8'h00) |
+            ((write_valid && (write_row == row_reg[i])) ? write_words : 8'h00);
     end
   end
 

@@ -55,20 +55,21 @@ module akg_data_stage #(
     input wire fill_rt_req,
     input wire [ROW_W-1:0] fill_rt_row,
     input wire [TAG_W-1:0] fill_rt_tag,
-    input wire fill_rt_clean,
+    input wire [7:0] fill_rt_words,
     input wire [FILL_W-1:0] fill_rt_entry,
     input wire fill_find_hit,
     input wire [FILL_W-1:0] fill_find_entry,
     input wire fill_settle,
     input wire [FILL_W-1:0] fill_settle_entry,
+    input wire fill_credit_free,
     input wire ext_valid,
     input wire ext_fill,
-    input wire ext_write,
     input wire ext_evict,
+    input wire rt_take_op,
+    input wire rt_take_fill,
     input wire ext_defer,
     input wire [ROW_W-1:0] ext_row,
     input wire [WQ_DEPTH-1:0] wq_check_rows,
-    input wire wq_pend_hit,
     input wire [WQ_W-1:0] wq_tail_idx,
     input wire wb_dt_cmp_valid,
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
@@ -76,6 +77,7 @@ module akg_data_stage #(
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
     input wire tp_rt_done_retry,
+    input wire tp_rt_done_wb,
     output wire d1_fill,
     output wire d2_fill,
     output wire d2_land,
@@ -95,6 +97,7 @@ module akg_data_stage #(
     output wire [1:0] merge_halves,
     output wire [575:0] merge_row_code,
     output wire apply_valid,
+    output wire [7:0] apply_words,
     output wire [ROW_W-1:0] rt_row,
     output wire [ROW_W-1:0] fill_find_row,
     output wire [TAG_W-1:0] fill_find_tag,
@@ -111,16 +114,19 @@ module akg_data_stage #(
     output wire [63:0] dt_wb_strb,
     output wire dt_wb_poison,
     output wire dt_wb_drop,
+    output wire [7:0] dt_wb_words,
     output wire dt_err_valid,
     output wire [`AKG_ERR_W-1:0] dt_err_code,
     output wire [`AKG_ADDR_W-1:0] dt_err_addr,
     output wire dt_rt_valid,
     output wire [TAG_W-1:0] dt_rt_tag,
     output wire dt_rt_any,
-    output wire dt_rt_clean
+    output wire dt_rt_room
 );
 
   localparam HALF_BITS = 256;
+
+  genvar word;
   localparam ERR_ADDR_PAD_W = `AKG_ADDR_W - ROW_W - 6;
   localparam [ERR_ADDR_PAD_W-1:0] ERR_ADDR_PAD = {ERR_ADDR_PAD_W{1'b0}};
 
@@ -236,6 +242,7 @@ module akg_data_stage #(
   wire d2_fwd;
   wire d2_resp;
   wire [1:0] ue_half;
+  wire [7:0] ue_words;
   wire [1:0] ce_half;
   wire ue_any;
   wire ce_any;
@@ -254,12 +261,13 @@ module akg_data_stage #(
   assign ue_half = {|double_error[1], |double_error[0]} & read_banks;
   assign ce_half = {|single_error[1], |single_error[0]} & read_banks;
   assign ue_any = |ue_half;
+  assign ue_words = {double_error[1] & {4{read_banks[1]}}, double_error[0] & {4{read_banks[0]}}};
   assign ce_any = |ce_half;
   assign write_fail = d2_write && (ue_any || (fe_wdb_rd_ue != 2'b00));
   assign rewrite_halves = (d2_read || d2_evict || d2_scrub_reg) ? (ce_half & ~ue_half) : 2'b00;
 
   // Share the return port
-  wire evict_drop;
+  wire [7:0] evict_words;
 
   assign fill_cap = d2_valid_reg && (d2_kind_reg == `AKG_DOP_FILL) && ms_dt_fill_valid;
 
@@ -311,6 +319,15 @@ module akg_data_stage #(
   reg [63:0] wb_strb_reg;
   reg wb_poison_reg;
   reg wb_drop_reg;
+  reg [7:0] wb_words_reg;
+  wire [63:0] evict_strobes;
+
+  // Strobe the bytes of the masked words
+  generate
+    for (word = 0; word < 8; word = word + 1) begin : g_strobe
+      assign evict_strobes[word*8+:8] = {8{evict_words[word]}};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -318,7 +335,8 @@ module akg_data_stage #(
       wb_drop_reg  <= 1'b0;
     end else begin
       wb_valid_reg <= d2_evict || d2_wthru;
-      if (d2_evict || d2_wthru) wb_drop_reg <= d2_evict ? evict_drop : (fe_wdb_rd_ue != 2'b00);
+      if (d2_evict || d2_wthru)
+        wb_drop_reg <= d2_evict ? (evict_words == 8'h00) : (fe_wdb_rd_ue != 2'b00);
     end
   end
 
@@ -326,8 +344,9 @@ module akg_data_stage #(
     if (d2_evict || d2_wthru) begin
       wb_idx_reg <= d2_wbuf_reg;
       wb_data_reg <= d2_evict ? corr_line : fe_wdb_rd_data;
-      wb_strb_reg <= d2_evict ? {64{1'b1}} : fe_wdb_rd_strb;
-      wb_poison_reg <= d2_evict && ue_any;
+      wb_strb_reg <= d2_evict ? evict_strobes : fe_wdb_rd_strb;
+      wb_poison_reg <= d2_evict && ((ue_words & evict_words) != 8'h00);
+      wb_words_reg <= d2_evict ? evict_words : 8'hff;
     end
   end
 
@@ -337,6 +356,7 @@ module akg_data_stage #(
   assign dt_wb_strb = wb_strb_reg;
   assign dt_wb_poison = wb_poison_reg;
   assign dt_wb_drop = wb_drop_reg;
+  assign dt_wb_words = wb_words_reg;
 
   // Report array errors
   reg err_valid_reg;
@@ -386,17 +406,35 @@ module akg_data_stage #(
       .merge_code(merge_row_code)
   );
 
-  // Mark a write that lands in the array
-  // A retire's clean flag is cleared by such writes only.
+  // Mark a write that lands in the array and the words it changes
+  wire [7:0] d2_words;
+  reg [7:0] apply_words_reg;
+
   assign apply_valid = merge_valid && !merge_rewrite && !merge_cancel;
+
+  generate
+    for (word = 0; word < 8; word = word + 1) begin : g_word
+      assign d2_words[word] = |fe_wdb_rd_strb[word*8+:8];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    apply_words_reg <= d2_words;
+  end
+
+  assign apply_words = apply_words_reg;
 
   // Queue retires
   // A fill's retire takes the raise port in a cycle whose D2 op cannot fail, which is known from
-  // registers, so the array's read data never reaches the fill queue's pop.
+  // registers, so the array's read data never reaches the fill queue's pop. A failed
+  // read-modify-write of a clean line and a fill know which words the line holds that memory
+  // lacks. Every other raise takes the whole line.
   wire d2_may_fail;
+  wire d2_may_raise;
   wire fill_raise;
 
   assign d2_may_fail = d2_read || d2_write || d2_scrub_reg;
+  assign d2_may_raise = d2_read || (d2_write && (d2_banks_reg != 2'b00)) || d2_scrub_reg;
   assign fill_rt_grant = !d2_may_fail;
   assign fill_raise = fill_rt_req && fill_rt_grant;
 
@@ -414,8 +452,8 @@ module akg_data_stage #(
       .fail_row(fill_raise ? fill_rt_row : d2_row_reg),
       .fail_tag(fill_raise ? fill_rt_tag : (d2_scrub_reg ? {TAG_W{1'b0}} : d2_tag_reg)),
       .fail_scrub(d2_scrub_reg),
-      .fail_rmw(d2_write || fill_raise),
-      .fail_clean(fill_raise ? fill_rt_clean : d2_clean_reg),
+      .fail_known(fill_raise || (d2_write && d2_clean_reg)),
+      .fail_words(fill_raise ? fill_rt_words : {8{!(d2_write && d2_clean_reg)}}),
       .fail_fill(fill_raise),
       .fail_fill_entry(fill_rt_entry),
       .scrub_stale(scrub_written),
@@ -423,13 +461,11 @@ module akg_data_stage #(
       .fill_row(ext_row),
       .apply_valid(apply_valid),
       .apply_row(merge_row),
+      .apply_words(apply_words_reg),
       .apply_slots(wq_check_rows),
-      .pend_hit(wq_pend_hit),
-      .pend_write(ext_valid && ext_write),
-      .pend_write_row(ext_row),
       .evict_row(d2_row_reg),
       .evict_tag(d2_tag_reg),
-      .evict_drop(evict_drop),
+      .evict_words(evict_words),
       .defer_valid(ext_defer && ext_evict),
       .defer_idx(wq_tail_idx),
       .defer_row(ext_row),
@@ -442,14 +478,20 @@ module akg_data_stage #(
       .snap_fill_entry(fill_find_entry),
       .fill_settle(fill_settle),
       .fill_settle_entry(fill_settle_entry),
+      .take_op(rt_take_op),
+      .take_scrub(scrub_go),
+      .take_fill(rt_take_fill),
+      .free_op(d2_may_raise && !ue_any),
+      .free_fill(fill_credit_free),
+      .room(dt_rt_room),
       .rt_valid(dt_rt_valid),
       .rt_row(rt_row),
       .rt_tag(dt_rt_tag),
       .rt_any(dt_rt_any),
-      .rt_clean(dt_rt_clean),
       .rt_ready(tp_rt_ready),
       .done_valid(tp_rt_done_valid),
       .done_retry(tp_rt_done_retry),
+      .done_wb(tp_rt_done_wb),
       .throttle(rt_throttle)
   );
 

@@ -31,8 +31,6 @@ module akg_data_wq #(
     input  wire [ROW_W-1:0] check_row,
     output wire             check_hit,
     output wire [DEPTH-1:0] check_rows,
-    input  wire [ROW_W-1:0] pend_row,
-    output wire             pend_hit,
 
     input wire               upd_valid,
     input wire [DEPTH_W-1:0] upd_idx,
@@ -113,7 +111,6 @@ module akg_data_wq #(
   reg [DEPTH-1:0] query_match;
   reg [DEPTH-1:0] check_match;
   reg [DEPTH-1:0] check_same;
-  reg [DEPTH-1:0] pend_match;
   reg [ROW_W-1:0] head_row_sel;
   reg head_valid_reg;
   reg head_defer_reg;
@@ -204,18 +201,13 @@ module akg_data_wq #(
     end
   end
 
-  // Find entries of a row and writes to a row that are not yet applied or cancelled
-  // Both leave out the entry pushed in the last cycle, which keeps them off the push register's
-  // fan-out. The retire queue covers that entry itself.
+  // Find entries of a row
+  // The match leaves out the entry pushed in the last cycle, which keeps it off the push
+  // register's fan-out.
   always @* begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      check_same[i] = valid_reg[i] && (row_reg[i] == check_row);
-      pend_match[i] = valid_reg[i] && !rewrite_reg[i] && (kind_reg[i] == `AKG_DOP_WRITE) &&
-          !ready_reg[i] && !cancel_reg[i] && (row_reg[i] == pend_row);
-    end
+    for (i = 0; i < DEPTH; i = i + 1) check_same[i] = valid_reg[i] && (row_reg[i] == check_row);
   end
 
-  assign pend_hit = |pend_match;
   assign check_rows = check_same;
 
   assign query_write_hit = |query_match;

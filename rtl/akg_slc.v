@@ -259,15 +259,20 @@ module akg_slc #(
   wire [`AKG_ERR_W-1:0] dt_err_code;
   wire [`AKG_ADDR_W-1:0] dt_err_addr;
   wire dt_wb_drop;
+  // The write-back buffer sends every eviction with all strobes and does not read the word mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] dt_wb_words;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire dt_rt_valid;
   wire [SET_W-1:0] dt_rt_set;
   wire [WAY_W-1:0] dt_rt_way;
   wire [`AKG_LINE_W-SET_W-1:0] dt_rt_tag;
   wire dt_rt_any;
-  wire dt_rt_clean;
+  wire dt_rt_room;
   wire tp_rt_ready;
   wire tp_rt_done_valid;
   wire tp_rt_done_retry;
+  wire tp_rt_done_wb;
   // Only the commit monitor reads these
   /* verilator lint_off UNUSEDSIGNAL */
   wire tp_rt_done_acted;
@@ -588,11 +593,12 @@ module akg_slc #(
       .dt_rt_way(dt_rt_way),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean),
+      .dt_rt_room(dt_rt_room),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
       .tp_rt_done_acted(tp_rt_done_acted),
+      .tp_rt_done_wb(tp_rt_done_wb),
       .tp_tag_lost_valid(tp_tag_lost_valid),
       .tp_tag_lost_way(tp_tag_lost_way),
       .wb_fail_valid(wb_fail_valid),
@@ -855,6 +861,7 @@ module akg_slc #(
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
       .dt_wb_drop(dt_wb_drop),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
@@ -871,10 +878,11 @@ module akg_slc #(
       .dt_rt_way(dt_rt_way),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean),
+      .dt_rt_room(dt_rt_room),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
-      .tp_rt_done_retry(tp_rt_done_retry)
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_wb(tp_rt_done_wb)
   );
 
   // Serve the registers and maintenance

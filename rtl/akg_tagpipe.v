@@ -130,11 +130,12 @@ module akg_tagpipe #(
     input wire [WAY_W-1:0] dt_rt_way,
     input wire [`AKG_LINE_W-SET_W-1:0] dt_rt_tag,
     input wire dt_rt_any,
-    input wire dt_rt_clean,
+    input wire dt_rt_room,
     output wire tp_rt_ready,
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
     output wire tp_rt_done_acted,
+    output wire tp_rt_done_wb,
     output wire tp_tag_lost_valid,
     output wire [WAY_W-1:0] tp_tag_lost_way,
     input wire wb_fail_valid,
@@ -236,6 +237,7 @@ module akg_tagpipe #(
   wire t4_hit;
   wire [WAY_W-1:0] t4_hit_way;
   wire t4_dirty_set;
+  wire t4_dirty_write;
   wire t4_fix_valid;
   wire [WAY_W-1:0] t4_fix_way;
   wire [ENTRY_W-1:0] t4_fix_entry;
@@ -278,6 +280,11 @@ module akg_tagpipe #(
   // Arbitrate T0
   assign t4_tag_write = t4_dirty_set || t4_fix_valid || sys_may_write;
 
+  // Set the dirty bit only for a write hit that commits
+  // A hit replays without room for its retire, and the replayed write must still find the line
+  // clean. The T0 hold above keeps the early term.
+  assign t4_dirty_write = t4_dirty_set && dt_rt_room;
+
   akg_tagpipe_arb #(
       .HOLD_W   (HOLD_W),
       .DT_HOLD_W(DT_HOLD_W)
@@ -288,6 +295,7 @@ module akg_tagpipe #(
       .t4_tag_write    (t4_tag_write),
       .fe_op_valid     (fe_op_valid),
       .ms_fill_valid   (ms_fill_valid),
+      .fill_room       (dt_rt_room),
       .rg_mt_valid     (rg_mt_valid),
       .dt_rt_valid     (dt_rt_valid),
       .sys_in_flight   (t1_sys || t2_sys || t3_sys),
@@ -347,8 +355,8 @@ module akg_tagpipe #(
       if (sys_tag_write && (sys_tag_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
     end else if (t4_tag_write) begin
       for (w = 0; w < WAYS; w = w + 1) begin
-        if (t4_dirty_set && (t4_hit_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
-        if (t4_fix_valid && (t4_fix_way == w[WAY_W-1:0]) && !(t4_dirty_set && (t4_hit_way == w[WAY_W-1:0]))) begin
+        if (t4_dirty_write && (t4_hit_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
+        if (t4_fix_valid && (t4_fix_way == w[WAY_W-1:0]) && !(t4_dirty_write && (t4_hit_way == w[WAY_W-1:0]))) begin
           array_wr_en[w]  = 1'b1;
           array_wr_sel[w] = 1'b1;
         end
@@ -384,11 +392,12 @@ module akg_tagpipe #(
 
   // Pack the op entering T0
   // The choice follows the requests rather than the grants, which come late,
-  // and the stage flags say whether anything entered. A system op carries
+  // and the stage flags say whether anything entered. A fill is held, as in
+  // the arbiter, while akg_data has no retire room. A system op carries
   // only its line, and its set is all that the lookup and the bypass compares
   // use. Its operands stay in akg_tagpipe_sysop.
   assign t0_read_set = sys_first ? (dt_rt_valid ? dt_rt_set : rg_mt_set) : fe_op_line[SET_W-1:0];
-  assign t0_op = ms_fill_valid ?
+  assign t0_op = (ms_fill_valid && dt_rt_room) ?
       {ms_fill_line, ms_fill_noalloc, ms_fill_resp, ms_fill_way, ms_fill_idx, 2'b00, 2'b00,
        {`AKG_SLOT_W{1'b0}}, 1'b0, {`AKG_PART_W{1'b0}}, {`AKG_PART_W{1'b0}}, 1'b0,
        {`AKG_QID_W{1'b0}}} :
@@ -528,7 +537,7 @@ module akg_tagpipe #(
       .dt_rt_way(dt_rt_way),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean),
+      .dt_rt_room(dt_rt_room),
       .fill_soon(fill_soon),
       .ms_free_valid(ms_free_valid),
       .ms_free_idx(ms_free_idx),
@@ -566,6 +575,7 @@ module akg_tagpipe #(
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
       .tp_rt_done_acted(tp_rt_done_acted),
+      .tp_rt_done_wb(tp_rt_done_wb),
       .tp_cmt_valid(tp_cmt_valid),
       .tp_cmt_qid(tp_cmt_qid),
       .tp_cmt_replay(tp_cmt_replay),

@@ -10,6 +10,7 @@ module akg_tagpipe_arb #(
     input wire t4_tag_write,
     input wire fe_op_valid,
     input wire ms_fill_valid,
+    input wire fill_room,
     input wire rg_mt_valid,
     input wire dt_rt_valid,
     input wire sys_in_flight,
@@ -38,6 +39,7 @@ module akg_tagpipe_arb #(
   reg [TURN_W-1:0] sys_wait_reg;
   reg sys_turn_reg;
   wire sys_valid;
+  wire fill_valid;
   wire hold;
 
   // Grant one op
@@ -48,11 +50,15 @@ module akg_tagpipe_arb #(
       write_hold_reg || (dt_hold_reg != {DT_HOLD_W{1'b0}});
   assign sys_valid = (dt_rt_valid || rg_mt_valid) && !sys_in_flight;
   assign sys_first = sys_valid && (sys_turn_reg || !fe_op_valid);
-  assign grant_fill = ms_fill_valid && !hold;
-  assign grant_sys = sys_first && !hold && !ms_fill_valid;
+
+  // Hold fills while akg_data has no room for the retires they may raise
+  // Other ops still take T0, so the retire queue keeps draining.
+  assign fill_valid = ms_fill_valid && fill_room;
+  assign grant_fill = fill_valid && !hold;
+  assign grant_sys = sys_first && !hold && !fill_valid;
   assign grant_retire = grant_sys && dt_rt_valid;
   assign grant_step = grant_sys && !dt_rt_valid;
-  assign grant_front = fe_op_valid && !hold && !ms_fill_valid && !sys_first;
+  assign grant_front = fe_op_valid && !hold && !fill_valid && !sys_first;
 
   // Count the arbitrations a waiting system op lost
   always @(posedge clk) begin

@@ -57,6 +57,7 @@ module akg_tagpipe_commit #(
     input wire wb_free_valid,
     input wire [WBUF_W-1:0] wb_free_idx,
     input wire wb_claim,
+    input wire dt_rt_room,
     input wire ms_cmt_promote,
     input wire flt_drop_valid,
     input wire [`AKG_ADDR_W-1:0] flt_drop_addr,
@@ -184,6 +185,8 @@ module akg_tagpipe_commit #(
   wire need_wbuf;
   wire no_mshr;
   wire no_wbuf;
+  wire no_room;
+  wire t4_dirty_write;
   wire t4_done;
   wire t4_fill_promote;
 
@@ -299,14 +302,18 @@ module akg_tagpipe_commit #(
   assign need_wbuf = (t4_alloc && t4_victim_dirty) || t4_wthru;
   assign no_mshr = need_mshr && !ms_free_valid;
   assign no_wbuf = need_wbuf && (!wb_free_valid || wb_claim);
+  assign no_room = t4_hit && !dt_rt_room;
+  assign t4_dirty_write = t4_dirty_set && dt_rt_room;
 
-  assign t4_replay_any = t4_front && !t4_kill && (t4_replay || t4_fill_hazard || no_mshr || no_wbuf);
+  assign t4_replay_any = t4_front && !t4_kill &&
+      (t4_replay || t4_fill_hazard || no_mshr || no_wbuf || no_room);
 
-  // Commit on the T3 outcome and the two resource checks
+  // Commit on the T3 outcome and the resource checks
   // The commit reaches the MSHR and the replacement unit's T3 forward, so
-  // everything but the free MSHR and write-back checks is folded into
-  // t4_clear at T3.
-  assign t4_commit = t4_clear && !no_mshr && !no_wbuf;
+  // everything but the free MSHR, write-back and retire room checks is
+  // folded into t4_clear at T3. A hit replays while akg_data has no room
+  // for the retire it may raise.
+  assign t4_commit = t4_clear && !no_mshr && !no_wbuf && !no_room;
   assign t4_done = t4_commit || t4_fill;
 
   // Report the commit to the front
@@ -393,7 +400,7 @@ module akg_tagpipe_commit #(
     end else begin
       h1_line_hazard <= t4_commit && (t4_alloc || t4_noalloc || t4_merge || t4_wthru);
       h1_rsv_valid   <= t4_commit && t4_alloc;
-      h1_dirty_valid <= t4_dirty_set;
+      h1_dirty_valid <= t4_dirty_write;
       h1_fix_valid   <= t4_fix_valid;
       h2_line_hazard <= h1_line_hazard;
       h2_dirty_valid <= h1_dirty_valid;
@@ -424,7 +431,7 @@ module akg_tagpipe_commit #(
   assign rec_line_hazard = {
     h2_line_hazard, h1_line_hazard, t4_front && (t4_alloc || t4_noalloc || t4_merge || t4_wthru)
   };
-  assign rec_dirty_valid = {h2_dirty_valid, h1_dirty_valid, t4_dirty_set};
+  assign rec_dirty_valid = {h2_dirty_valid, h1_dirty_valid, t4_dirty_write};
   assign rec_dirty_way = {h2_dirty_way, h1_dirty_way, t4_hit_way};
   assign rec_fix_valid = {h2_fix_valid, h1_fix_valid, t4_fix_valid};
   assign rec_fix_inval = {h2_fix_inval, h1_fix_inval, t4_fix_inval};

@@ -66,7 +66,7 @@ module akg_tagpipe_lookup #(
     input wire [WAY_W-1:0] dt_rt_way,
     input wire [TAG_W-1:0] dt_rt_tag,
     input wire dt_rt_any,
-    input wire dt_rt_clean,
+    input wire dt_rt_room,
     input wire fill_soon,
     input wire ms_free_valid,
     input wire [MSHR_W-1:0] ms_free_idx,
@@ -104,6 +104,7 @@ module akg_tagpipe_lookup #(
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
     output wire tp_rt_done_acted,
+    output wire tp_rt_done_wb,
     output wire tp_cmt_valid,
     output wire [`AKG_QID_W-1:0] tp_cmt_qid,
     output wire tp_cmt_replay,
@@ -442,7 +443,6 @@ module akg_tagpipe_lookup #(
       .dt_rt_way         (dt_rt_way),
       .dt_rt_tag         (dt_rt_tag),
       .dt_rt_any         (dt_rt_any),
-      .dt_rt_clean       (dt_rt_clean),
       .t3_valid          (t3_sys),
       .t3_copy0          (t3_copy0),
       .t3_copy1          (t3_copy1),
@@ -471,6 +471,7 @@ module akg_tagpipe_lookup #(
       .tp_rt_done_valid  (tp_rt_done_valid),
       .tp_rt_done_retry  (tp_rt_done_retry),
       .tp_rt_done_acted  (tp_rt_done_acted),
+      .tp_rt_done_wb     (tp_rt_done_wb),
       .retire_claim      (retire_claim)
   );
 
@@ -562,6 +563,7 @@ module akg_tagpipe_lookup #(
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_claim(wb_claim),
+      .dt_rt_room(dt_rt_room),
       .ms_cmt_promote(ms_cmt_promote),
       .flt_drop_valid(flt_drop_valid),
       .flt_drop_addr(flt_drop_addr),

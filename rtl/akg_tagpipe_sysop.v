@@ -22,7 +22,6 @@ module akg_tagpipe_sysop #(
     input wire [WAY_W-1:0] dt_rt_way,
     input wire [TAG_W-1:0] dt_rt_tag,
     input wire dt_rt_any,
-    input wire dt_rt_clean,
     input wire rg_mt_valid,
     input wire dt_rt_valid,
     input wire t3_valid,
@@ -53,6 +52,7 @@ module akg_tagpipe_sysop #(
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
     output wire tp_rt_done_acted,
+    output wire tp_rt_done_wb,
     output wire retire_claim
 );
 
@@ -265,7 +265,9 @@ module akg_tagpipe_sysop #(
   assign step_acts = pick_any && !step_wait_wb;
 
   // Decide the retire
-  assign rt_needs_wb = t4_rt_dirty && !dt_rt_clean;
+  // A dirty line is always written back. akg_data drops the write-back or narrows its strobes
+  // when the eviction reaches D2, where every older write to the line has been decided.
+  assign rt_needs_wb = t4_rt_dirty;
   assign rt_retry = t4_rt_ok && rt_needs_wb && !wb_free_valid;
   assign rt_acts = t4_rt_ok && !rt_retry;
 
@@ -290,6 +292,7 @@ module akg_tagpipe_sysop #(
   assign tp_rt_done_valid = t4_retire;
   assign tp_rt_done_retry = t4_retire && rt_retry;
   assign tp_rt_done_acted = rt_acts;
+  assign tp_rt_done_wb = rt_acts && rt_needs_wb;
 
   // Claim the next free write-back entry for a retire that retried
   // The claim lasts until that retire next reaches T4, so a stream of front
