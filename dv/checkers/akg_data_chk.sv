@@ -11,7 +11,8 @@ module akg_data_chk #(
     parameter WQ_DEPTH = 16,
     parameter FILL_W = 2,
     parameter FILL_DEPTH = 4,
-    parameter LAND_BOUND = 7
+    parameter LAND_BOUND = 7,
+    parameter OWED_BOUND = 28
 ) (
     input wire clk,
     input wire rst_n,
@@ -54,16 +55,38 @@ module akg_data_chk #(
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
     input wire tp_rt_done_retry,
-    input wire dt_rt_clean,
-    input wire rt_head_flag,
-    input wire rt_head_written,
-    input wire [ROW_W+TAG_W+3:0] rt_head_copy,
-    input wire [ROW_W+TAG_W+3:0] rt_head_entry,
+    input wire tp_rt_done_wb,
+    input wire [ROW_W+TAG_W+10:0] rt_head_copy,
+    input wire [ROW_W+TAG_W+10:0] rt_head_entry,
     input wire rt_head_merge,
+    input wire [7:0] rt_head_applied,
+    input wire rt_head_overwrite,
+    input wire rt_head_filled,
+    input wire rt_head_place,
+    input wire rt_waiting,
     input wire evict_d0,
     input wire [ROW_W-1:0] evict_d0_row,
     input wire [TAG_W-1:0] evict_d0_tag,
-    input wire evict_dropped,
+    input wire d2_evict,
+    input wire d2_reissue,
+    input wire fill_d0,
+    input wire [ROW_W-1:0] d2_row,
+    input wire [TAG_W-1:0] d2_tag,
+    input wire [7:0] evict_words,
+    input wire fail_valid,
+    input wire fail_known,
+    input wire [ROW_W-1:0] fail_row,
+    input wire [TAG_W-1:0] fail_tag,
+    input wire [7:0] fail_words,
+    input wire apply_valid,
+    input wire [ROW_W-1:0] apply_row,
+    input wire [7:0] apply_words,
+    input wire dt_wb_valid,
+    input wire dt_wb_drop,
+    input wire [7:0] dt_wb_words,
+    input wire [5:0] rt_owed,
+    input wire [5:0] rt_owed_next,
+    input wire rt_room,
     input wire rt_push,
     input wire rt_pop,
     input wire [$clog2(RT_DEPTH):0] rt_count,
@@ -135,9 +158,18 @@ module akg_data_chk #(
   a_rt_done_in_flight :
   assert property (tp_rt_done_valid |-> rt_inflight);
 
-  // Check that only an applied write or a fill clears the flag of the head retire
-  a_rt_flag_applied :
-  assert property (rt_head_flag && !rt_pop && !rt_head_written |=> rt_head_flag);
+  // Check the head's word mask
+  // Only a landing write adds words, a fill of the row sets every word, and only a raise that
+  // knows the line's state replaces the mask. A head that waits for its eviction ignores fills.
+  wire [7:0] head_words = rt_head_copy[ROW_W+TAG_W+:8];
+
+  a_rt_words_applied :
+  assert property (rt_head_copy[ROW_W+TAG_W+10] && !rt_pop && !rt_head_overwrite &&
+      !rt_head_filled && !rt_head_place |=> head_words == $past(head_words | rt_head_applied));
+
+  a_rt_wait_no_fill :
+  assert property (rt_waiting && !rt_pop && !rt_head_overwrite |=>
+      head_words == $past(head_words | rt_head_applied));
 
   // Check the head copy against the head entry
   // Case equality lets an entry that was never written match its copy.
@@ -148,10 +180,74 @@ module akg_data_chk #(
   a_rt_no_head_merge :
   assert property (!rt_head_merge);
 
-  // Check that an eviction committed just before a clean retire's T4 is dropped
+  // Check that an eviction committed just before the T4 of a retire that wrote nothing back finds
+  // the retire's mask
   a_evict_before_retire :
-  assert property (tp_rt_done_valid && !tp_rt_done_retry && dt_rt_clean && $past(evict_d0) &&
-      ({dt_rt_set, dt_rt_way, dt_rt_tag} == $past({evict_d0_row, evict_d0_tag})) |=> evict_dropped);
+  assert property (tp_rt_done_valid && !tp_rt_done_retry && !tp_rt_done_wb && rt_head_copy[ROW_W+TAG_W+10] &&
+      !rt_head_copy[ROW_W+TAG_W+9] && $past(evict_d0) &&
+      ({dt_rt_set, dt_rt_way, dt_rt_tag} == $past({evict_d0_row, evict_d0_tag})) |=>
+      d2_evict && ((evict_words & ~$past(head_words | rt_head_applied)) == 8'h00));
+
+  // Check that a retire that writes back holds the head until its eviction reaches D2
+  a_rt_wait_evict :
+  assert property (tp_rt_done_valid && !tp_rt_done_retry && tp_rt_done_wb |=> ##1 rt_pop);
+
+  // Check the write-back mask
+  a_wb_words_nonzero :
+  assert property (dt_wb_valid && !dt_wb_drop |-> dt_wb_words != 8'h00);
+
+  // Check dropped and strobed evictions against the writes that landed
+  // A shadow per line is seeded by every raise that knows the line's state and collects the words
+  // of the writes that land on the row after it. Only strobed evictions are checked against it,
+  // because a full eviction may follow a read's raise that knows nothing. A fill of the row
+  // clears the row's shadows at its D2, because the writes to the new line are younger than
+  // every eviction of the old one. A reissued eviction of the old line is then left unchecked.
+  bit [7:0] shadow[int][longint];
+  bit [7:0] shadow_now;
+  bit shadow_hit;
+
+  always_comb begin
+    shadow_hit = 1'b0;
+    shadow_now = 8'h00;
+    if (fail_valid && fail_known && (fail_row == d2_row) && (fail_tag == d2_tag)) begin
+      shadow_hit = 1'b1;
+      shadow_now = fail_words;
+    end else if (shadow.exists(int'(d2_row)) && shadow[int'(d2_row)].exists(longint'(d2_tag))) begin
+      shadow_hit = 1'b1;
+      shadow_now = shadow[int'(d2_row)][longint'(d2_tag)];
+    end
+    if (apply_valid && (apply_row == d2_row)) shadow_now = shadow_now | apply_words;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) shadow.delete();
+    else begin
+      if (d2_evict && (evict_words != 8'hff)) begin
+        a_wb_words_applied :
+        assert ((d2_reissue && !shadow_hit) ||
+                (shadow_hit && ((evict_words & ~shadow_now) == 8'h00)))
+        else $error("row %0d evicted with words %h, applied %h", d2_row, evict_words, shadow_now);
+      end
+      if (d2_evict && (evict_words == 8'h00)) begin
+        a_rt_drop_unless_applied :
+        assert (shadow_now == 8'h00)
+        else $error("row %0d dropped after writes to words %h", d2_row, shadow_now);
+      end
+      if (apply_valid && shadow.exists(int'(apply_row)))
+        foreach (shadow[int'(apply_row)][tag])
+          shadow[int'(apply_row)][tag] = shadow[int'(apply_row)][tag] | apply_words;
+      if ($past(fill_d0, 2)) shadow.delete(int'($past(evict_d0_row, 2)));
+      if (fail_valid && fail_known) shadow[int'(fail_row)][longint'(fail_tag)] = fail_words;
+    end
+  end
+
+  // Check the retire credit
+  // Every op that may raise holds a credit, so the credit is never negative and stays within the
+  // ops that can be in flight at once.
+  a_rt_owed_bound :
+  assert property (rt_owed <= OWED_BOUND && !(rt_owed == 6'd0 && rt_owed_next == 6'h3f));
+  a_rt_room_owed :
+  assert property (rt_room |-> rt_count + rt_owed <= RT_DEPTH);
 
   // Check that a reissued eviction finds its fill's retire decision
   // A decision still waiting must be settled by the fill's raise in the reissue's D2 cycle.

@@ -55,6 +55,9 @@ module akg_tagpipe_chk #(
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
     input wire tp_rt_done_retry,
+    input wire tp_rt_done_wb,
+    input wire dt_rt_room,
+    input wire t4_hit,
     input wire sys_valid,
     input wire wb_claim,
     input wire t4_sys,
@@ -142,6 +145,15 @@ module akg_tagpipe_chk #(
   assert property (tp_mt_done_wback |-> tp_mt_done_acted && tp_wb_alloc_valid && tp_dop_valid);
   a_retire_retry_quiet :
   assert property (tp_rt_done_retry |-> !tp_wb_alloc_valid && !tp_dop_valid && array_wr_en == '0);
+  a_retire_wb_evict :
+  assert property (tp_rt_done_wb |-> tp_rt_done_valid && !tp_rt_done_retry && tp_wb_alloc_valid &&
+      tp_dop_valid);
+
+  // Check that hits and fills wait for room in the retire queue
+  a_hit_needs_room :
+  assert property (t4_commit && t4_hit |-> dt_rt_room);
+  a_fill_needs_room :
+  assert property (tp_fill_grant |-> dt_rt_room);
 
   // Count arbitrations a waiting system op lost to front ops
   always @(posedge clk) begin

@@ -43,6 +43,7 @@ module akg_data_formal #(
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
     input wire tp_rt_done_retry,
+    input wire tp_rt_done_wb,
     input wire pick_first,
     input wire pick_second
 );
@@ -113,6 +114,7 @@ module akg_data_formal #(
       .dt_wb_strb(),
       .dt_wb_poison(),
       .dt_wb_drop(),
+      .dt_wb_words(),
       .dt_wb_rd_valid(),
       .dt_wb_rd_idx(),
       .wb_dt_rd_data(wb_dt_rd_data),
@@ -129,10 +131,11 @@ module akg_data_formal #(
       .dt_rt_way(),
       .dt_rt_tag(),
       .dt_rt_any(),
-      .dt_rt_clean(),
+      .dt_rt_room(),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
-      .tp_rt_done_retry(tp_rt_done_retry)
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_wb(tp_rt_done_wb)
   );
 
   // Record the recent bubble requests

@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_OUT := $(OUT)/formal
-FORMAL_PROOFS := miss_unique wbuf_live repl_perm mshr_live data_land
+FORMAL_PROOFS := miss_unique wbuf_live repl_perm mshr_live data_land retire_credit
 FORMAL_LIMIT ?= 480
 FORMAL_JOBS ?= 2
 
