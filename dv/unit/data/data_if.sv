@@ -51,6 +51,7 @@ interface data_if #(
   logic [63:0] dt_wb_strb;
   logic dt_wb_poison;
   logic dt_wb_drop;
+  logic [7:0] dt_wb_words;
   logic dt_wb_rd_valid;
   logic [WBUF_W-1:0] dt_wb_rd_idx;
   logic [`AKG_LINE_BITS-1:0] wb_dt_rd_data;
@@ -67,8 +68,9 @@ interface data_if #(
   logic [WAY_W-1:0] dt_rt_way;
   logic [TAG_W-1:0] dt_rt_tag;
   logic dt_rt_any;
-  logic dt_rt_clean;
+  logic dt_rt_room;
   logic tp_rt_ready;
   logic tp_rt_done_valid;
   logic tp_rt_done_retry;
+  logic tp_rt_done_wb;
 endinterface

@@ -15,6 +15,7 @@ package data_tb_pkg;
   localparam int TAG_W = 34 - SET_W;
   localparam int RT_DELAY = 4;
   localparam int SCRUB_QUIET = 120;
+  localparam int REFILL_GAP = 24;
 
   localparam int READ = 0;
   localparam int WRITE = 1;
@@ -44,6 +45,7 @@ package data_tb_pkg;
     bit [3:0] tgt_wdb_ue;
     bit nofetch;
     bit expect_drop;
+    bit keep_tag;
   } spec_t;
 
   typedef struct {
@@ -95,6 +97,7 @@ package data_tb_pkg;
     s.tgt_wdb_ue = 0;
     s.nofetch = 0;
     s.expect_drop = 0;
+    s.keep_tag = 0;
     return s;
   endfunction
 
@@ -117,16 +120,28 @@ package data_tb_pkg;
     bit [TAG_W-1:0] old_tag[ROWS];
     bit tag_history[ROWS][longint];
     bit row_dirty[ROWS];
+    longint row_block_until[ROWS];
 
     // Track retire expectations
-    // A clean-flag drop is allowed while the failed line is unwritten.
-    bit drop_ok[ROWS];
+    // The model keeps the word mask of a line whose state a failed read-modify-write of a clean
+    // line or a fill told the unit. Directed tests check every eviction against it.
+    bit mask_known[ROWS];
+    bit [7:0] mask_words[ROWS];
+    bit exact_masks;
     bit rt_auto;
     bit rt_retry_off;
     longint rt_done_due[$];
+    int rt_done_row[$];
+    bit [TAG_W-1:0] rt_done_tag[$];
+    bit rt_done_any[$];
+    int rt_want;
+    bit rt_force_retry;
+    bit rt_evict_now;
+    bit honor_room;
+    int room_waits;
     int retires;
     int retires_any;
-    int retires_clean;
+    int retires_wb;
     int retries;
     int drops;
     int stale_tags;
@@ -160,7 +175,9 @@ package data_tb_pkg;
     bit [63:0] wb_exp_strb[WBUFS];
     bit wb_exp_poison[WBUFS];
     bit wb_exp_drop[WBUFS];
-    bit wb_may_drop[WBUFS];
+    bit wb_exact[WBUFS];
+    bit [7:0] wb_exp_words[WBUFS];
+    bit [7:0] wb_ue_words[WBUFS];
     bit [1:0] wb_exp_chk[WBUFS];
     int wb_exp_slot[WBUFS];
     bit cmp_enable;
@@ -209,7 +226,13 @@ package data_tb_pkg;
       rt_auto = 1;
       retires = 0;
       retires_any = 0;
-      retires_clean = 0;
+      retires_wb = 0;
+      exact_masks = 0;
+      rt_want = -1;
+      rt_force_retry = 0;
+      rt_evict_now = 0;
+      honor_room = 1;
+      room_waits = 0;
       retries = 0;
       drops = 0;
       stale_tags = 0;
@@ -220,7 +243,9 @@ package data_tb_pkg;
         old_tag[r] = row_tag[r];
         tag_history[r][longint'(row_tag[r])] = 1;
         row_dirty[r] = 0;
-        drop_ok[r] = 0;
+        row_block_until[r] = 0;
+        mask_known[r] = 0;
+        mask_words[r] = 8'h00;
         last_touch[r] = 0;
         scrub_touch[r] = 0;
         for (int w = 0; w < 8; w++) begin
@@ -276,9 +301,14 @@ package data_tb_pkg;
       vif.tp_rt_ready = 0;
       vif.tp_rt_done_valid = 0;
       vif.tp_rt_done_retry = 0;
+      vif.tp_rt_done_wb = 0;
       vif.wb_dt_cmp_valid = 0;
       vif.wb_dt_cmp_slot = 0;
       vif.wb_dt_cmp_resp = 0;
+    endfunction
+
+    function bit [7:0] touched_words(bit [63:0] strb);
+      for (int w = 0; w < 8; w++) touched_words[w] = |strb[w*8+:8];
     endfunction
 
     function bit half_ue(int row, int h);
@@ -376,6 +406,9 @@ package data_tb_pkg;
       int slot;
       int idx;
       bit [1:0] ue;
+      if (cycle < row_block_until[s.row] && (s.kind == READ || s.kind == WRITE || s.kind == EVICT ||
+                                             s.kind == FILL))
+        return 0;
       case (s.kind)
         READ: begin
           slot = free_read_slot();
@@ -410,9 +443,12 @@ package data_tb_pkg;
           drive_op(WRITE, s.row, slot);
           vif.tp_dop_half = s.half[1:0];
           vif.tp_dop_half_full = s.half[1:0] & s.full[1:0];
-          // Only an applied write clears the clean flag of a failed line
-          if (!fail_rmw && s.wdb_ue == 0) drop_ok[s.row] = 0;
-          else if (fail_rmw && !row_dirty[s.row]) drop_ok[s.row] = 1;
+          // Only an applied write adds words to the mask of a failed line
+          if (!fail_rmw && s.wdb_ue == 0) mask_words[s.row] |= touched_words(strb);
+          else if (fail_rmw && !row_dirty[s.row]) begin
+            mask_known[s.row] = 1;
+            mask_words[s.row] = 8'h00;
+          end
           row_dirty[s.row] = 1;
           last_touch[s.row] = cycle;
           if (write_bubbles) owed++;
@@ -428,7 +464,11 @@ package data_tb_pkg;
           wb_exp_chk[idx] = ~ue;
           wb_exp_slot[idx] = -1;
           wb_exp_drop[idx] = s.expect_drop;
-          wb_may_drop[idx] = drop_ok[s.row];
+          wb_exact[idx] = exact_masks;
+          wb_exp_words[idx] = mask_known[s.row] ? mask_words[s.row] : 8'hff;
+          for (int w = 0; w < 8; w++) wb_ue_words[idx][w] = (flips[s.row][w] == 2);
+          if (s.expect_drop && wb_exp_words[idx] != 8'h00)
+            fail($sformatf("row %0d expected dropped, model mask %h", s.row, wb_exp_words[idx]));
           drive_op(EVICT, s.row, $urandom);
           vif.tp_dop_wbuf   = idx[1:0];
           last_touch[s.row] = cycle;
@@ -448,7 +488,9 @@ package data_tb_pkg;
           wb_exp_slot[idx] = slot;
           wdb_ue[slot] = s.wdb_ue;
           wb_exp_drop[idx] = (s.wdb_ue != 0);
-          wb_may_drop[idx] = 0;
+          wb_exact[idx] = 1;
+          wb_exp_words[idx] = 8'hff;
+          wb_ue_words[idx] = 8'h00;
           drive_op(WTHRU, $urandom_range(ROWS - 1), slot);
           vif.tp_dop_wbuf = idx[1:0];
         end
@@ -480,6 +522,7 @@ package data_tb_pkg;
           bit [3:0] tgt_err;
           bit [1:0] bad_half;
           bit applied;
+          bit [7:0] applied_words;
           if (count_free_write() < s.nwr || count_free_read() < s.ntgt - s.nwr) return 0;
           line = random_line();
           f.due = cycle + 2;
@@ -493,6 +536,7 @@ package data_tb_pkg;
           bad = s.nofetch ? 8'hff : f.ue;
           tgt_err = 0;
           applied = 0;
+          applied_words = 0;
           for (int t = 0; t < s.ntgt; t++) begin
             if (t < s.nwr) begin
               bit [7:0] touched;
@@ -517,6 +561,7 @@ package data_tb_pkg;
               else if (s.resp == 0) begin
                 bad &= ~covered;
                 applied = 1;
+                applied_words |= touched;
                 for (int b = 0; b < 64; b++)
                 if (wdb_strb[slots[t]][b]) line[b*8+:8] = wdb_data[slots[t]][b*8+:8];
               end
@@ -545,11 +590,14 @@ package data_tb_pkg;
           vif.tp_dop_resp = s.resp[1:0];
           vif.tp_dop_noalloc = s.noalloc;
           if (s.resp == 0 && !s.noalloc) begin
-            old_tag[s.row] = row_tag[s.row];
-            row_tag[s.row] = {$urandom, $urandom};
-            tag_history[s.row][longint'(row_tag[s.row])] = 1;
+            if (!s.keep_tag) begin
+              old_tag[s.row] = row_tag[s.row];
+              row_tag[s.row] = {$urandom, $urandom};
+              tag_history[s.row][longint'(row_tag[s.row])] = 1;
+            end
             row_dirty[s.row] = (s.nwr > 0);
-            drop_ok[s.row] = s.nofetch && bad != 0 && !applied;
+            mask_known[s.row] = s.nofetch && bad != 0;
+            mask_words[s.row] = applied_words;
             vif.tp_dop_tag = row_tag[s.row];
           end
           last_touch[s.row] = cycle;
@@ -648,14 +696,22 @@ package data_tb_pkg;
         if (!wb_busy[s]) fail($sformatf("unexpected write-back data for entry %0d", s));
         else if (vif.dt_wb_drop || wb_exp_drop[s]) begin
           if (!vif.dt_wb_drop) fail($sformatf("write-back entry %0d not dropped", s));
-          else if (!wb_exp_drop[s] && !wb_may_drop[s])
-            fail($sformatf("write-back entry %0d dropped", s));
+          else if (!wb_exp_drop[s] && wb_exact[s] && wb_exp_words[s] != 8'h00)
+            fail($sformatf("write-back entry %0d dropped, expected words %h", s, wb_exp_words[s]));
           else passed++;
           drops++;
           wb_busy[s] = 0;
           if (wb_exp_slot[s] >= 0) wr_busy[wb_exp_slot[s]] = 0;
         end else begin
-          ok = (vif.dt_wb_strb == wb_exp_strb[s]) && (vif.dt_wb_poison == wb_exp_poison[s]);
+          if (wb_exp_slot[s] < 0)
+            for (int w = 0; w < 8; w++) wb_exp_strb[s][w*8+:8] = {8{vif.dt_wb_words[w]}};
+          ok = (vif.dt_wb_strb == wb_exp_strb[s]) &&
+              (vif.dt_wb_poison == ((wb_ue_words[s] & vif.dt_wb_words) != 8'h00));
+          if (wb_exact[s] && vif.dt_wb_words != wb_exp_words[s]) begin
+            fail($sformatf("write-back entry %0d words %h, expected %h", s, vif.dt_wb_words,
+                           wb_exp_words[s]));
+            ok = 1;
+          end
           for (int h = 0; h < 2; h++)
           if (wb_exp_chk[s][h] && vif.dt_wb_data[h*256+:256] != wb_exp_data[s][h*256+:256]) ok = 0;
           if (!ok) fail($sformatf("write-back entry %0d payload wrong", s));
@@ -716,6 +772,12 @@ package data_tb_pkg;
       flips[row][word] = nbits;
     endfunction
 
+    // Grant a retire that may write back only when its T4 holds no bubble that akg_data asked for
+    // A line that turns dirty after the grant is retried instead.
+    function bit grant_ok();
+      return !bubble_due.exists(cycle + RT_DELAY) || !row_dirty[{vif.dt_rt_set, vif.dt_rt_way}];
+    endfunction
+
     // Take the offered retire
     // Its row must have held an uncorrectable word.
     function void grant_retire();
@@ -735,6 +797,15 @@ package data_tb_pkg;
       if (vif.dt_rt_any) retires_any++;
       vif.tp_rt_ready = 1;
       rt_done_due.push_back(cycle + RT_DELAY);
+      rt_done_row.push_back(row);
+      rt_done_tag.push_back(vif.dt_rt_tag);
+      rt_done_any.push_back(vif.dt_rt_any);
+    endfunction
+
+    // Hold an op that may raise a retire while the unit has no room for it
+    function bit room_wait(spec_t s);
+      if (!honor_room || vif.dt_rt_room) return 0;
+      return s.kind == READ || s.kind == FILL || (s.kind == WRITE && (s.half & ~s.full & 3) != 0);
     endfunction
 
     // Drive the inputs of the current cycle
@@ -784,14 +855,41 @@ package data_tb_pkg;
       vif.tp_rt_ready = 0;
       vif.tp_rt_done_valid = 0;
       vif.tp_rt_done_retry = 0;
+      vif.tp_rt_done_wb = 0;
+      rt_evict_now = 0;
       if (rt_done_due.size() > 0 && rt_done_due[0] == cycle) begin
+        int row = rt_done_row.pop_front();
+        bit [TAG_W-1:0] tag = rt_done_tag.pop_front();
+        bit any = rt_done_any.pop_front();
+        bit acts = any || (tag == row_tag[row]);
+        bit needs_wb = acts && row_dirty[row];
         void'(rt_done_due.pop_front());
         vif.tp_rt_done_valid = 1;
-        vif.tp_rt_done_retry = ($urandom_range(99) < 20) && !rt_retry_off;
+        vif.tp_rt_done_retry = needs_wb && ((free_wbuf() < 0) || rt_force_retry ||
+            (owed > 0) || bubble_due.exists(cycle) || (($urandom_range(99) < 20) && !rt_retry_off));
         if (vif.tp_rt_done_retry) retries++;
-        else if (vif.dt_rt_clean) retires_clean++;
+        else if (acts) begin
+          // Write a dirty line back with the retire's own eviction
+          if (needs_wb) begin
+            spec_t e = make_spec(EVICT, row);
+            e.expect_drop = (rt_want == 1);
+            void'(issue(e));
+            vif.tp_rt_done_wb = 1;
+            rt_evict_now = 1;
+            retires_wb++;
+          end
+          // Let later ops find another line in the way, as after a fill into it
+          // The row rests for as long as a miss takes to refill it, so no later write is decided
+          // before the retire's own eviction.
+          row_block_until[row] = cycle + REFILL_GAP;
+          row_dirty[row] = 0;
+          mask_known[row] = 0;
+          old_tag[row] = row_tag[row];
+          row_tag[row] = {$urandom, $urandom};
+          tag_history[row][longint'(row_tag[row])] = 1;
+        end
       end
-      if (rt_auto && vif.dt_rt_valid && $urandom_range(99) < 50) grant_retire();
+      if (rt_auto && vif.dt_rt_valid && grant_ok() && $urandom_range(99) < 50) grant_retire();
 
       // Change a write-back entry that no forward is reading
       begin
@@ -819,13 +917,15 @@ package data_tb_pkg;
         owed += bubble_due[cycle];
         bubble_due.delete(cycle);
       end
-      if (!vif.dt_init_done) return;
+      if (!vif.dt_init_done || rt_evict_now) return;
       if (owed > 0) owed--;
       else if (op_q.size() > 0) begin
-        if (issue(op_q[0])) void'(op_q.pop_front());
+        if (room_wait(op_q[0])) room_waits++;
+        else if (issue(op_q[0])) void'(op_q.pop_front());
       end else if (random_ops && $urandom_range(99) >= idle_percent) begin
         s = random_spec();
-        void'(issue(s));
+        if (room_wait(s)) room_waits++;
+        else void'(issue(s));
       end
 
       if (flips_enable && $urandom_range(99) < 2) maybe_flip();
@@ -1028,31 +1128,33 @@ package data_tb_pkg;
     endtask
 
     // Wait for a retire of the row
-    // Retires ahead of it are taken too.
+    // Retires ahead of it are taken too. The retire's own eviction of a dirty line is checked
+    // against the model's mask, and must be dropped exactly when the line is expected clean.
     task expect_retire(string name, int row, bit clean, bit retry = 0);
       int n = 0;
       bit seen = 0;
+      bit saved_exact = exact_masks;
+      exact_masks = 1;
       while (!seen && n < 300) begin
         step();
         n++;
-        if (vif.dt_rt_valid && !vif.tp_rt_ready) begin
+        if (vif.dt_rt_valid && !vif.tp_rt_ready && grant_ok()) begin
           seen = ({vif.dt_rt_set, vif.dt_rt_way} == row);
-          if (seen && vif.dt_rt_clean != clean)
-            fail($sformatf("%s: retire of row %0d clean %0d", name, row, vif.dt_rt_clean));
+          if (seen && clean != (mask_known[row] && mask_words[row] == 8'h00))
+            fail($sformatf("%s: model mask of row %0d disagrees with the test", name, row));
+          rt_want = seen ? clean : -1;
+          rt_force_retry = seen && retry;
           grant_retire();
-          while (rt_done_due.size() > 0) begin
-            step();
-            if (seen && retry && vif.tp_rt_done_valid && !vif.tp_rt_done_retry) begin
-              vif.tp_rt_done_retry = 1;
-              retries++;
-            end
-          end
+          while (rt_done_due.size() > 0) step();
+          rt_want = -1;
+          rt_force_retry = 0;
           if (seen && retry) begin
             seen  = 0;
             retry = 0;
           end
         end
       end
+      exact_masks = saved_exact;
       if (!seen) fail($sformatf("%s: no retire of row %0d", name, row));
       $display("[%0d] %s done: %0d passed, %0d failed", cycle, name, passed, failed);
     endtask
@@ -1160,7 +1262,8 @@ package data_tb_pkg;
           ops.push_back(make_spec(WRITE, row, 1, 0));
           run_ops($sformatf("failed read-modify-write of row %0d", row), ops);
           wait_retire_offer("retire offered", row);
-          if (!vif.dt_rt_clean) fail($sformatf("retire of row %0d not clean", row));
+          while (!grant_ok()) step();
+          rt_want = 1;
           grant_retire();
           due = cycle + RT_DELAY;
           while (cycle < due - k - 1 - behind) step();
@@ -1173,6 +1276,7 @@ package data_tb_pkg;
             fail($sformatf("eviction of row %0d issued at cycle %0d, not %0d", row, cycle, due - k));
           drain($sformatf("eviction %0d cycle%s before the retire's T4%s", k, (k > 1) ? "s" : "",
                           behind ? ", behind a failed write" : ""));
+          rt_want = -1;
           flush_retires();
         end
       end
@@ -1187,11 +1291,121 @@ package data_tb_pkg;
       rt_auto = 1;
     endtask
 
+    // Wait for the head retire of the row to be offered, grant it and wait for its T4
+    task grant_head(string name, int row);
+      wait_retire_offer(name, row);
+      while (!grant_ok()) step();
+      grant_retire();
+      while (rt_done_due.size() > 0) step();
+    endtask
+
+    // Test the word mask of a retire against fills, later raises and undecided writes
+    // Every eviction is checked against the model's mask, and the retire's own eviction too. The
+    // testbench top holds the scrubber off.
+    task test_retire_masks();
+      spec_t ops[$];
+      spec_t s;
+      int row;
+      longint due;
+      rt_auto = 0;
+      rt_retry_off = 1;
+      exact_masks = 1;
+      flush_retires();
+
+      // A refill of the line while its retire waits at the head
+      // The fill keeps the tag and covers no word, so the head takes the fill's empty mask.
+      row = 2;
+      row_dirty[row] = 0;
+      inject(row, 1, 2);
+      repeat (2) step();
+      ops.push_back(make_spec(WRITE, row, 1, 0));
+      run_ops("failed read-modify-write of a clean line", ops);
+      wait_retire_offer("retire offered and held", row);
+      ops.delete();
+      s = make_spec(FILL, row);
+      s.nofetch = 1;
+      s.keep_tag = 1;
+      s.ntgt = 1;
+      s.nwr = 1;
+      s.tgt_wdb_ue = 4'b0001;
+      ops.push_back(s);
+      run_ops("refill of the line with a failed full-line write", ops);
+      rt_want = 1;
+      grant_head("head retire after the refill", row);
+      rt_want = -1;
+      drain("head retire after the refill drops its eviction");
+      flush_retires();
+
+      // A read raise beside a clean head, then an eviction and a write to the other half
+      row = 3;
+      row_dirty[row] = 0;
+      inject(row, 5, 2);
+      repeat (2) step();
+      ops.delete();
+      ops.push_back(make_spec(WRITE, row, 2, 0));
+      run_ops("failed read-modify-write of a clean line", ops);
+      wait_retire_offer("retire offered and held", row);
+      ops.delete();
+      ops.push_back(make_spec(READ, row));
+      s = make_spec(EVICT, row);
+      s.expect_drop = 1;
+      ops.push_back(s);
+      run_ops("read raise beside the head, then an eviction", ops);
+      ops.delete();
+      ops.push_back(make_spec(WRITE, row, 1, 0));
+      ops.push_back(make_spec(EVICT, row));
+      run_ops("write to the other half, then a strobed eviction", ops);
+      grant_head("head retire with the strobed mask", row);
+      drain("head retire writes back the written words only");
+      flush_retires();
+
+      // Writes still undecided at the retire's T4
+      // A write to the other half commits k cycles before the T4. A failed one leaves the line
+      // to be dropped, and a good one is written back alone.
+      for (int good = 0; good < 2; good++) begin
+        for (int k = 1; k < 4; k++) begin
+          row = 4 + good * 3 + k;
+          row_dirty[row] = 0;
+          inject(row, 1, 2);
+          repeat (2) step();
+          ops.delete();
+          ops.push_back(make_spec(WRITE, row, 1, 0));
+          run_ops($sformatf("failed read-modify-write of row %0d", row), ops);
+          wait_retire_offer("retire offered", row);
+          while (!grant_ok()) step();
+          rt_want = !good;
+          grant_retire();
+          due = cycle + RT_DELAY;
+          while (cycle < due - k - 1) step();
+          s = make_spec(WRITE, row, 2, 0);
+          if (!good) s.wdb_ue = 2;
+          op_q.push_back(s);
+          while (op_q.size() > 0 && cycle < due) step();
+          if (cycle != due - k)
+            fail($sformatf("write to row %0d issued at cycle %0d, not %0d", row, cycle, due - k));
+          drain($sformatf("%s write %0d cycle%s before the retire's T4", good ? "good" : "failed",
+                          k, (k > 1) ? "s" : ""));
+          rt_want = -1;
+          flush_retires();
+        end
+      end
+      if (vif.dt_rt_valid) fail("retire queue not empty");
+
+      // Rewrite the failed rows
+      ops.delete();
+      for (int r = 2; r < 11; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      run_ops("rewrite the rows of the mask tests", ops);
+      flush_retires();
+      exact_masks = 0;
+      rt_retry_off = 0;
+      rt_auto = 1;
+    endtask
+
     // Take every retire still offered
     task flush_retires(int cycles = 100);
       for (int n = 0; n < cycles; n++) begin
         step();
-        if (vif.dt_rt_valid && !vif.tp_rt_ready) grant_retire();
+        if (vif.dt_rt_valid && !vif.tp_rt_ready && grant_ok()) grant_retire();
       end
     endtask
 

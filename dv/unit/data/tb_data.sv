@@ -70,6 +70,7 @@ module tb_data;
       .dt_wb_strb(vif.dt_wb_strb),
       .dt_wb_poison(vif.dt_wb_poison),
       .dt_wb_drop(vif.dt_wb_drop),
+      .dt_wb_words(vif.dt_wb_words),
       .dt_wb_rd_valid(vif.dt_wb_rd_valid),
       .dt_wb_rd_idx(vif.dt_wb_rd_idx),
       .wb_dt_rd_data(vif.wb_dt_rd_data),
@@ -86,10 +87,11 @@ module tb_data;
       .dt_rt_way(vif.dt_rt_way),
       .dt_rt_tag(vif.dt_rt_tag),
       .dt_rt_any(vif.dt_rt_any),
-      .dt_rt_clean(vif.dt_rt_clean),
+      .dt_rt_room(vif.dt_rt_room),
       .tp_rt_ready(vif.tp_rt_ready),
       .tp_rt_done_valid(vif.tp_rt_done_valid),
-      .tp_rt_done_retry(vif.tp_rt_done_retry)
+      .tp_rt_done_retry(vif.tp_rt_done_retry),
+      .tp_rt_done_wb(vif.tp_rt_done_wb)
   );
 
   data_env env;
@@ -261,6 +263,7 @@ module tb_data;
     bit [7:0] bad;
     bit [1:0] bad_half;
     bit applied;
+    bit [7:0] applied_words;
     int slot;
 
     s = make_spec(FILL, row);
@@ -278,6 +281,7 @@ module tb_data;
     line = f.data;
     bad = nofetch ? 8'hff : fill_ue;
     applied = 0;
+    applied_words = 0;
     for (int t = 0; t < 2; t++) begin
       bit [7:0] touched;
       bit [7:0] covered;
@@ -295,6 +299,7 @@ module tb_data;
         if (env.wdb_strb[slot][b]) line[b*8+:8] = env.wdb_data[slot][b*8+:8];
         bad &= ~covered;
         applied = 1;
+        applied_words |= touched;
       end
     end
     bad_half = {|bad[7:4], |bad[3:0]};
@@ -304,7 +309,8 @@ module tb_data;
     env.exp_rd_chk[slot] = ~bad_half;
     env.mem[row] = line;
     for (int w = 0; w < 8; w++) env.flips[row][w] = bad[w] ? 2 : 0;
-    env.drop_ok[row] = nofetch && bad != 0 && !applied;
+    env.mask_known[row] = nofetch && bad != 0;
+    env.mask_words[row] = applied_words;
     env.drain($sformatf("fill of row %0d with a refused merge", row));
     check_row("line after a refused merge", row);
   endtask
@@ -389,7 +395,7 @@ module tb_data;
       env.step();
       n++;
       if (vif.dt_rt_valid && !vif.tp_rt_ready && env.owed == 0 && env.op_q.size() == 0 &&
-          !env.bubble_due.exists(env.cycle + 1)) begin
+          !env.bubble_due.exists(env.cycle + 1) && env.grant_ok()) begin
         env.grant_retire();
         env.op_q.push_back(make_spec(READ, meet_row));
         env.op_q.push_back(make_spec(READ, meet_row));
@@ -430,6 +436,7 @@ module tb_data;
 
     env.rt_auto = 0;
     env.rt_retry_off = 1;
+    env.honor_room = 0;
     env.flush_retires();
 
     // Pick rows without flips
@@ -450,6 +457,7 @@ module tb_data;
     env.run_ops("rewrite the failed rows", ops);
     env.flush_retires();
     env.rt_retry_off = 0;
+    env.honor_room = 1;
     env.rt_auto = 1;
   endtask
 
@@ -487,6 +495,7 @@ module tb_data;
     env.test_retire_window();
     env.test_nofetch();
     test_refused_merges();
+    env.test_retire_masks();
     test_retire_full();
     release u_dut.u_scrub.enable;
     env.test_buffer_errors();
@@ -498,8 +507,9 @@ module tb_data;
     if (errors == 0) env.passed++;
     $display("%0d CE events, %0d UE events, worst write completion %0d cycles", env.ce_events,
              env.ue_events, env.worst_write);
-    $display("%0d retires (%0d from the scrubber, %0d clean, %0d retried), %0d write-backs dropped",
-             env.retires, env.retires_any, env.retires_clean, env.retries, env.drops);
+    $display("%0d retires (%0d from the scrubber, %0d written back, %0d retried), %0d write-backs dropped",
+             env.retires, env.retires_any, env.retires_wb, env.retries, env.drops);
+    $display("%0d ops held for retire room", env.room_waits);
     $display("%0d evictions waited for the retire decision of a fill without a fetch",
              late_evictions);
     $display("%0d passed, %0d failed", env.passed, env.failed);

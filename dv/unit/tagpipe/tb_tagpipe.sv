@@ -150,10 +150,11 @@ module tb_tagpipe;
   reg [WAY_W-1:0] dt_rt_way;
   reg [TAG_W-1:0] dt_rt_tag;
   reg dt_rt_any;
-  reg dt_rt_clean;
+  reg dt_rt_room;
   wire tp_rt_ready;
   wire tp_rt_done_valid;
   wire tp_rt_done_retry;
+  wire tp_rt_done_wb;
   reg wb_fail_valid;
   reg [`AKG_LINE_W-1:0] wb_fail_line;
   reg [3:0] rg_flt_clear;
@@ -303,10 +304,11 @@ module tb_tagpipe;
       .dt_rt_way(dt_rt_way),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean),
+      .dt_rt_room(dt_rt_room),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_wb(tp_rt_done_wb),
       .wb_fail_valid(wb_fail_valid),
       .wb_fail_line(wb_fail_line),
       .rg_flt_clear(rg_flt_clear),
@@ -456,7 +458,6 @@ module tb_tagpipe;
     int way;
     longint tag;
     bit any;
-    bit clean;
   } retire_t;
 
   step_t step_offer;
@@ -467,6 +468,9 @@ module tb_tagpipe;
   bit rt_claim = 0;
   int n_rt_claim_wait = 0;
   int sys_pct = 0;
+  int room_pct = 0;
+  bit room_low_recent = 0;
+  int n_room_low = 0;
   int claim_pct = 0;
   int fill_set_q[$];
   longint fill_cycle_q[$];
@@ -572,7 +576,7 @@ module tb_tagpipe;
     for (int b = 0; b < WBUFS; b++) busy += wb[b].active;
     foreach (freed_line[i]) if (freed_line[i] == o.line) return 1;
     return find_wbuf(o.line) >= 0 || find_mshr(o.line) >= 0 || busy == WBUFS || rg_mt_wb_claim ||
-        rt_claim;
+        rt_claim || room_low_recent || !dt_rt_room;
   endfunction
 
   // Build a random op
@@ -852,14 +856,13 @@ module tb_tagpipe;
     bit ok;
     bit needs_wb;
     string who;
-    who = $sformatf("retire set %0d way %0d tag %0h any %0d clean %0d", rt.set, rt.way, rt.tag,
-                    rt.any, rt.clean);
+    who = $sformatf("retire set %0d way %0d tag %0h any %0d", rt.set, rt.way, rt.tag, rt.any);
     n_rt++;
     if (debug) $display("[%0d] %s", cycle, who);
     rsv = model_rsv(rt.set);
     ok = mtag[rt.set][rt.way].valid && !mtag[rt.set][rt.way].ue && !rsv[rt.way] &&
         (rt.any || mtag[rt.set][rt.way].tag == rt.tag);
-    needs_wb = ok && mtag[rt.set][rt.way].dirty && !rt.clean;
+    needs_wb = ok && mtag[rt.set][rt.way].dirty;
     if (!ok) begin
       check(!tp_rt_done_retry && !tp_wb_alloc_valid && !tp_dop_valid, {who, ": acted on another line"});
     end else if (needs_wb && !wb_free_valid) begin
@@ -868,6 +871,7 @@ module tb_tagpipe;
     end else begin
       n_rt_acted++;
       check(!tp_rt_done_retry, {who, ": retried with a free entry"});
+      check(tp_rt_done_wb == needs_wb, {who, ": write-back flag wrong"});
       if (needs_wb) begin
         n_rt_wback++;
         check(tp_wb_alloc_valid && !tp_wb_alloc_wthru &&
@@ -908,7 +912,6 @@ module tb_tagpipe;
     rt.way = $urandom_range(WAYS - 1);
     rt.tag = ($urandom_range(3) != 0) ? mtag[rt.set][rt.way].tag : $urandom_range(TAGS_USED - 1);
     rt.any = $urandom_range(4) == 0;
-    rt.clean = $urandom_range(2) == 0;
     return rt;
   endfunction
 
@@ -930,6 +933,7 @@ module tb_tagpipe;
       rg_mt_valid   <= 1'b0;
       rg_mt_wb_claim <= 1'b0;
       dt_rt_valid   <= 1'b0;
+      dt_rt_room    <= 1'b1;
       wb_fail_valid <= 1'b0;
       rg_flt_clear  <= '0;
       rg_flt_ovf_clear <= 1'b0;
@@ -1200,9 +1204,13 @@ module tb_tagpipe;
         dt_rt_way   <= rt_offer.way[WAY_W-1:0];
         dt_rt_tag   <= TAG_W'(rt_offer.tag);
         dt_rt_any   <= rt_offer.any;
-        dt_rt_clean <= rt_offer.clean;
       end
       if ($urandom_range(99) < 5) rg_mt_wb_claim <= $urandom_range(99) < claim_pct;
+
+      // Take the retire room away now and then
+      room_low_recent = !dt_rt_room;
+      if ($urandom_range(99) < 10) dt_rt_room <= $urandom_range(99) >= room_pct;
+      if (!dt_rt_room) n_room_low++;
 
       // Keep the reserved ways of the op at T3 for its commit
       t3_rsv_last = tp_rp_t3_rsv;
@@ -1618,15 +1626,18 @@ module tb_tagpipe;
     fill_err_pct = 4;
     sys_pct = 25;
     claim_pct = 20;
+    room_pct = 10;
     run_ops(3000);
     sys_pct = 0;
     claim_pct = 0;
+    room_pct = 0;
     rg_mt_wb_claim <= 1'b0;
     drain();
     compare_tags("after phase 6");
     $display("steps %0d: acted %0d write-back %0d more %0d wait %0d mask %0d; retires %0d: acted %0d write-back %0d retry %0d",
              n_step, n_step_acted, n_step_wback, n_step_more, n_step_wait, n_step_ms, n_rt,
              n_rt_acted, n_rt_wback, n_rt_retry);
+    $display("cycles without retire room %0d", n_room_low);
     $display("front replays under a retire's claim %0d, writes held behind a write-back entry %0d",
              n_rt_claim_wait, n_wb_write_hold);
     check(n_step_acted > 20 && n_step_wback > 5 && n_step_more > 5 && n_step_wait > 0 &&
