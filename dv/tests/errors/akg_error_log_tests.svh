@@ -509,6 +509,13 @@ class akg_test_retire_lines extends akg_error_log_test;
     return 0;
   endfunction
 
+  // Return the strobes of the first write of the line since the given count of writes
+  function bit [63:0] written_strobes(bit [39:0] addr, int unsigned since);
+    for (int unsigned i = since; i < env.mem.writes.size(); i++)
+      if (env.mem.writes[i].line == addr[39:6]) return env.mem.writes[i].strb;
+    return '0;
+  endfunction
+
   virtual task body();
     bit present;
     akg_axi_burst first;
@@ -607,7 +614,7 @@ class akg_test_retire_lines extends akg_error_log_test;
       expect_log(DATA_UE, set_way_field(set, way), 1, 2, "failed read-modify-write of a clean line");
     end
 
-    // A write behind the failed one makes the retire write the line back, with poison
+    // A write behind the failed one makes the retire write back the words it wrote, without poison
     resident_line(0, addr, way);
     set = env.set_of(addr);
     if (way >= 0) begin
@@ -616,6 +623,7 @@ class akg_test_retire_lines extends akg_error_log_test;
       first.wstrb[0][$urandom_range(31)] = 0;
       second = make(1, addr + 40'(32 * (1 - half)), 0, 5, BURST_INCR, -1, 0);
       env.scoreboard.expect_write_refused(first);
+      note_write(second);
       writes = env.mem.writes.size();
       send(first);
       send(second);
@@ -626,14 +634,17 @@ class akg_test_retire_lines extends akg_error_log_test;
       expect_true(second.done && second.bresp == RESP_OKAY,
                   $sformatf("%s: write behind it to %010h answered %0d", name, addr, second.bresp));
       idle(200);
-      expect_true(written(addr, writes, poisoned) && poisoned,
-                  $sformatf("%s: line %010h written behind a failed read-modify-write was not written back with poison",
+      expect_true(written(addr, writes, poisoned) && !poisoned,
+                  $sformatf("%s: line %010h written behind a failed read-modify-write was not written back, or with poison",
                             name, addr));
-      first = line_op(0, addr, -1, 0);
-      run_one(first);
-      expect_true(first.done && first.rresp[0] == RESP_SLVERR && first.rresp[1] == RESP_SLVERR,
-                  $sformatf("%s: read of poisoned line %010h answered %p", name, addr, first.rresp));
+      expect_true(written_strobes(addr, writes) == {32'(0), 32'hffff_ffff} << (32 * (1 - half)),
+                  $sformatf("%s: write-back of %010h strobed %016h, not the second write's half", name,
+                            addr, written_strobes(addr, writes)));
       restore_last();
+      fetches = env.mem.fetches.size();
+      check_line(addr, $sformatf("%s failed read-modify-write followed by a write", name));
+      wait_fetch(addr, fetches, seen);
+      expect_true(seen, $sformatf("%s: read of retired line %010h did not fetch", name, addr));
       expect_log(DATA_UE, set_way_field(set, way), 2, 3, "failed read-modify-write followed by a write",
                  16'h1 << FILL);
     end

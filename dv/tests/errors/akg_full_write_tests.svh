@@ -89,8 +89,10 @@ class akg_test_full_write_flip extends akg_error_log_test;
   endtask
 
   // Pair the line's writes in memory with their write addresses, which come one at a time for a line
+  // A write without poison carries every strobe, or only those of the applied half write.
   function void check_memory_writes(bit [39:0] addr, int unsigned since_aw, int unsigned since_write,
-                                    bit poison_allowed, string what);
+                                    bit poison_allowed, string what, bit [63:0] applied = '1);
+    bit [511:0] byte_mask;
     bit poisoned[$];
     int unsigned k;
     int unsigned count;
@@ -101,9 +103,13 @@ class akg_test_full_write_flip extends akg_error_log_test;
       if (env.mem.writes[i].line != addr[39:6]) continue;
       if (k < poisoned.size() && poisoned[k])
         expect_true(poison_allowed, $sformatf("%s: line %010h written to memory with poison", what, addr));
-      else
-        expect_true(env.mem.writes[i].strb == '1 && env.mem.writes[i].data == expected_line(addr),
-                    $sformatf("%s: line %010h written to memory without poison and with wrong data", what, addr));
+      else begin
+        for (int b = 0; b < 64; b++) byte_mask[b*8+:8] = {8{env.mem.writes[i].strb[b]}};
+        expect_true((env.mem.writes[i].strb == '1 || env.mem.writes[i].strb == applied) &&
+                    ((env.mem.writes[i].data ^ expected_line(addr)) & byte_mask) == '0,
+                    $sformatf("%s: line %010h written to memory without poison and with wrong data or strobes",
+                              what, addr));
+      end
       k++;
     end
     count = 0;
@@ -112,7 +118,8 @@ class akg_test_full_write_flip extends akg_error_log_test;
   endfunction
 
   // One full-line write miss behind a full MSHR file, with an optional half-line write and read
-  // behind it. Kinds: 0 control, 1 flipped, 2 flipped with a half-line write behind.
+  // behind it. Kinds: 0 control, 1 flipped, 2 flipped with a half-line write behind. The half
+  // write is the only applied one in kind 2, so memory takes its half alone and without poison.
   task round(int unsigned kind, bit with_read);
     akg_axi_burst full;
     akg_axi_burst half_write;
@@ -196,7 +203,8 @@ class akg_test_full_write_flip extends akg_error_log_test;
     env.scoreboard.may_fail.delete(addr[39:6]);
 
     // Memory keeps its copy unless an applied write needs the line written back
-    check_memory_writes(addr, since_aw, since_write, kind == 2, what);
+    check_memory_writes(addr, since_aw, since_write, 0, what,
+                        (kind == 2) ? 64'hffff_ffff << (32 * half) : '1);
     if (kind == 1)
       expect_true(env.mem.peek(addr[39:6]) == old_line && !(env.mem.poison.exists(addr[39:6]) && env.mem.poison[addr[39:6]]),
                   $sformatf("%s: memory copy of %010h changed", what, addr));
