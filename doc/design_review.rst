@@ -7,8 +7,10 @@ added cases 15 to 20, a review of the changes made for them added rows 21 to 27,
 models added rows 28 and 29. A review of the check bits in the buffer RAMs, the error log, the
 counters, maintenance, retires and the failed-line table added rows 30 to 39, and a review of the
 fix for row 30 added rows 40 to 45. Row 46 was found while the retire queue was reworked for
-timing, by reading its RTL, and row 47 by a top-level test of requests that meet. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
-exist yet says so.
+timing, by reading its RTL, and row 47 by a top-level test of requests that meet. Rows 48 and 49
+are the changes made for the retire's undecided writes and the retire queue's overflow, and a
+review of those changes added rows 50 to 53. The table keeps each finding, its fix and the test or
+run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -129,8 +131,10 @@ exist yet says so.
        so the retire writes back the bad line with poison over the good copy in memory.
      - data corruption
      - A retire request from a failed read-modify-write says that the line was clean before, and
-       the retire invalidates it without a write-back unless a later write has committed.
-     - ``retire_lines`` (a failed read-modify-write on a clean line, with and without a later write)
+       the retire invalidates it without a write-back unless a later write was applied. Then only
+       the words that applied writes changed are written back, without poison (row 44).
+     - ``retire_lines`` (a failed read-modify-write on a clean line, with and without a later
+       write, which checks the strobes of the write-back)
    * - 18
      - A write-through completion waits for the return port while read hits use it every cycle.
      - hang
@@ -307,12 +311,12 @@ exist yet says so.
        to the line that also fails clears the flag, so the retire writes the line back with poison
        although no write was applied.
      - data corruption
-     - Only a write that lands clears the flag, and a failed read-modify-write on a line whose
-       retire waits joins that retire. A retire waits up to 15 cycles for the undecided writes to
-       its row, and a write still undecided when the retire commits counts as applied.
+     - Only a write that lands adds its words to the retire's word mask, and a failed
+       read-modify-write on a line whose retire waits joins that retire. The write-back is decided
+       at the D2 of the retire's own eviction, after every older write is decided (row 48).
      - the data unit testbench (a second failed write, a write with a bad buffer row, a failed
-       write after a fill without a fetch); ``a_rt_flag_applied`` in the data checker; no
-       top-level test
+       write after a fill without a fetch, writes undecided at the retire's T4);
+       ``a_rt_words_applied`` and ``a_rt_drop_unless_applied`` in the data checker
    * - 42
      - A full-line write merged behind the failed one covers every word, yet the line is retired
        and written back with poison, so later reads of data answered OKAY get SLVERR.
@@ -335,10 +339,14 @@ exist yet says so.
        writes the line back with poison, so that write's data and memory's good copy of the other
        words both read SLVERR afterwards.
      - wrong response
-     - Open. Either the retire writes back only the words that applied writes covered, as a
-       strobed write, or the MSHR fetches the line when the first write's row is uncorrectable.
-     - the data unit testbench checks the poisoned write-back that the specification now states;
-       listed in the README known issues
+     - The retire keeps a mask of the words that applied writes changed, and the line is written
+       back with the strobes of those words only, poisoned only if one of them is uncorrectable. A
+       fetch at that point was rejected, because the tag is already valid and every op that hits
+       the way would wait a memory round trip.
+     - the data unit testbench (strobed evictions against the model's mask); ``full_write_flip``;
+       ``a_wb_words_applied`` and ``a_wb_words_nonzero`` in the data checker. The top-level tests
+       need the write-back buffer to send the strobes of ``dt_wb_words`` (see the README known
+       issues)
    * - 45
      - Reads of such a line before its retire, a scrub read of it and the retire's own eviction
        each log DATA_UE, although the event was logged once as WDB_UE.
@@ -364,3 +372,63 @@ exist yet says so.
        or drops its line.
      - ``irq_flt_meets_insert``; the register unit testbench (an overflow error event alone
        leaves the cause clear)
+   * - 48
+     - A write to a line whose retire waits commits before the retire but is still undecided when
+       the retire commits, and then fails. It counted as applied, so the clean line is written
+       back with poison over memory's good copy.
+     - data corruption
+     - The tag pipe writes back every dirty retired line, and akg_data decides the write-back at
+       the eviction's D2, where every older write is decided or still pending on the row, in which
+       case the eviction defers. The head retire waits for that decision, and a fill into the
+       invalidated way leaves its mask alone. The 15-cycle wait and the pending-write tracker are
+       gone.
+     - the data unit testbench (failed and good writes committed one to three cycles before the
+       retire's T4); ``a_rt_wait_evict``, ``a_rt_wait_no_fill`` and ``a_rt_drop_unless_applied``
+       in the data checker; no top-level test yet
+   * - 49
+     - Reads of more than 16 distinct failing rows fill the retire queue, and a raise into the
+       full queue is lost unless the head leaves in the same cycle.
+     - hang
+     - akg_data counts a credit for every op that may raise and holds ``dt_rt_room`` low while the
+       queue and the credits leave less than 8 entries. Without room the tag pipe replays hits,
+       grants no fill and the scrubber starts no read.
+     - ``make formal-retire_credit`` (unbounded); ``a_rt_no_overflow``, ``a_rt_owed_bound`` and
+       ``a_rt_room_owed`` in the data checker, ``a_hit_needs_room`` and ``a_fill_needs_room`` in
+       the tag pipe checker; the tag pipe unit testbench takes the room away at random; no
+       top-level storm test yet
+   * - 50
+     - A failed read-modify-write raises a retire on a clean line. The line is invalidated and
+       refilled with the same tag by a full-line write whose buffered row is uncorrectable, while
+       the retire waits at T0 behind fills. A fill of the row set the head's mask to all ones, so
+       the retire writes the new line back whole with poison.
+     - data corruption
+     - A fill of the row sets the head's mask to all ones, and the fill's own retire then gives
+       every entry of its row and tag the fill's mask (the words its applied targets covered).
+     - the data unit testbench (refill of the line while its retire waits at the head)
+   * - 51
+     - A read of a failing clean line creates a second retire entry beside the head, whose mask
+       is empty. The new entry started with all ones, and an eviction that took its mask wrote
+       the line back whole with poison.
+     - data corruption
+     - An entry created for the row and tag of the head starts with the head's mask, a landing
+       write adds its words to every entry of the row, and an eviction takes the oldest entry's
+       mask. A scrub entry never widens the mask of a tagged entry.
+     - the data unit testbench (a read raise beside the head, then an eviction and a write)
+   * - 52
+     - The room flag for retires was registered from registered counts, so it missed the events
+       of two cycles, and a raise could be released from the credit a cycle before it reached the
+       queue.
+     - hang
+     - The flag is formed from the next count and credit, and a raise gives its credit back in the
+       cycle it reaches the queue. A fill takes its credit at its capture, so the margin is 8,
+       which the proof shows enough.
+     - ``make formal-retire_credit``
+   * - 53
+     - Reads and read-modify-writes deferred behind pending writes hold credits that the planned
+       bound of 12 left out, so hits replay under deferred-write traffic with no retire waiting.
+     - performance
+     - A credit is counted per deferred read or read-modify-write (a full-row write takes none),
+       the bound is 28, and the specification states the effect on read hits and on the progress
+       bound.
+     - ``a_rt_owed_bound`` in the data checker; read-hit latency and bandwidth are unchanged in
+       ``read_hit_latency`` and ``read_hit_bandwidth``

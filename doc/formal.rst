@@ -75,9 +75,18 @@ Results
      - pass
      - 36 s
      - ``make formal-data_land``
+   * - A raise never finds the retire queue full: queued retires, owed raises and fills on their
+       way to a capture stay within 16
+     - akg_data_retire
+     - k-induction
+     - unbounded
+     - pass
+     - 5 s
+     - ``make formal-retire_credit``
 
 The run times were measured on the final RTL of this release with two proofs running at a time,
-and the whole target took about three minutes. The harnesses include the buffer RAMs' check-bit
+and the whole target took about three minutes. The retire credit proof was added later and timed
+alone. The harnesses include the buffer RAMs' check-bit
 encoders and decoders. The three inductive proofs close at induction depths of 6, 4 and 10
 cycles.
 
@@ -218,6 +227,33 @@ queue's count and head state, that every WRITE or landing FILL in D1 to D3 and e
 finished owns its own waiting queue entry, that no credit of the bubble requester is older than
 five cycles, and that the fill and work queue counts stay within the margin that their throttles
 leave. The last of these implies ``a_fill_no_overflow`` and ``a_wq_no_overflow``.
+
+Retire credit
+-------------
+
+The retire credit proof drives ``akg_data_retire`` alone, with 2-bit rows and tags and the full
+16 entries. Every row, tag, mask, fill, eviction and landing write input is free. The harness
+keeps its own count of the ops that hold a credit and models the rules below. Under them the
+proof asserts ``a_rt_no_overflow`` together with the invariant that the queued entries, the
+credits and the fills granted but not yet captured never exceed 16, and the queue's pointers and
+valid bits as strengthening invariants. It closes at an induction depth of 12. The same proof
+with a margin of 7 fails the invariant in the base case at cycle 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption on the neighbours
+     - asserted in the simulator by
+   * - A hit, a scrub read and a fill grant start only with ``dt_rt_room``, and a hit and a scrub
+       read never start in one cycle.
+     - ``akg_tagpipe_chk.a_hit_needs_room`` and ``a_fill_needs_room``, ``akg_data_chk.a_scrub_free_cycle``
+   * - A fill takes its credit at its capture, six cycles after its grant, if it may raise.
+     - the data unit's fill capture timing (``a_fill_desc_timing``)
+   * - Each credit is given back once, by a raise or without one, at most one raise or one D2
+       decision in a cycle.
+     - ``akg_data_chk.a_rt_owed_bound``
+   * - The tag pipe reports a retire's T4 four cycles after its grant, one retire at a time.
+     - ``akg_tagpipe_chk.a_retire_done_granted``, ``akg_data_chk.a_rt_one_in_flight``
 
 Simulator assertions
 --------------------

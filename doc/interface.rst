@@ -107,9 +107,10 @@ signal                    width  notes
 ``m_axi_awcache``         4      always 4'b0011
 ``m_axi_awprot``          3      always 0
 ``m_axi_awqos``           4      always 0
-``m_axi_awuser``          1      poison: the line held uncorrectable data
+``m_axi_awuser``          1      poison: a word written held uncorrectable data
 ``m_axi_wdata``           256
-``m_axi_wstrb``           32     all ones for an eviction, the writer's strobes for a write-through
+``m_axi_wstrb``           32     all ones for an eviction, those of the changed words for a strobed
+                                 eviction, the writer's strobes for a write-through
 ``m_axi_wlast``           1
 ``m_axi_bid``             6
 ``m_axi_bresp``           2
@@ -119,9 +120,14 @@ signal                    width  notes
 The memory controller may answer reads and writes in any order across IDs. It is expected to
 keep the poison bit of every line written with ``m_axi_awuser[0]`` set and to answer a later read
 of such a line with SLVERR, which the slice returns to the reader. A write of the whole line (all
-64 strobes set, as every eviction is) replaces the poison bit with its own ``m_axi_awuser[0]``. A
-partial write, which is a write-through, keeps the poison bit of a poisoned line, because the bytes
-it leaves untouched are still bad, so later reads of the line are still answered SLVERR. The slice never has
+64 strobes set) replaces the poison bit with its own ``m_axi_awuser[0]``. A partial write keeps the
+poison bit of a poisoned line, because the bytes it leaves untouched are still bad, so later reads
+of the line are still answered SLVERR. A partial write is a write-through or a strobed eviction.
+A strobed eviction writes back a retired line that memory held good before a read-modify-write
+failed on it, and carries the strobes of the 64-bit words that applied writes changed since. It
+is poisoned only when one of those words reads uncorrectable, and memory then treats the whole
+line as poisoned, as for a partial write-through. Words outside the strobes are not written and
+carry no poison, because memory holds their good copy. The slice never has
 two reads, or two writes, outstanding with the same ID. A read of a line is not issued while a
 write of that line is outstanding.
 

@@ -175,11 +175,12 @@ READ         Read both half-lines of (set, way); return the line on ``dt_ret_*``
              SLVERR on a half with an uncorrectable word, and raise a retire for ``tp_dop_tag``.
 WRITE        Read the WDB slot; write its strobed bytes into the touched half-lines, by
              read-modify-write for a half that is not fully strobed; return a write completion.
-             SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised with
-             the clean flag ``!tp_dop_dirty``) or if ``fe_wdb_rd_ue`` is set.
-EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with all
-             strobes set, and ``dt_wb_poison`` if a word is uncorrectable. ``dt_wb_drop`` is set
-             if the line failed a read-modify-write while clean and its flag still holds.
+             SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised, with
+             an empty word mask when ``tp_dop_dirty`` is clear) or if ``fe_wdb_rd_ue`` is set.
+EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with the
+             word mask of its retire on ``dt_wb_words`` (all ones without a retire) and the
+             strobes of those words. ``dt_wb_poison`` is set if a masked word is uncorrectable,
+             and ``dt_wb_drop`` if the mask is empty.
 WTHRU        Read the WDB slot and pass data and strobes to the write-back entry, with
              ``dt_wb_drop`` if ``fe_wdb_rd_ue`` is set.
 FWD          Read write-back entry ``tp_dop_wbuf`` through ``dt_wb_rd_*`` and return the line,
@@ -221,32 +222,82 @@ Retires and the scrubber
 ------------------------
 
 An uncorrectable READ, WRITE or scrub read raises a retire at D3. A landing FILL with
-``ms_dt_fill_nofetch`` that keeps a flagged word raises one a cycle after it finishes merging,
-with the clean flag set unless a merge was applied or a WRITE or FILL to the row committed after
-it. It takes the raise port in a cycle whose D2 holds no READ, WRITE or scrub read, and the fill
-leaves its queue only after the raise. An EVICT deferred while such a fill of its row and tag has
-not raised waits for that fill's flag, which arrives by the EVICT's reissue. The retire queue holds 16
-entries, one per row, and a raise for a row that already waits merges into its entry (never into
-the head, which is offered or in flight). A raise in the cycle that the head of a full queue leaves takes the head's slot as the
+``ms_dt_fill_nofetch`` that keeps a flagged word raises one a cycle after it finishes merging. It
+takes the raise port in a cycle whose D2 holds no READ, WRITE or scrub read, and the fill leaves
+its queue only after the raise. The retire queue holds 16 entries, one per row, and a raise for a
+row that already waits merges into its entry (never into the head, which is offered or in
+flight). A raise in the cycle that the head of a full queue leaves takes the head's slot as the
 new tail. The head is offered on ``dt_rt_*`` from a registered copy of its entry and held until
-``tp_rt_ready``. Only one retire is in the tag pipe at a time, so ``dt_rt_clean`` always belongs
-to it, and the head leaves the queue at ``tp_rt_done_valid`` without ``tp_rt_done_retry``. With
-four entries or more, ``dt_hold_req`` is raised in every other cycle, which leaves T0 cycles for
-the tag pipe to grant the retires.
+``tp_rt_ready``. With four entries or more, ``dt_hold_req`` is raised in every other cycle, which
+leaves T0 cycles for the tag pipe to grant the retires.
 
-The clean flag of a failed RMW starts as ``!tp_dop_dirty``. A FILL to the row clears it at D0,
-and a WRITE to the row clears it in the cycle after its D2 once it is known to land (merge stage,
-not cancelled). A WRITE that fails clears nothing, and a failed RMW that merges into a waiting
-entry for the same tag keeps that entry's flag, or sets it when its own flag is set. A deferred
-RMW raises its retire with the flag clear. The head is not offered in its first cycle as head, nor
-while the work queue holds a write to its row that is neither ready nor cancelled, or one was
-pushed in the last two cycles, unless it has waited 15 cycles. ``dt_rt_clean`` is clear while such
-a write exists. An EVICT is dropped when a queued or just-raised retire for its row and tag holds
-the flag at the EVICT's D2, or when such a retire left the queue at ``tp_rt_done_valid`` in the
-cycle before. An EVICT that is deferred behind a pending write takes that decision in the cycle it
-would have reached D2, and a write that lands on its row before it reissues clears the decision.
-No EVICT is dropped in a cycle in which a write lands on its row. A FILL to a row voids a waiting retire for it (not the head), which then
-leaves the queue without an offer.
+Word masks
+~~~~~~~~~~
+
+Every entry holds an 8-bit mask, one bit per 64-bit word of the line, of the words that an applied
+write changed since memory's copy was last good. The mask is set as follows.
+
+=======================================================  ======================================
+event on the entry's row (and tag where one is named)     mask afterwards
+=======================================================  ======================================
+failed RMW of a clean line (``tp_dop_dirty`` clear)       empty, and the same for every entry
+                                                          of that row and tag, the head included
+FILL raise                                                the words its applied targets and the
+                                                          writes landing on the row before the
+                                                          raise touched, for every entry of
+                                                          that row and tag
+other raise creating an entry                             the head's mask when the head holds
+                                                          the same row and tag, else all ones
+other raise merging into an entry of the same tag         unchanged (a scrub raise never widens)
+other raise merging into an entry of another tag          as for a new entry
+WRITE landing (merge stage, not cancelled)                OR of the words with a strobe set
+WRITE that fails                                          unchanged
+FILL of the row at D0                                     the entry is voided and set to all
+                                                          ones, the head is set to all ones
+=======================================================  ======================================
+
+A deferred RMW raises its retire with a full mask, because its dirty flag is not kept. The
+lookup for an EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
+FILL raising in the same cycle, the head that left at ``tp_rt_done_valid`` in the cycle before,
+the head, the other entry of the row and tag, and a raise creating an entry in the same cycle.
+Without a match the mask is all ones. A write landing on the row in the same cycle adds its words.
+An EVICT deferred behind a pending write takes its mask in the cycle it would have reached D2,
+and the words of writes that land on its row before it reissues are added. An EVICT deferred
+while a FILL without a fetch of its row and tag has not raised waits for that fill's mask, which
+arrives by the EVICT's reissue.
+
+Retire write-back
+~~~~~~~~~~~~~~~~~
+
+The tag pipe ignores the mask. A retire that finds its line dirty at T4 claims a write-back entry,
+issues an EVICT as the data op of that cycle and reports ``tp_rt_done_wb``. The EVICT reaches D2
+two cycles later, and akg_data takes its write-back decision there. Ops reach D2 in commit order,
+so every write committed before the retire is decided by then or is still pending on the row, and
+the EVICT then defers as any other EVICT does. A write that fails changes no mask, so a line that
+no applied write changed is dropped whatever the order of the decisions. A retire without a
+write-back leaves the queue at ``tp_rt_done_valid`` and one with a write-back two cycles later, in
+the EVICT's D2 cycle. A FILL into the invalidated way is younger than the EVICT and lands after it,
+and it does not touch the mask of a head that waits for its EVICT.
+
+Retire credit
+~~~~~~~~~~~~~
+
+akg_data counts the raises still owed. A READ, or a WRITE that reads a half, takes a credit at D0
+(deferred or not), a scrub read at its start, and a FILL without a fetch that allocates at its
+capture two cycles after D0. The credit is given back when the op is decided without a raise, or
+when its raise reaches the queue, merged or not. ``dt_rt_room`` is registered from the next-state
+count of entries and credits, and is set while their sum plus 8 is at most 16. The margin of 8
+covers the six fills granted before the cycle that reads the flag and not yet captured, a fill
+grant and a hit or a scrub read in that cycle (a scrub read never starts beside a data op). The
+proof ``make formal-retire_credit`` shows that the sum of queued entries, credits and fills on
+their way to a capture never exceeds 16 under these rules, so a raise never finds the queue full.
+
+While ``dt_rt_room`` is clear, the tag pipe replays at T4 every front op that hits, without
+setting its dirty bit, the arbiter grants no fill, and the scrubber starts no read. Misses,
+merges, forwards, write-throughs and system ops go on, so the queue keeps draining. The credit
+is bounded by 28: four ops in D0 to D3, 16 deferred ops in the work queue and 8 fills in the fill
+queue. With no retire queued, hits replay only while more than 8 credits are owed, which needs
+deferred reads or read-modify-writes, or fills without a fetch, in that number.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
 no deferred head and no ready head, then waits three cycles, so one scrub read is decided at D3
@@ -654,11 +705,13 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_data           | LINE_BITS    | data    | wbuf        | Data                                                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_wb_strb           | 64           | data    | wbuf        | Byte strobes (all set for an eviction)                                                   |
+| dt_wb_strb           | 64           | data    | wbuf        | Byte strobes (those of the masked words for an eviction)                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_wb_poison         | 1            | data    | wbuf        | Uncorrectable data, written back with AWUSER poison                                      |
+| dt_wb_poison         | 1            | data    | wbuf        | A masked word is uncorrectable: written back with AWUSER poison                          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_drop           | 1            | data    | wbuf        | Write nothing: an eviction frees without AW, a write-through completes with SLVERR       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_words          | 8            | data    | wbuf        | Words to write (bit i: bytes 8i to 8i+7), all set except for a strobed eviction          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (priority over the W channel)                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -724,13 +777,15 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_rt_any            | 1            | data    | tagpipe     | Raised by the scrubber: act on whatever line the way holds                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_clean          | 1            | data    | tagpipe     | Live clean flag of the retire in flight, sampled at its T4                               |
+| dt_rt_room           | 1            | data    | tagpipe     | The retire queue has room for every raise a hit or fill granted now may add              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_ready          | 1            | tagpipe | data        | Retire granted at T0                                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4                                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free: nothing done, offer it again                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_wb        | 1            | tagpipe | data        | The retire issued an EVICT of its dirty line in this cycle                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_busy              | WBUFS        | wbuf    | regs        | Entry occupied                                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -800,13 +855,15 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_rt_any            | 1            | data    | tagpipe     | Act on whatever line the way holds (scrubber)                                            |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_clean          | 1            | data    | tagpipe     | Live, sampled at T4: the line may be dropped without a write-back                        |
+| dt_rt_room           | 1            | data    | tagpipe     | Room for the retires of hits, fills and scrub reads that start now                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_ready          | 1            | tagpipe | data        | The retire enters T0 this cycle                                                          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4, four cycles after tp_rt_ready                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free; nothing done, offer it again                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_wb        | 1            | tagpipe | data        | The retire wrote its dirty line back: its EVICT is the data op of this cycle             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_acted     | 1            | tagpipe | testbench   | The retire invalidated its way                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -225,7 +225,9 @@ and each line operation allocates at most one more. System operations (maintenan
 retires) are offered one at a time and the next is offered only after the last has reached T4,
 where T0 is left empty, so they take at most two T0 cycles in five, which scales the sum by 5/3.
 The figure holds while fewer than four retires wait, because a longer retire queue asks for an
-empty T0 cycle in every other cycle until it drains. Last, the request's 256 R beats can wait
+empty T0 cycle in every other cycle until it drains. It also holds only while the retire credit
+leaves room, because a hit is replayed without room as often as the credit stays high. The
+figure has not been derived for that case. Last, the request's 256 R beats can wait
 behind the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles
 take the last commit to the B or to the first R beat.
 
@@ -312,8 +314,9 @@ Errors
      - write not applied, SLVERR on B, also for a write merged into it
      - line retired; logged
    * - data double-bit error on an eviction
-     - written back with ``m_axi_awuser[0]`` set, or nothing written back if the line failed a
-       read-modify-write while it was clean (see Retired lines)
+     - written back with ``m_axi_awuser[0]`` set, or, if the line failed a read-modify-write
+       while it was clean, only the words that applied writes changed or nothing (see Retired
+       lines)
      - logged
    * - data single-bit error found by the scrubber
      - none
@@ -408,17 +411,25 @@ retire operation carries the tag it was raised for and does nothing if the way n
 line. A retire raised by the scrubber acts on whatever line the way holds.
 
 A retire raised by a failed read-modify-write also says whether the line was clean before that
-write. The line is then invalidated without a write-back, unless another write to the line was
-applied before the retire commits, because only then does the cache hold data that memory lacks.
-A write that fails (another read-modify-write of a poisoned half, or a write whose buffered data
-is uncorrectable) is not applied and leaves the flag as it was, and a failed read-modify-write of
-a line whose retire is pending joins that retire. A write merged into the failed
-read-modify-write is answered SLVERR too. A write that committed before the retire but is not yet
-known to be applied or failed when the retire commits counts as applied. akg_data therefore
-offers a retire only once the writes to its line are decided, or after waiting 15 cycles. Until the
-retire commits, akg_data keeps the failed line and its flag, and an eviction of that line that
-commits before the retire, in any cycle, writes nothing back while the flag holds. A retire that
-the tag pipe cannot carry out for want of a write-back entry is offered again.
+write. If it was, memory holds a good copy of every word, and the retire keeps a mask of the 64-bit
+words that applied writes changed since then. A write is applied when it lands in the array. A
+write that fails (another read-modify-write of a poisoned half, or a write whose buffered data is
+uncorrectable) is not applied and changes nothing, and a failed read-modify-write of a line whose
+retire is pending joins that retire. A write merged into the failed read-modify-write is answered
+SLVERR too. The retire then acts on a dirty line as follows:
+
+- With no word changed, the line is invalidated without a write-back.
+- With some words changed, the line is invalidated and written back with the strobes of those
+  words only. ``m_axi_awuser[0]`` is set only if one of those words reads uncorrectable.
+- A retire raised by a read, a scrub read or a failed read-modify-write of a dirty line writes the
+  whole line back, with poison if a word is uncorrectable.
+
+The write-back is decided when the retire's own eviction reaches the data array, after every
+write committed before the retire has been decided, so a write counts exactly when it is applied,
+whatever the order in which the writes are decided. An eviction of the line that commits before
+the retire, in any cycle, takes the same decision. A retire that the tag pipe cannot carry out
+for want of a write-back entry is offered again. Note that a retire whose eviction is dropped
+still reads the line, and logs DATA_UE for its uncorrectable words as any read does.
 
 A full-line write to a line that is not in the cache allocates its MSHR without a fetch, so the
 MSHR line buffer holds nothing of that line. When the write data buffer row of such a write is
@@ -430,18 +441,29 @@ good, unless it writes only part of such a word. That write gets SLVERR and chan
 even the bytes it writes in other words, because the rest of the word cannot be read back. The
 line keeps its uncorrectable words, and the write does not count as applied below. Once the fill
 has merged its writes, akg_data raises a retire for the line as for a failed read-modify-write
-on a clean line. The line is invalidated without a write-back unless a write merged into the
-fill or another write to the line was applied before the retire commits, and in that case it is
-written back with ``m_axi_awuser[0]`` set. A write to the line that fails leaves the line clean. Memory therefore keeps its old copy unless an applied write needs the line
-written back. The event is logged once, as WDB_UE from the front write data buffer source, like
+on a clean line, with the words that its applied writes changed. The line is invalidated without
+a write-back unless a write merged into the fill or another write to the line was applied before
+the retire commits, and in that case only the words those writes changed are written back,
+without poison. A write to the line that fails changes nothing. Memory therefore keeps its old
+copy of every other word, and a later read of the line fetches memory's merged copy and is
+answered OKAY. The event is logged once, as WDB_UE from the front write data buffer source, like
 any uncorrectable write data buffer row. A read of the line before the retire commits finds the
 uncorrectable words in the array and logs DATA_UE as any read does. An eviction of the line
-before the retire commits writes nothing back while the line counts as clean, even when it
-commits before the fill has merged its writes.
+before the retire commits takes the retire's decision, even when it commits before the fill has
+merged its writes.
 
 Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
 A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble
-in every other cycle until the queue drains below four.
+in every other cycle until the queue drains below four. akg_data also counts the retires that
+operations already accepted may still raise (reads, read-modify-writes, scrub reads and fills
+without a fetch), and keeps the queue entries and these credits together within the queue with a
+margin of 8. While the margin is used up, a read or write that hits is replayed, no fill enters
+the tag pipe and the scrubber starts no read. A replayed operation is answered later with the
+same response, and the counters count it once. With no retire waiting, this happens only while
+more than 8 such operations are accepted and not yet decided, which needs reads or
+read-modify-writes deferred behind pending writes to their rows, or several full-line writes
+without a fetch. Read hits are then replayed, and their latency and bandwidth figures do not hold
+under such traffic.
 
 Patrol scrubber
 ~~~~~~~~~~~~~~~
