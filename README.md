@@ -156,31 +156,32 @@ review, with its reason.
 - **A clean line whose maintenance write-back failed twice can later read stale data** once
   software clears its failed-line entry (review row 33). The specification defines the line's
   contents as undefined after the clear.
-- **The retire queue relies on merging and bubbles.** Retires of one row share an entry and four
-  waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
-  failing rows could still fill the queue, and a raise into the full queue is then lost unless
-  the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
-  write-back entry keeps its claim until akg_data offers it again.
+- **Hits replay when the retire credit runs out.** akg_data holds a credit for every accepted
+  read, read-modify-write, scrub read and fill without a fetch until its retire decision, and the
+  tag pipe replays hits while queued retires and credits leave fewer than 8 entries. With no
+  retire queued this needs more than 8 such operations undecided (reads or read-modify-writes
+  deferred behind pending writes, or full-line writes without a fetch). The progress bound of the
+  specification has not been derived for that case. A retire that retried for a write-back entry
+  keeps its claim until akg_data offers it again.
 - **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
   cycles.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
 - **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
-  akg_wbuf, and the write landing order and bound on akg_data, with the tag pipe's rules as
-  assumptions. The maintenance engine, the data unit's returns and its retire queue are not
-  proved.
-- **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
-  retire waits and that is still undecided when the retire commits (in the tag pipe already, or
-  after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
-  write then fails. No test reaches this window, and every retire now starts at least one cycle
-  later.
-- **A write of whole words merged into a full-line write whose buffered data is uncorrectable**
-  is answered OKAY, and the line is then written back with poison, so that write's data and
-  memory's good copy of the rest of the line read SLVERR afterwards (review row 44). A merged write
-  of part of a word is refused with SLVERR and changes nothing (row 43).
-  `full_write_partial_merge` checks such a whole-word merge against the poisoned write-back that
-  the specification states.
+  akg_wbuf, the write landing order and bound on akg_data, and the retire credit on
+  akg_data_retire, with the tag pipe's rules as assumptions. The maintenance engine and the data
+  unit's returns are not proved.
+- **Strobed write-backs are sent whole.** akg_data gives every eviction of a retired line the
+  words that applied writes changed (`dt_wb_words`), but the write-back buffer does not take them
+  yet and sends every eviction with all strobes. A line whose failed full-line write or failed
+  read-modify-write was followed by an applied write is therefore written back whole, and without
+  poison, so memory takes the stale words too. `retire_lines`, `full_write_flip` and
+  `full_write_partial_merge` fail in both builds for this reason and are listed in
+  `dv/tests/known_failures.txt`.
+- **A fetched fill with an uncorrectable line buffer word raises no retire.** Such a line keeps the
+  word flagged, and a later read retires it with a full mask, so if the line is dirty by then it
+  is written back whole with poison over memory's good copy of that word.
 - **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
   so 32-byte read hits from one ID reach 16 bytes per cycle (`read_hit_one_id`), against 31.86
   with random IDs.
