@@ -240,7 +240,9 @@ run that covers it. A row whose test does not exist yet says so.
        the same line by a full-line write; the retire then finds a dirty line with the clean flag
        still set and drops the new data.
      - data corruption
-     - Every data op other than a read to the retire's set and way clears the clean flag.
+     - Every data op other than a read to the retire's set and way clears the clean flag. With
+       word masks, a fill of the row voids a waiting entry and gives the head a full mask until
+       the fill's own retire gives it the fill's mask (row 50).
      - the data unit testbench (a fill voids a waiting retire of its row)
    * - 32
      - A maintenance clean leaves the line valid and clean while its write-back entry is in flight;

@@ -193,7 +193,7 @@ FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, appl
              as a double error, and a read target gets SLVERR on its half. A write target whose
              WDB read has ``fe_wdb_rd_ue`` is not applied, and neither is one that writes part of
              a flagged word. Both are answered SLVERR and leave the line, its flagged words and
-             the clean flag unchanged. A target that covers a flagged word whole makes it good.
+             the word mask unchanged. A target that covers a flagged word whole makes it good.
              With ``ms_dt_fill_nofetch`` every word is flagged, because the line buffer holds
              nothing of the line, and a landing fill that keeps a flagged word after its merges
              raises a retire.
