@@ -233,9 +233,11 @@ module akg_data_chk #(
         assert (shadow_now == 8'h00)
         else $error("row %0d dropped after writes to words %h", d2_row, shadow_now);
       end
-      if (apply_valid && shadow.exists(int'(apply_row)))
-        foreach (shadow[int'(apply_row)][tag])
-          shadow[int'(apply_row)][tag] = shadow[int'(apply_row)][tag] | apply_words;
+      if (apply_valid && shadow.exists(int'(apply_row))) begin
+        longint tag;
+        if (shadow[int'(apply_row)].first(tag))
+          do shadow[int'(apply_row)][tag] |= apply_words; while (shadow[int'(apply_row)].next(tag));
+      end
       if ($past(fill_d0, 2)) shadow.delete(int'($past(evict_d0_row, 2)));
       if (fail_valid && fail_known) shadow[int'(fail_row)][longint'(fail_tag)] = fail_words;
     end
