@@ -426,7 +426,7 @@ module akg_data_stage #(
 
   // Queue retires
   // A fill's retire takes the raise port in a cycle whose D2 op cannot fail, which is known from
-  // registers, so the array's read data never reaches the fill queue's pop. A failed
+  // registers, so the array's read data never reaches the fill queue's pop. A read or a failed
   // read-modify-write of a clean line and a fill know which words the line holds that memory
   // lacks. Every other raise takes the whole line.
   wire d2_may_fail;
@@ -452,8 +452,8 @@ module akg_data_stage #(
       .fail_row(fill_raise ? fill_rt_row : d2_row_reg),
       .fail_tag(fill_raise ? fill_rt_tag : (d2_scrub_reg ? {TAG_W{1'b0}} : d2_tag_reg)),
       .fail_scrub(d2_scrub_reg),
-      .fail_known(fill_raise || (d2_write && d2_clean_reg)),
-      .fail_words(fill_raise ? fill_rt_words : {8{!(d2_write && d2_clean_reg)}}),
+      .fail_known(fill_raise || ((d2_read || d2_write) && d2_clean_reg)),
+      .fail_words(fill_raise ? fill_rt_words : {8{!((d2_read || d2_write) && d2_clean_reg)}}),
       .fail_fill(fill_raise),
       .fail_fill_entry(fill_rt_entry),
       .scrub_stale(scrub_written),

@@ -32,6 +32,7 @@ module akg_tagpipe_commit #(
     input wire d_wthru,
     input wire [WAY_W-1:0] d_hit_way,
     input wire d_dirty_set,
+    input wire d_hit_dirty,
     input wire d_fix_valid,
     input wire d_fix_inval,
     input wire [WAY_W-1:0] d_fix_way,
@@ -185,6 +186,7 @@ module akg_tagpipe_commit #(
   wire need_wbuf;
   wire no_mshr;
   wire no_wbuf;
+  reg t4_hit_dirty;
   wire no_room;
   wire t4_dirty_write;
   wire t4_done;
@@ -265,6 +267,7 @@ module akg_tagpipe_commit #(
   always @(posedge clk) begin
     t4_op                <= t3_op;
     t4_hit_way           <= d_hit_way;
+    t4_hit_dirty         <= d_hit_dirty;
     t4_victim_way        <= rp_t3_victim_way;
     t4_victim_sel        <= {{(WAYS - 1) {1'b0}}, 1'b1} << rp_t3_victim_way;
     t4_way_valid         <= t3_way_valid;
@@ -363,7 +366,7 @@ module akg_tagpipe_commit #(
   assign tp_dop_wbuf = t4_fwd ? t4_wb_idx : wb_free_idx;
   assign tp_dop_noalloc = t4_op[P_FNOAL];
   assign tp_dop_tag = t4_sys ? sys_wback_tag : (t4_alloc ? t4_victim_tag : t4_line[LINE_W-1:SET_W]);
-  assign tp_dop_dirty = !t4_dirty_set;
+  assign tp_dop_dirty = t4_hit_dirty;
 
   // Flag a way invalidated for losing both tag copies
   // The write goes to the array whether or not the op then commits.

@@ -60,6 +60,7 @@ module akg_tagpipe_decide #(
     output reg [WAYS-1:0] way_valid,
     output reg [WAYS-1:0] way_dirty,
     output wire dirty_set,
+    output wire hit_dirty,
     output wire fix_valid,
     output wire fix_inval,
     output wire [WAY_W-1:0] fix_way,
@@ -183,7 +184,8 @@ module akg_tagpipe_decide #(
       (lookup_done && wb_hit && !out_fwd) || (lookup_done && !wb_hit && ms_hit && ms_refuse));
 
   // Set the dirty bit of a clean write hit
-  assign dirty_set = out_hit && op_write && !(|(match & way_dirty));
+  assign hit_dirty = |(match & way_dirty);
+  assign dirty_set = out_hit && op_write && !hit_dirty;
 
   // Invalidate a way with both copies bad, else repair one copy
   assign fix_valid = (out_hit || out_fwd || out_merge || (out_resp && !flt_resp) || out_alloc ||

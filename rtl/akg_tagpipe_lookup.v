@@ -241,6 +241,7 @@ module akg_tagpipe_lookup #(
   wire d_wthru;
   wire [WAY_W-1:0] d_hit_way;
   wire d_dirty_set;
+  wire d_hit_dirty;
   wire d_fix_valid;
   wire d_fix_inval;
   wire [WAY_W-1:0] d_fix_way;
@@ -407,6 +408,7 @@ module akg_tagpipe_lookup #(
       .way_valid        (t3_way_valid),
       .way_dirty        (t3_way_dirty),
       .dirty_set        (d_dirty_set),
+      .hit_dirty        (d_hit_dirty),
       .fix_valid        (d_fix_valid),
       .fix_inval        (d_fix_inval),
       .fix_way          (d_fix_way),
@@ -538,6 +540,7 @@ module akg_tagpipe_lookup #(
       .d_wthru(d_wthru),
       .d_hit_way(d_hit_way),
       .d_dirty_set(d_dirty_set),
+      .d_hit_dirty(d_hit_dirty),
       .d_fix_valid(d_fix_valid),
       .d_fix_inval(d_fix_inval),
       .d_fix_way(d_fix_way),
