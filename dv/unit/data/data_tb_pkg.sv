@@ -418,6 +418,11 @@ package data_tb_pkg;
                           s.latency);
           drive_op(READ, s.row, slot);
           last_touch[s.row] = cycle;
+          // A failed read of a clean line tells the unit that memory holds every word
+          if (ue != 0 && !row_dirty[s.row]) begin
+            mask_known[s.row] = 1;
+            mask_words[s.row] = 8'h00;
+          end
         end
         WRITE: begin
           line_t data;

@@ -665,7 +665,7 @@ module tb_tagpipe;
       exp_evt[o.part][`AKG_EVT_HIT]++;
       check(tp_dop_valid && tp_dop_kind == (o.write ? `AKG_DOP_WRITE : `AKG_DOP_READ) &&
                 tp_dop_way == hitw && tp_dop_set == set && tp_dop_slot == o.slot &&
-                tp_dop_tag == TAG_W'(tag) && (!o.write || tp_dop_dirty == mtag[set][hitw].dirty),
+                tp_dop_tag == TAG_W'(tag) && tp_dop_dirty == mtag[set][hitw].dirty,
             {who, $sformatf(": expected hit in way %0d", hitw)});
       check(tp_rp_upd_promote && tp_rp_upd_way == hitw && !tp_rp_upd_alloc,
             {who, ": hit not promoted"});
