@@ -8,8 +8,8 @@ models added rows 28 and 29. A review of the check bits in the buffer RAMs, the 
 counters, maintenance, retires and the failed-line table added rows 30 to 39, and a review of the
 fix for row 30 added rows 40 to 45. Row 46 was found while the retire queue was reworked for
 timing, by reading its RTL, and row 47 by a top-level test of requests that meet. Rows 48 and 49
-are the changes made for the retire's undecided writes and the retire queue's overflow, and a
-review of those changes added rows 50 to 53. The table keeps each finding, its fix and the test or
+are the changes made for the retire's undecided writes and the retire queue's overflow, a review
+of those changes added rows 50 to 53, and a top-level test of those windows added row 54. The table keeps each finding, its fix and the test or
 run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -434,3 +434,13 @@ run that covers it. A row whose test does not exist yet says so.
        bound.
      - ``a_rt_owed_bound`` in the data checker; read-hit latency and bandwidth are unchanged in
        ``read_hit_latency`` and ``read_hit_bandwidth``
+   * - 54
+     - A read finds a double-bit error in a clean line and raises a retire, and writes whose
+       buffered rows are uncorrectable then commit to the line. They fail, but their T4 marks the
+       tag dirty, and the read's retire had a full mask, so the line is written back whole with
+       poison.
+     - data corruption
+     - The tag pipe passes the hit way's dirty bit with every data op, and a read of a clean line
+       raises its retire with an empty mask, as a failed read-modify-write of a clean line does.
+     - the data unit testbench model; ``retire_bad_writes`` on the branch of the integrity tests,
+       not yet on main

@@ -172,7 +172,8 @@ The tag pipe sends at most one data op per cycle at T4, and akg_data must accept
 kind         action in akg_data
 ===========  =========================================================================================
 READ         Read both half-lines of (set, way); return the line on ``dt_ret_*`` to the RDB slot,
-             SLVERR on a half with an uncorrectable word, and raise a retire for ``tp_dop_tag``.
+             SLVERR on a half with an uncorrectable word, and raise a retire for ``tp_dop_tag``
+             (with an empty word mask when ``tp_dop_dirty`` is clear).
 WRITE        Read the WDB slot; write its strobed bytes into the touched half-lines, by
              read-modify-write for a half that is not fully strobed; return a write completion.
              SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised, with
@@ -240,7 +241,7 @@ write changed since memory's copy was last good. The mask is set as follows.
 =======================================================  ======================================
 event on the entry's row (and tag where one is named)     mask afterwards
 =======================================================  ======================================
-failed RMW of a clean line (``tp_dop_dirty`` clear)       empty, and the same for every entry
+READ or failed RMW of a clean line                        empty, and the same for every entry
                                                           of that row and tag, the head included
 FILL raise                                                the words its applied targets and the
                                                           writes landing on the row before the
@@ -256,7 +257,8 @@ FILL of the row at D0                                     the entry is voided an
                                                           ones, the head is set to all ones
 =======================================================  ======================================
 
-A deferred RMW raises its retire with a full mask, because its dirty flag is not kept. The
+A line is clean when ``tp_dop_dirty`` (the hit way's dirty bit at T4) is clear. A deferred READ or
+RMW raises its retire with a full mask, because its dirty flag is not kept. The
 lookup for an EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
 FILL raising in the same cycle, the head that left at ``tp_rt_done_valid`` in the cycle before,
 the head, the other entry of the row and tag, and a raise creating an entry in the same cycle.
@@ -693,7 +695,7 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_tag           | TAG_W        | tagpipe | data        | Tag of the line a READ, WRITE or EVICT hit                                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_dop_dirty         | 1            | tagpipe | data        | The line was dirty before this op (WRITE)                                                |
+| tp_dop_dirty         | 1            | tagpipe | data        | The hit line was dirty before this op (READ, WRITE)                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_hold_req          | 1            | data    | tagpipe     | Request one T0 bubble (pulse per bubble)                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -410,9 +410,9 @@ and a dirty line is read again and written back, with poison if that read is unc
 retire operation carries the tag it was raised for and does nothing if the way now holds another
 line. A retire raised by the scrubber acts on whatever line the way holds.
 
-A retire raised by a failed read-modify-write also says whether the line was clean before that
-write. If it was, memory holds a good copy of every word, and the retire keeps a mask of the 64-bit
-words that applied writes changed since then. A write is applied when it lands in the array. A
+A retire raised by a read or a failed read-modify-write also says whether the line was clean at
+that access. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
+64-bit words that applied writes changed since then. A write is applied when it lands in the array. A
 write that fails (another read-modify-write of a poisoned half, or a write whose buffered data is
 uncorrectable) is not applied and changes nothing, and a failed read-modify-write of a line whose
 retire is pending joins that retire. A write merged into the failed read-modify-write is answered
@@ -421,8 +421,8 @@ SLVERR too. The retire then acts on a dirty line as follows:
 - With no word changed, the line is invalidated without a write-back.
 - With some words changed, the line is invalidated and written back with the strobes of those
   words only. ``m_axi_awuser[0]`` is set only if one of those words reads uncorrectable.
-- A retire raised by a read, a scrub read or a failed read-modify-write of a dirty line writes the
-  whole line back, with poison if a word is uncorrectable.
+- A retire raised by a scrub read, or by a read or a failed read-modify-write of a line that was
+  already dirty, writes the whole line back, with poison if a word is uncorrectable.
 
 The write-back is decided when the retire's own eviction reaches the data array, after every
 write committed before the retire has been decided, so a write counts exactly when it is applied,
