@@ -20,14 +20,18 @@ module akg_data_retire #(
     input wire              fail_scrub,
     input wire              fail_known,
     input wire [       7:0] fail_words,
-    input wire              fail_fill,
-    input wire [FILL_W-1:0] fail_fill_entry,
+    input wire              fill_raise,
+    input wire [ ROW_W-1:0] fill_raise_row,
+    input wire [ TAG_W-1:0] fill_raise_tag,
+    input wire [       7:0] fill_raise_words,
+    input wire [FILL_W-1:0] fill_raise_entry,
     input wire              scrub_stale,
 
     input wire                fill_valid,
     input wire [   ROW_W-1:0] fill_row,
     input wire                apply_valid,
     input wire [   ROW_W-1:0] apply_row,
+    input wire [   ROW_W-1:0] apply_row_next,
     input wire [         7:0] apply_words,
     input wire [WQ_DEPTH-1:0] apply_slots,
 
@@ -182,11 +186,22 @@ module akg_data_retire #(
   endfunction
 
   // Test rows against the write landing now
+  // The raise's and the head's rows are compared a cycle ahead with the row that lands next,
+  // which keeps the compares off the paths into every entry's mask.
+  reg raise_same_reg;
+  reg head_same_row_reg;
+  wire [ROW_W-1:0] head_row_next;
+
+  always @(posedge clk) begin
+    raise_same_reg <= (apply_row_next == fail_row);
+    head_same_row_reg <= (apply_row_next == head_row_next);
+  end
+
   assign fail_applied  = (apply_valid && (apply_row == fail_row)) ? apply_words : 8'h00;
-  assign raise_applied = (apply_valid && (apply_row == raise_row_reg)) ? apply_words : 8'h00;
+  assign raise_applied = (apply_valid && raise_same_reg) ? apply_words : 8'h00;
   assign snap_applied  = (apply_valid && (apply_row == snap_row_reg[1])) ? apply_words : 8'h00;
   assign evict_applied = (apply_valid && (apply_row == evict_row)) ? apply_words : 8'h00;
-  assign head_applied  = (apply_valid && (apply_row == head_row)) ? apply_words : 8'h00;
+  assign head_applied  = (apply_valid && head_same_row_reg) ? apply_words : 8'h00;
 
   // Register a failed read at D3
   always @(posedge clk) begin
@@ -287,18 +302,19 @@ module akg_data_retire #(
   wire [7:0] evict_found;
   wire [7:0] snap_found;
 
-  assign fill_raised = fail_words | fail_applied;
+  assign fill_raised = fill_raise_words |
+      ((apply_valid && (apply_row == fill_raise_row)) ? apply_words : 8'h00);
   assign evict_raise_hit = raise_valid && !raise_any_reg && (raise_row_reg == evict_row) &&
       (raise_tag_reg == evict_tag);
   assign snap_raise_hit = raise_valid && !raise_any_reg && (raise_row_reg == snap_row_reg[1]) &&
       (raise_tag_reg == snap_tag_reg[1]);
   assign evict_found = lookup(evict_raise_hit && raise_known_reg, raise_words,
-      fail_valid && fail_fill && (fail_row == evict_row) && (fail_tag == evict_tag), fill_raised,
+      fill_raise && (fill_raise_row == evict_row) && (fill_raise_tag == evict_tag), fill_raised,
       last_valid_reg && (last_row_reg == evict_row) && (last_tag_reg == evict_tag),
       last_words_reg, head_known && (head_row == evict_row) && (head_tag == evict_tag),
       head_words, |evict_match, evict_queued, evict_raise_hit, create_words);
   assign snap_found = lookup(snap_raise_hit && raise_known_reg, raise_words,
-      fail_valid && fail_fill && (fail_row == snap_row_reg[1]) && (fail_tag == snap_tag_reg[1]),
+      fill_raise && (fill_raise_row == snap_row_reg[1]) && (fill_raise_tag == snap_tag_reg[1]),
       fill_raised,
       last_valid_reg && (last_row_reg == snap_row_reg[1]) && (last_tag_reg == snap_tag_reg[1]),
       last_words_reg, head_known && (head_row == snap_row_reg[1]) &&
@@ -324,10 +340,10 @@ module akg_data_retire #(
 
   assign snap_row = snap_row_reg[1];
   assign snap_tag = snap_tag_reg[1];
-  assign snap_fill_now = snap_fill_hit && fail_fill && (fail_fill_entry == snap_fill_entry);
+  assign snap_fill_now = snap_fill_hit && fill_raise && (fill_raise_entry == snap_fill_entry);
   assign snap_words = (snap_fill_now ? fill_raised : snap_found) | snap_applied;
-  assign reissue_late = late_reg[reissue_idx] && fail_fill &&
-      (late_entry_reg[reissue_idx] == fail_fill_entry);
+  assign reissue_late = late_reg[reissue_idx] && fill_raise &&
+      (late_entry_reg[reissue_idx] == fill_raise_entry);
   assign reissue_words = reissue_late ? fill_raised : defer_words_reg[reissue_idx];
   assign evict_words = (reissue_valid ? reissue_words : evict_found) | evict_applied;
 
@@ -353,7 +369,7 @@ module akg_data_retire #(
         if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0]))
           late_reg[i] <= snap_fill_hit && !snap_fill_now &&
               !(fill_settle && (fill_settle_entry == snap_fill_entry));
-        else if ((fail_fill && (late_entry_reg[i] == fail_fill_entry)) ||
+        else if ((fill_raise && (late_entry_reg[i] == fill_raise_entry)) ||
                  (fill_settle && (late_entry_reg[i] == fill_settle_entry)))
           late_reg[i] <= 1'b0;
       end
@@ -365,7 +381,7 @@ module akg_data_retire #(
       if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0])) begin
         defer_words_reg[i] <= snap_words;
         late_entry_reg[i]  <= snap_fill_entry;
-      end else if (late_reg[i] && fail_fill && (late_entry_reg[i] == fail_fill_entry))
+      end else if (late_reg[i] && fill_raise && (late_entry_reg[i] == fill_raise_entry))
         defer_words_reg[i] <= fill_raised |
             ((apply_valid && apply_slots[i]) ? apply_words : 8'h00);
       else if (apply_valid && apply_slots[i])
@@ -461,6 +477,8 @@ module akg_data_retire #(
   assign head_place = push && (tail_reg == head_reg);
   assign head_filled = head_place ? place_filled :
       (head_valid_reg && fill_valid && (head_row == fill_row));
+  assign head_row_next = pop ? (succ_place ? raise_row_reg : row_reg[succ_idx]) :
+      (head_place ? raise_row_reg : head_row);
 
   always @(posedge clk) begin
     if (!rst_n) head_valid_reg <= 1'b0;

@@ -438,6 +438,22 @@ module akg_data_stage #(
   assign fill_rt_grant = !d2_may_fail;
   assign fill_raise = fill_rt_req && fill_rt_grant;
 
+  // Give back credits a cycle late
+  // The decoder flags and the fill queue's pop come late, and a credit held a cycle longer only
+  // keeps the room flag low for that cycle.
+  reg free_op_reg;
+  reg free_fill_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_op_reg   <= 1'b0;
+      free_fill_reg <= 1'b0;
+    end else begin
+      free_op_reg   <= d2_may_raise && !ue_any;
+      free_fill_reg <= fill_credit_free;
+    end
+  end
+
   akg_data_retire #(
       .DEPTH(RT_DEPTH),
       .THROTTLE(RT_THROTTLE),
@@ -454,13 +470,17 @@ module akg_data_stage #(
       .fail_scrub(d2_scrub_reg),
       .fail_known(fill_raise || ((d2_read || d2_write) && d2_clean_reg)),
       .fail_words(fill_raise ? fill_rt_words : {8{!((d2_read || d2_write) && d2_clean_reg)}}),
-      .fail_fill(fill_raise),
-      .fail_fill_entry(fill_rt_entry),
+      .fill_raise(fill_raise),
+      .fill_raise_row(fill_rt_row),
+      .fill_raise_tag(fill_rt_tag),
+      .fill_raise_words(fill_rt_words),
+      .fill_raise_entry(fill_rt_entry),
       .scrub_stale(scrub_written),
       .fill_valid(ext_valid && ext_fill),
       .fill_row(ext_row),
       .apply_valid(apply_valid),
       .apply_row(merge_row),
+      .apply_row_next(d2_row_reg),
       .apply_words(apply_words_reg),
       .apply_slots(wq_check_rows),
       .evict_row(d2_row_reg),
@@ -481,8 +501,8 @@ module akg_data_stage #(
       .take_op(rt_take_op),
       .take_scrub(scrub_go),
       .take_fill(rt_take_fill),
-      .free_op(d2_may_raise && !ue_any),
-      .free_fill(fill_credit_free),
+      .free_op(free_op_reg),
+      .free_fill(free_fill_reg),
       .room(dt_rt_room),
       .rt_valid(dt_rt_valid),
       .rt_row(rt_row),
