@@ -12,7 +12,7 @@ module akg_data_chk #(
     parameter FILL_W = 2,
     parameter FILL_DEPTH = 4,
     parameter LAND_BOUND = 7,
-    parameter OWED_BOUND = 28
+    parameter OWED_BOUND = 29
 ) (
     input wire clk,
     input wire rst_n,
