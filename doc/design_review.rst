@@ -430,7 +430,7 @@ run that covers it. A row whose test does not exist yet says so.
        bound of 12 left out, so hits replay under deferred-write traffic with no retire waiting.
      - performance
      - A credit is counted per deferred read or read-modify-write (a full-row write takes none),
-       the bound is 28, and the specification states the effect on read hits and on the progress
+       the bound is 29, and the specification states the effect on read hits and on the progress
        bound.
      - ``a_rt_owed_bound`` in the data checker; read-hit latency and bandwidth are unchanged in
        ``read_hit_latency`` and ``read_hit_bandwidth``

@@ -236,7 +236,7 @@ The retire credit proof drives ``akg_data_retire`` alone, with 2-bit rows and ta
 keeps its own count of the ops that hold a credit and models the rules below. Under them the
 proof asserts ``a_rt_no_overflow`` together with the invariant that the queued entries, the
 credits and the fills granted but not yet captured never exceed 16, and the queue's pointers and
-valid bits as strengthening invariants. It closes at an induction depth of 12. The same proof
+valid bits as strengthening invariants, with k-induction of depth 12. The same proof
 with a margin of 7 fails the invariant in the base case at cycle 11.
 
 .. list-table::

@@ -241,7 +241,7 @@ write changed since memory's copy was last good. The mask is set as follows.
 =======================================================  ======================================
 event on the entry's row (and tag where one is named)     mask afterwards
 =======================================================  ======================================
-READ or failed RMW of a clean line                        empty, and the same for every entry
+failed READ or RMW of a clean line                        empty, and the same for every entry
                                                           of that row and tag, the head included
 FILL raise                                                the words its applied targets and the
                                                           writes landing on the row before the
@@ -258,8 +258,8 @@ FILL of the row at D0                                     the entry is voided an
 =======================================================  ======================================
 
 A line is clean when ``tp_dop_dirty`` (the hit way's dirty bit at T4) is clear. A deferred READ or
-RMW raises its retire with a full mask, because its dirty flag is not kept. The
-lookup for an EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
+RMW raises its retire with a full mask, because its dirty flag is not kept. The lookup for an
+EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
 FILL raising in the same cycle, the head that left at ``tp_rt_done_valid`` in the cycle before,
 the head, the other entry of the row and tag, and a raise creating an entry in the same cycle.
 Without a match the mask is all ones. A write landing on the row in the same cycle adds its words.
@@ -286,8 +286,9 @@ Retire credit
 
 akg_data counts the raises still owed. A READ, or a WRITE that reads a half, takes a credit at D0
 (deferred or not), a scrub read at its start, and a FILL without a fetch that allocates at its
-capture two cycles after D0. The credit is given back when the op is decided without a raise, or
-when its raise reaches the queue, merged or not. ``dt_rt_room`` is registered from the next-state
+capture two cycles after D0. The credit is given back in the cycle its raise reaches the queue,
+merged or not, or in the cycle after the op is decided without a raise (the decision at D2 and the
+fill queue's pop come too late for the room flag). ``dt_rt_room`` is registered from the next-state
 count of entries and credits, and is set while their sum plus 8 is at most 16. The margin of 8
 covers the six fills granted before the cycle that reads the flag and not yet captured, a fill
 grant and a hit or a scrub read in that cycle (a scrub read never starts beside a data op). The
@@ -297,9 +298,10 @@ their way to a capture never exceeds 16 under these rules, so a raise never find
 While ``dt_rt_room`` is clear, the tag pipe replays at T4 every front op that hits, without
 setting its dirty bit, the arbiter grants no fill, and the scrubber starts no read. Misses,
 merges, forwards, write-throughs and system ops go on, so the queue keeps draining. The credit
-is bounded by 28: four ops in D0 to D3, 16 deferred ops in the work queue and 8 fills in the fill
-queue. With no retire queued, hits replay only while more than 8 credits are owed, which needs
-deferred reads or read-modify-writes, or fills without a fetch, in that number.
+is bounded by 29: four ops in D0 to D3, 16 deferred ops in the work queue, 8 fills in the fill
+queue and one fill that left it in the cycle before. With no retire queued, hits replay only
+while more than 8 credits are owed, which needs deferred reads or read-modify-writes, or fills
+without a fetch, in that number.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
 no deferred head and no ready head, then waits three cycles, so one scrub read is decided at D3
