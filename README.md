@@ -129,6 +129,12 @@ logic (the arbiter's fill hold was +185.2 ps in the run before, on RTL that diff
 register unit), so one run is an estimate, not sign-off, and stages within about 150 ps of the
 clock may miss in another run.
 
+The retire word masks, the retire's write-back decision and the retire credit came after that
+run. They were synthesized only unit by unit in the large build (`make synth SYNTH_TOP=akg_data`
+and `SYNTH_TOP=akg_tagpipe`), where every stage meets the clock: akg_data by 8.7 ps at worst (the
+poison flag of a write-back, from the write merge's cancel flag) and akg_tagpipe by 10.3 ps (a tag
+RAM's write data, from the retire room input port). The table above is from the earlier full run.
+
 ## Known issues
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
