@@ -39,6 +39,7 @@ module akg_pipe_formal #(
     input wire dt_wb_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_idx,
     input wire dt_wb_poison,
+    input wire [7:0] dt_wb_words,
     input wire dt_wb_rd_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_rd_idx,
     input wire dt_wb_cmp_ready,
@@ -466,6 +467,7 @@ module akg_pipe_formal #(
       .dt_wb_data({`AKG_LINE_BITS{1'b0}}),
       .dt_wb_strb({64{1'b1}}),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_drop(1'b0),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
@@ -539,6 +541,7 @@ module akg_pipe_formal #(
                 m_axi_rlast == (beats_left_reg[r_idx] == 2'd1));
       if (m_axi_bvalid) assume (m_axi_bid < WBUFS && aw_open_reg[b_idx] && w_done_reg[b_idx]);
       if (dt_wb_valid) assume (u_wbuf.valid_reg[dt_wb_idx] && !u_wbuf.arrived_reg[dt_wb_idx]);
+      if (dt_wb_valid) assume (dt_wb_words != 8'h00);
     end
   end
 
