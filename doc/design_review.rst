@@ -7,10 +7,12 @@ added cases 15 to 20, a review of the changes made for them added rows 21 to 27,
 models added rows 28 and 29. A review of the check bits in the buffer RAMs, the error log, the
 counters, maintenance, retires and the failed-line table added rows 30 to 39, and a review of the
 fix for row 30 added rows 40 to 45. Row 46 was found while the retire queue was reworked for
-timing, by reading its RTL, and row 47 by a top-level test of requests that meet. Rows 48 and 49
+timing, by reading its RTL, and row 47 by a top-level test of requests that meet. Rows 48 to 51
+come from the change of the write-back buffer that reads a row before its address. Rows 52 and 53
 are the changes made for the retire's undecided writes and the retire queue's overflow, a review
-of those changes added rows 50 to 53, and a top-level test of those windows added row 54. The table keeps each finding, its fix and the test or
-run that covers it. A row whose test does not exist yet says so.
+of those changes added rows 54 to 57, and a top-level test of those windows added row 58. The
+table keeps each finding, its fix and the test or run that covers it. A row whose test does not
+exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +244,7 @@ run that covers it. A row whose test does not exist yet says so.
      - data corruption
      - Every data op other than a read to the retire's set and way clears the clean flag. With
        word masks, a fill of the row voids a waiting entry and gives the head a full mask until
-       the fill's own retire gives it the fill's mask (row 50).
+       the fill's own retire gives it the fill's mask (row 54).
      - the data unit testbench (a fill voids a waiting retire of its row)
    * - 32
      - A maintenance clean leaves the line valid and clean while its write-back entry is in flight;
@@ -315,10 +317,11 @@ run that covers it. A row whose test does not exist yet says so.
      - data corruption
      - Only a write that lands adds its words to the retire's word mask, and a failed
        read-modify-write on a line whose retire waits joins that retire. The write-back is decided
-       at the D2 of the retire's own eviction, after every older write is decided (row 48).
+       at the D2 of the retire's own eviction, after every older write is decided (row 52).
      - the data unit testbench (a second failed write, a write with a bad buffer row, a failed
        write after a fill without a fetch, writes undecided at the retire's T4);
-       ``a_rt_words_applied`` and ``a_rt_drop_unless_applied`` in the data checker
+       ``a_rt_words_applied`` and ``a_rt_drop_unless_applied`` in the data checker;
+       ``retire_bad_writes`` at the top level
    * - 42
      - A full-line write merged behind the failed one covers every word, yet the line is retired
        and written back with poison, so later reads of data answered OKAY get SLVERR.
@@ -345,10 +348,9 @@ run that covers it. A row whose test does not exist yet says so.
        back with the strobes of those words only, poisoned only if one of them is uncorrectable. A
        fetch at that point was rejected, because the tag is already valid and every op that hits
        the way would wait a memory round trip.
-     - the data unit testbench (strobed evictions against the model's mask); ``full_write_flip``;
-       ``a_wb_words_applied`` and ``a_wb_words_nonzero`` in the data checker. The top-level tests
-       need the write-back buffer to send the strobes of ``dt_wb_words`` (see the README known
-       issues)
+     - the data unit testbench (strobed evictions against the model's mask); ``full_write_flip``
+       and ``full_write_word_merge``; ``a_wb_words_applied`` and ``a_wb_words_nonzero`` in the
+       data checker
    * - 45
      - Reads of such a line before its retire, a scrub read of it and the retire's own eviction
        each log DATA_UE, although the event was logged once as WDB_UE.
@@ -364,7 +366,7 @@ run that covers it. A row whose test does not exist yet says so.
      - The pop clears the head's valid bit before the push sets the tail's, so the raise takes the
        freed slot as the new tail, and the row match keeps the new tail.
      - the data unit testbench (a raise meeting a pop with 16 and with 15 retires queued);
-       ``a_rt_count_valid`` in the data checker
+       ``a_rt_count_valid`` in the data checker; ``retire_overflow`` at the top level
    * - 47
      - A write-back that fails twice while the failed-line table is full sets IRQ_STATUS.FLT, and
        the drop's error event sets it again a cycle later, so software that clears the cause in
@@ -375,6 +377,39 @@ run that covers it. A row whose test does not exist yet says so.
      - ``irq_flt_meets_insert``; the register unit testbench (an overflow error event alone
        leaves the cause clear)
    * - 48
+     - An eviction whose write-back data row turns out uncorrectable after its address went out
+       without poison is sent with every strobe clear, then sent again with poison, so memory
+       sees two writes of one line and the first carries no poison.
+     - wrong write
+     - The row is read and decoded before the address, which carries the poison of what the
+       beats hold. A write-through with an uncorrectable row sends nothing and completes with
+       SLVERR. The address leaves three cycles later than before.
+     - ``flip_buffers`` and ``error_log`` (flipped rows held behind four lines that wait for W);
+       ``a_aw_after_decode`` and ``a_aw_poison_known`` in the write-back buffer checker; the
+       memory model counts the writes of each eviction
+   * - 49
+     - A strobed eviction writes only some words, and a double-bit flip in a word outside them
+       while the entry waits poisons the address, so memory marks a good write poisoned.
+     - wrong response
+     - The check before the address counts only the words the eviction writes, for poison and
+       for the log.
+     - ``full_write_partial_merge``
+   * - 50
+     - The AW latency check expected an address one cycle after an eviction's data arrived, which
+       no longer holds when the hold ahead of the W channel is full or a forward read takes the
+       RAM port.
+     - false check
+     - The check now asserts that a decoded row offers its address in the next cycle
+       (``a_aw_offer``), and the invariant checker keeps the bound on how many other addresses
+       may pass.
+     - every top-level test with W backpressure (``backpressure``, ``flip_buffers``)
+   * - 51
+     - A write-back that memory fails is read and decoded again for its second attempt, and the
+       same uncorrectable word is logged a second time.
+     - log wrong
+     - An entry logs WBUF_UE once, on the first read that finds the word, forward reads included.
+     - ``error_log``; ``failed_lines``
+   * - 52
      - A write to a line whose retire waits commits before the retire but is still undecided when
        the retire commits, and then fails. It counted as applied, so the clean line is written
        back with poison over memory's good copy.
@@ -386,8 +421,8 @@ run that covers it. A row whose test does not exist yet says so.
        gone.
      - the data unit testbench (failed and good writes committed one to three cycles before the
        retire's T4); ``a_rt_wait_evict``, ``a_rt_wait_no_fill`` and ``a_rt_drop_unless_applied``
-       in the data checker; no top-level test yet
-   * - 49
+       in the data checker; ``retire_bad_writes``
+   * - 53
      - Reads of more than 16 distinct failing rows fill the retire queue, and a raise into the
        full queue is lost unless the head leaves in the same cycle.
      - hang
@@ -396,9 +431,9 @@ run that covers it. A row whose test does not exist yet says so.
        grants no fill and the scrubber starts no read.
      - ``make formal-retire_credit`` (unbounded); ``a_rt_no_overflow``, ``a_rt_owed_bound`` and
        ``a_rt_room_owed`` in the data checker, ``a_hit_needs_room`` and ``a_fill_needs_room`` in
-       the tag pipe checker; the tag pipe unit testbench takes the room away at random; no
-       top-level storm test yet
-   * - 50
+       the tag pipe checker; the tag pipe unit testbench takes the room away at random;
+       ``retire_overflow``
+   * - 54
      - A failed read-modify-write raises a retire on a clean line. The line is invalidated and
        refilled with the same tag by a full-line write whose buffered row is uncorrectable, while
        the retire waits at T0 behind fills. A fill of the row set the head's mask to all ones, so
@@ -407,7 +442,7 @@ run that covers it. A row whose test does not exist yet says so.
      - A fill of the row sets the head's mask to all ones, and the fill's own retire then gives
        every entry of its row and tag the fill's mask (the words its applied targets covered).
      - the data unit testbench (refill of the line while its retire waits at the head)
-   * - 51
+   * - 55
      - A read of a failing clean line creates a second retire entry beside the head, whose mask
        is empty. The new entry started with all ones, and an eviction that took its mask wrote
        the line back whole with poison.
@@ -416,7 +451,7 @@ run that covers it. A row whose test does not exist yet says so.
        write adds its words to every entry of the row, and an eviction takes the oldest entry's
        mask. A scrub entry never widens the mask of a tagged entry.
      - the data unit testbench (a read raise beside the head, then an eviction and a write)
-   * - 52
+   * - 56
      - The room flag for retires was registered from registered counts, so it missed the events
        of two cycles, and a raise could be released from the credit a cycle before it reached the
        queue.
@@ -425,7 +460,7 @@ run that covers it. A row whose test does not exist yet says so.
        cycle it reaches the queue. A fill takes its credit at its capture, so the margin is 8,
        which the proof shows enough.
      - ``make formal-retire_credit``
-   * - 53
+   * - 57
      - Reads and read-modify-writes deferred behind pending writes hold credits that the planned
        bound of 12 left out, so hits replay under deferred-write traffic with no retire waiting.
      - performance
@@ -434,7 +469,7 @@ run that covers it. A row whose test does not exist yet says so.
        bound.
      - ``a_rt_owed_bound`` in the data checker; read-hit latency and bandwidth are unchanged in
        ``read_hit_latency`` and ``read_hit_bandwidth``
-   * - 54
+   * - 58
      - A read finds a double-bit error in a clean line and raises a retire, and writes whose
        buffered rows are uncorrectable then commit to the line. They fail, but their T4 marks the
        tag dirty, and the read's retire had a full mask, so the line is written back whole with
@@ -442,5 +477,4 @@ run that covers it. A row whose test does not exist yet says so.
      - data corruption
      - The tag pipe passes the hit way's dirty bit with every data op, and a read of a clean line
        raises its retire with an empty mask, as a failed read-modify-write of a clean line does.
-     - the data unit testbench model; ``retire_bad_writes`` on the branch of the integrity tests,
-       not yet on main
+     - the data unit testbench model; ``retire_bad_writes``

@@ -83,7 +83,9 @@ A tag entry holds ``{dirty, valid, tag}`` and is protected by an extended Hammin
 and 32 in the small one. Each tag RAM row holds two such copies, copy 0 in the low bits. A data
 row holds four 64-bit words, each followed by its 8 check bits, word 0 in the low bits. The code
 places data bit i at the i-th codeword position that is not a power of two, starting at 3, and
-the last check bit is the parity of the whole word.
+the last check bit is the parity of the whole word. The decoder takes that parity over the
+received data and check bits directly, beside the syndrome, so the correction waits for the
+syndrome alone.
 
 Tag pipeline timing
 -------------------
@@ -148,20 +150,49 @@ round robin starts from flops, and a checker asserts that it equals them. The el
 part under the round-robin mask are each searched by a tree that gives the index of the lowest set
 bit, and the masked set's index is taken when it has one. That index is the RAM address, and the
 one-hot pick and the next mask are decoded from it. Synthesis maps a prefix over the 64 slots as a
-ripple chain, so none is used. The line queue keeps its empty flag in a register
-beside its count, and the queue head and the arriving line are stepped by separate adders, so every
-queue write is chosen by that flag alone. The read splitter forms the beat count of a first op from
-the AR fields and that of a later op from the held burst, and picks between them last. A returning
-line bypasses the RDB only with no buffer read in flight, so its credit check reads the queue count
-alone. None of these changes adds a cycle, and the read-hit latency stays at 9 cycles.
+ripple chain, so none is used.
 
-On the write side the tracker at the release pointer, in binary and one-hot form, and the oldest
-staged line op are kept in registers and loaded ahead of the release decision. The zero flag of
-each tracker's pending count is derived from the previous flag and the count's increment and
-decrement, not from the new count. These registers hold the same values as the lookups they
-replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the released write
-ops keep their oldest entry in a register of its own, so the line of a write op reaches the issue
-queue and the tag pipeline without a read mux.
+The slots of one ID form a list in request order. Each slot keeps the index of its successor and of
+its predecessor, both written when the slot is linked behind the ID's tail. When the RDB reads a
+slot, every waiting slot compares its predecessor index with the RAM address, and the one that
+matches enters the eligible set as the new head of its ID, so it can be picked in the next cycle.
+One ID can therefore drain a line every cycle, as many IDs can. The compare sits beside the
+decoder of the pick and adds no cycle to the hit path. The registered pick still looks up its
+successor one cycle later, which is needed in two cases: after a bypass, and when the successor is
+linked in the same cycle as its predecessor is picked. In those cases the successor drains two
+cycles after its predecessor. The front checker asserts that the compare promotes exactly the
+successor that the table holds for the picked slot (``a_rdb_follow``), and that the successor of a
+buffer read is already a head when the registered pick looks it up (``a_rdb_head_kept``).
+
+A returning line bypasses the RDB only in a cycle without a buffer read. The read takes
+precedence, so the pick does not depend on ``dt_ret_slot``, and each slot's own flags are updated
+from its own decode of the return slot with no OR over all slots behind it. A head line that
+arrives beside a buffer read is written into the RDB and read later. A returning line is always
+bound for a valid slot, so the bypass decision needs only the head flag of that slot, and it is
+selected by a tree of two-way choices on ``dt_ret_slot``. Each slot also
+keeps a flag for a descriptor of one beat, and the buffer read carries that flag beside the
+descriptor. The line queue decides the push of a buffer read and that of a bypass apart from these
+flags, forms both outcomes of its count, and lets the push choose last. The line queue keeps its
+empty flag in a register beside its count, and the queue head and the arriving line are stepped by
+separate adders, so every queue write is chosen by that flag alone. The read splitter forms the
+beat count of a first op from the AR fields and that of a later op from the held burst, and picks
+between them last. A returning line bypasses the RDB only with no buffer read in flight, so its
+credit check reads the queue count alone. None of these changes adds a cycle, and the read-hit
+latency stays at 9 cycles.
+
+On the write side the tracker at the release pointer, in binary and one-hot form, the tracker at the
+W pointer and the oldest staged line op are kept in registers and loaded ahead of the decisions that
+use them. The zero flag of each tracker's pending count is derived from the previous flag and the
+count's increment and decrement, not from the new count. These registers hold the same values as the
+lookups they replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the
+released write ops keep their oldest entry in a register of its own, so the line of a write op
+reaches the issue queue and the tag pipeline without a read mux. The issue queue likewise offers a
+waiting op from a register that holds the entry at its issue pointer. The register is loaded from
+the entry at the head on a replay, from the next entry when the tag pipe takes the op, and from the
+enqueue port when that entry is written in the same cycle, so the tag pipe's set index starts at a
+flop. An op that arrives while nothing waits is still offered straight from the enqueue port. The
+tail entry is written in every cycle in which the queue has room, whether or not an op is enqueued,
+so the enqueue grant does not reach the enables of the entries.
 
 Data ops
 --------
@@ -326,13 +357,19 @@ The line buffer row is not rewritten before it has been read for that fill.
 Write-back entries
 ------------------
 
-An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. It then
-writes the line to memory (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison bit)
-and frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
+An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. The entry
+is then read round robin with the others that wait, once the hold ahead of the W channel has room
+for four lines counting reads still in the RAM. The row is decoded two cycles after its read and
+placed in the hold with its line and its poison bit, which is the entry's poison OR an
+uncorrectable word inside ``dt_wb_words``. Addresses go out in hold order, so the W beats of the
+hold's head follow the AW order (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison
+bit). Data arriving in cycle a gives AWVALID in a+5 at the earliest and the first W beat in the
+same cycle. A strobed eviction (``dt_wb_words`` not all ones) writes byte strobes only on its
+words. An eviction frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
 its B response it offers a completion with memory's code on ``wb_dt_cmp_*`` and frees when akg_data
 takes it. A fetch whose line matches an outstanding AW waits for that write's B response.
-``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived and
-is not poisoned, because the forward path carries no error code. A read of a poisoned line
+``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived,
+that writes every word and is not poisoned, because the forward path carries no error code. A read of a poisoned line
 therefore replays until the write-back is answered and then misses. A freed entry's data stays
 readable until the entry is allocated again, and the tag pipe replays a forward whose entry was
 reallocated by one of the three commits ahead of it.

@@ -232,6 +232,7 @@ module akg_slc #(
   wire [`AKG_LINE_BITS-1:0] dt_wb_data;
   wire [63:0] dt_wb_strb;
   wire dt_wb_poison;
+  wire [7:0] dt_wb_words;
   wire dt_wb_rd_valid;
   wire [WBUF_W-1:0] dt_wb_rd_idx;
   wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data;
@@ -259,10 +260,6 @@ module akg_slc #(
   wire [`AKG_ERR_W-1:0] dt_err_code;
   wire [`AKG_ADDR_W-1:0] dt_err_addr;
   wire dt_wb_drop;
-  // The write-back buffer sends every eviction with all strobes and does not read the word mask
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] dt_wb_words;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire dt_rt_valid;
   wire [SET_W-1:0] dt_rt_set;
   wire [WAY_W-1:0] dt_rt_way;
@@ -788,6 +785,7 @@ module akg_slc #(
       .dt_wb_data(dt_wb_data),
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_drop(dt_wb_drop),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),

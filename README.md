@@ -85,6 +85,7 @@ build with the same seed.
 | --- | --- | --- | --- | --- |
 | read-hit latency, AR handshake to first R beat | at most 10 cycles | 9 cycles | 9 cycles | `make test` (`read_hit_latency`) |
 | read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
+| read-hit bandwidth, one ID, 32-byte reads | at least 28 bytes per cycle | 32.00 | 32.00 | `make test` (`read_hit_one_id`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
 | scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
@@ -98,8 +99,7 @@ outstanding, and pass 23 and 17 with many, because a working-set line that misse
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
-(`narrow_stream`, both builds), and 32-byte read hits from one ID reach 16.00 bytes per cycle
-(`read_hit_one_id`, both builds). The progress bound of the specification (2,528 cycles large,
+(`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
 2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
@@ -152,13 +152,11 @@ review, with its reason.
   cycle with 1,024 replays for 2,048 reads, in both builds, with one ID or random IDs.
 - **Poisoned evictions are not forwarded.** A read of such a line waits for its write-back and then
   misses, because the forward path carries no error code.
-- **An uncorrectable word in the write-back data RAM costs an extra write.** The address goes out
-  before the row is read, so the line is first written with every strobe clear (memory keeps its
-  copy) and then written again with poison. The first AW of such a line carries no poison.
 - **Flops between a buffer RAM and its consumer hold data without check bits** (the write data
   hold rows, the line queue, the assembly and beat registers).
-- **A bad buffer row is logged on every read of it,** so a poisoned eviction or a forward logs it
-  more than once, and `error_log` checks those counts as ranges.
+- **A bad buffer row is logged on every read of it** in the read data, write data and MSHR line
+  buffers, so a line read twice logs it twice, and `error_log` checks those counts as ranges. The
+  write-back buffer logs an entry's uncorrectable row once.
 - **A clean line whose maintenance write-back failed twice can later read stale data** once
   software clears its failed-line entry (review row 33). The specification defines the line's
   contents as undefined after the clear.
@@ -188,13 +186,10 @@ review, with its reason.
   `miss_unique` and `pipe_unique` both reached the 480-second limit (19 of 32 and 12 of 15 steps),
   which counts as a failure. The run times in Formal verification (Results) were measured with
   less load.
-- **Strobed write-backs are sent whole.** akg_data gives every eviction of a retired line the
-  words that applied writes changed (`dt_wb_words`), but the write-back buffer does not take them
-  yet and sends every eviction with all strobes. A line whose failed full-line write or failed
-  read-modify-write was followed by an applied write is therefore written back whole, and without
-  poison, so memory takes the stale words too. `retire_lines`, `full_write_flip` and
-  `full_write_partial_merge` fail in both builds for this reason and are listed in
-  `dv/tests/known_failures.txt`.
+- **A refused write leaves a clean line dirty.** A write hit whose write data buffer row is
+  uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
+  own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
+  for this, because the specification lets such a write send nothing to memory.
 - **A fetched fill with an uncorrectable line buffer word raises no retire.** Such a line keeps the
   word flagged, and a later read retires it with a full mask, so if the line is dirty by then it
   is written back whole with poison over memory's good copy of that word.
