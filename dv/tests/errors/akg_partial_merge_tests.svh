@@ -7,9 +7,6 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
   int unsigned reached = 0;
   int unsigned rounds = 0;
 
-  // Check a whole-word merge against the outcome it must have: its OKAY data and memory's copy
-  // of the other words read back, and memory never takes the line with poison
-  bit keep_good_words = 0;
 
   function new(akg_env env);
     super.new(env);
@@ -258,7 +255,7 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
     // A merge is a miss of the late write's partition without a fetch or a write-through
     expected = '{'{2, 1, 0, 0}, '{0, 1, 0, 0}};
     check_counters(expected, what);
-    if (!(keep_good_words && kind == 2))
+    if (kind != 2)
       expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line %010h fetched", what, addr));
 
     // Read the line while its retire may still wait, then after it
@@ -276,17 +273,7 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
         check_line(addr, what);
         expect_true(fetch_count(addr, since_fetch) == 0, $sformatf("%s: line %010h left the cache", what, addr));
       end
-      2: if (keep_good_words) begin
-        check_line(addr, what);
-      end else begin
-        // The retire wrote the line back with poison, so memory refuses every read of it
-        read = line_op(0, addr, -1, 0);
-        run_one(read);
-        expect_true(read.done && read.rresp[0] == RESP_SLVERR && read.rresp[1] == RESP_SLVERR,
-                    $sformatf("%s: read of %010h after the poisoned write-back answered %p", what, addr, read.rresp));
-        expect_true(fetch_count(addr, since_fetch) == 1, $sformatf("%s: read of %010h fetched %0d times", what, addr,
-                                                                   fetch_count(addr, since_fetch)));
-      end
+      2: check_line(addr, what);
       default: begin
         // Nothing was applied, so the line was dropped and memory's copy comes back, fetched by
         // the early read or by this one
@@ -301,8 +288,8 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
     // Memory keeps its copy unless an applied write needs the line written back, with poison
     evict_set(env.set_of(addr));
     idle(300);
-    if (keep_good_words && kind == 2) check_good_words(addr, since_aw, since_write, what);
-    else check_memory_writes(addr, since_aw, since_write, kind == 2, what);
+    if (kind == 2) check_good_words(addr, since_aw, since_write, what);
+    else check_memory_writes(addr, since_aw, since_write, 0, what);
     for (int unsigned i = since_write; i < env.mem.writes.size(); i++)
       if (env.mem.writes[i].line == addr[39:6])
         akg_report::info($sformatf("%s: memory took a write of %010h at cycle %0d, %0d cycles after the merge", what,
@@ -311,11 +298,7 @@ class akg_test_full_write_partial_merge extends akg_test_full_write_flip;
       0: expect_true(memory_writes(addr, since_write) == 1 && poisoned_writes(addr, since_aw) == 0,
                      $sformatf("%s: line %010h written %0d times, %0d poisoned, expected one clean write-back", what,
                                addr, memory_writes(addr, since_write), poisoned_writes(addr, since_aw)));
-      2: if (!keep_good_words)
-        expect_true(memory_writes(addr, since_write) == 1 && poisoned_writes(addr, since_aw) == 1,
-                    $sformatf("%s: line %010h written %0d times, %0d poisoned, expected one poisoned write-back", what,
-                              addr, memory_writes(addr, since_write), poisoned_writes(addr, since_aw)));
-      default: expect_true(memory_writes(addr, since_write) == 0,
+      1, 3: expect_true(memory_writes(addr, since_write) == 0,
                            $sformatf("%s: line %010h written %0d times, expected memory to keep its copy", what, addr,
                                      memory_writes(addr, since_write)));
     endcase
@@ -351,7 +334,6 @@ class akg_test_full_write_word_merge extends akg_test_full_write_partial_merge;
   function new(akg_env env);
     super.new(env);
     name = "full_write_word_merge";
-    keep_good_words = 1;
   endfunction
 
   virtual task body();
