@@ -321,7 +321,7 @@ exist yet says so.
      - the data unit testbench (a second failed write, a write with a bad buffer row, a failed
        write after a fill without a fetch, writes undecided at the retire's T4);
        ``a_rt_words_applied`` and ``a_rt_drop_unless_applied`` in the data checker;
-       ``retire_bad_writes`` at the top level
+       ``retire_bad_writes`` at the top level (see row 58)
    * - 42
      - A full-line write merged behind the failed one covers every word, yet the line is retired
        and written back with poison, so later reads of data answered OKAY get SLVERR.
@@ -421,7 +421,7 @@ exist yet says so.
        gone.
      - the data unit testbench (failed and good writes committed one to three cycles before the
        retire's T4); ``a_rt_wait_evict``, ``a_rt_wait_no_fill`` and ``a_rt_drop_unless_applied``
-       in the data checker; ``retire_bad_writes``
+       in the data checker; ``retire_bad_writes`` (see row 58)
    * - 53
      - Reads of more than 16 distinct failing rows fill the retire queue, and a raise into the
        full queue is lost unless the head leaves in the same cycle.
@@ -477,4 +477,5 @@ exist yet says so.
      - data corruption
      - The tag pipe passes the hit way's dirty bit with every data op, and a read of a clean line
        raises its retire with an empty mask, as a failed read-modify-write of a clean line does.
-     - the data unit testbench model; ``retire_bad_writes``
+     - the data unit testbench model; ``retire_bad_writes``, which still fails because a refused
+       write leaves a clean line dirty (README known issues)
