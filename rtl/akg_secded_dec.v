@@ -42,8 +42,15 @@ module akg_secded_dec #(
       .check(expected)
   );
 
+  // Take the overall parity of the received word in one tree
+  // It equals the expected parity bit against the received one with the syndrome folded in, but
+  // does not wait for the syndrome.
   assign syndrome     = expected[HAM_W-1:0] ^ check[HAM_W-1:0];
-  assign parity_flip  = expected[CHK_W-1] ^ check[CHK_W-1] ^ (^syndrome);
+  assign parity_flip  = ^{data, check};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_parity = expected[CHK_W-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   assign single_error = parity_flip;
   assign double_error = !parity_flip && (syndrome != {HAM_W{1'b0}});
 

@@ -27,7 +27,26 @@ module akg_secded_enc #(
     end
   endfunction
 
+  // Select the data bits whose position has an even number of ones
+  // The overall parity bit covers the data and the Hamming bits, and every Hamming bit is itself
+  // a parity of data bits, so the overall bit is the parity of these data bits alone. Forming it
+  // from the data keeps it off the end of the Hamming trees.
+  function [DATA_W-1:0] even_mask;
+    input [HAM_W*DATA_W-1:0] masks;
+    integer i;
+    integer j;
+    reg ones;
+    begin
+      for (i = 0; i < DATA_W; i = i + 1) begin
+        ones = 1'b1;
+        for (j = 0; j < HAM_W; j = j + 1) ones = ones ^ masks[j*DATA_W+i];
+        even_mask[i] = ones;
+      end
+    end
+  endfunction
+
   localparam [HAM_W*DATA_W-1:0] MASKS = coverage_masks(0);
+  localparam [DATA_W-1:0] EVEN = even_mask(MASKS);
 
   wire [HAM_W-1:0] hamming;
 
@@ -39,6 +58,6 @@ module akg_secded_enc #(
     end
   endgenerate
 
-  assign check = {^{data, hamming}, hamming};
+  assign check = {^(data & EVEN), hamming};
 
 endmodule
