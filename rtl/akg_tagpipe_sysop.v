@@ -90,6 +90,9 @@ module akg_tagpipe_sysop #(
   reg t4_hazard;
   reg t4_rt_ok;
   reg t4_rt_dirty;
+  reg t4_clean;
+  reg [WAY_W-1:0] t4_rt_way;
+  reg [WAYS-1:0] t4_rt_sel;
   wire [WAYS-1:0] pick;
   reg [WAY_W-1:0] pick_way;
   wire pick_any;
@@ -208,6 +211,22 @@ module akg_tagpipe_sysop #(
     t4_rt_dirty <= t3_way_dirty[rt_way_reg];
   end
 
+  // Register the way fields of either kind, zero for the other
+  // A step qualifies no way at T4 when a retire is there, so its pick is zero, and the retire's
+  // way is zero for a step. The outputs then OR the two without a mux on the retire flag, whose
+  // fan-out is high.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t4_clean  <= 1'b0;
+      t4_rt_way <= {WAY_W{1'b0}};
+      t4_rt_sel <= {WAYS{1'b0}};
+    end else begin
+      t4_clean  <= t3_valid && !t3_retire && (mt_op_reg == OP_CLEAN);
+      t4_rt_way <= (t3_valid && t3_retire) ? rt_way_reg : {WAY_W{1'b0}};
+      t4_rt_sel <= {{(WAYS - 1) {1'b0}}, t3_valid && t3_retire} << rt_way_reg;
+    end
+  end
+
   assign t4_valid = t4_valid_reg;
 
   // Find the lowest qualifying way by a tree of pairs
@@ -247,11 +266,15 @@ module akg_tagpipe_sysop #(
   assign pick_dirty = pick_any && pick_lowest[WAY_W];
   assign pick = {{(WAYS - 1) {1'b0}}, pick_any} << pick_lowest[WAY_W-1:0];
 
+  reg [TAG_W-1:0] sys_tag;
+
   always @* begin
     pick_way = pick_lowest[WAY_W-1:0];
     pick_tag = {TAG_W{1'b0}};
+    sys_tag  = {TAG_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
       if (pick[w]) pick_tag = pick_tag | t4_way_tag[w*TAG_W+:TAG_W];
+      if (pick[w] || t4_rt_sel[w]) sys_tag = sys_tag | t4_way_tag[w*TAG_W+:TAG_W];
     end
   end
 
@@ -274,10 +297,10 @@ module akg_tagpipe_sysop #(
   assign t4_may_write = t4_valid_reg;
   assign t4_may_wback = (pick_any && step_needs_wb) || (t4_rt_ok && t4_rt_dirty);
   assign tag_write = step_acts || rt_acts;
-  assign tag_way = t4_retire ? rt_way_reg : pick_way;
-  assign tag_entry = (t4_retire || (mt_op_reg != OP_CLEAN)) ? {ENTRY_W{1'b0}} : {1'b0, 1'b1, pick_tag};
+  assign tag_way = t4_rt_way | pick_way;
+  assign tag_entry = t4_clean ? {1'b0, 1'b1, pick_tag} : {ENTRY_W{1'b0}};
   assign wback = (step_acts && step_needs_wb) || (rt_acts && rt_needs_wb);
-  assign wback_tag = t4_retire ? t4_way_tag[rt_way_reg*TAG_W+:TAG_W] : pick_tag;
+  assign wback_tag = sys_tag;
 
   // Report the step and the retire
   assign tp_mt_done_valid = t4_valid_reg && !t4_retire;
