@@ -121,12 +121,10 @@ module akg_data_wq #(
   reg head_cancel_reg;
   reg head_write_reg;
   wire [DEPTH-1:0] after_sel;
-  wire [DEPTH-1:0] cancelable_next;
   reg [DEPTH-1:0] write_kind;
   reg [1:0] halves_stay;
   reg [1:0] halves_after;
   reg [1:0] head_halves_reg;
-  wire [DEPTH-1:0] landable_next;
   reg [575:0] head_data_sel;
   reg [`AKG_DOP_W-1:0] head_kind_reg;
   reg [`AKG_DOP_W-1:0] kind_stay;
@@ -342,10 +340,25 @@ module akg_data_wq #(
   // Look ahead at the next head
   // The head's flags and fields are registered from the next state of the entry that will be the
   // head, so the bank enable and pop paths start at registers. An entry pushed in this cycle is
-  // left out, which costs an op pushed into an empty queue one cycle.
+  // left out, which costs an op pushed into an empty queue one cycle. The values for a pop and for
+  // none are formed apart from the late land and reissue decisions, which only pick between them
+  // at the end. A converted head keeps no defer, ready or cancel flag and takes its half mask.
   assign after_sel = {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
-  assign landable_next = valid_now & ~defer_next & ready_next & ~cancel_next;
-  assign cancelable_next = valid_now & ~defer_next & cancel_next;
+
+  reg [DEPTH-1:0] ready_base;
+  reg [DEPTH-1:0] cancel_base;
+  wire [DEPTH-1:0] landable_base;
+  wire [DEPTH-1:0] cancelable_base;
+
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      ready_base[i]  = ready_now[i] || upd_sel[i] || fill_sel[i];
+      cancel_base[i] = upd_sel[i] ? upd_cancel : cancel_now[i];
+    end
+  end
+
+  assign landable_base = valid_now & ~defer_now & ready_base & ~cancel_base;
+  assign cancelable_base = valid_now & ~defer_now & cancel_base;
 
   always @* begin
     halves_stay = 2'b00;
@@ -358,8 +371,8 @@ module akg_data_wq #(
     half_full_after = 2'b00;
     for (i = 0; i < DEPTH; i = i + 1) begin
       write_kind[i] = (kind_reg[i] == `AKG_DOP_WRITE);
-      halves_stay = halves_stay | (halves_next[i] & {2{head_sel_reg[i]}});
-      halves_after = halves_after | (halves_next[i] & {2{after_sel[i]}});
+      halves_stay = halves_stay | (halves_now[i] & {2{head_sel_reg[i]}});
+      halves_after = halves_after | (halves_now[i] & {2{after_sel[i]}});
       kind_stay = kind_stay | (kind_reg[i] & {`AKG_DOP_W{head_sel_reg[i]}});
       kind_after = kind_after | (kind_reg[i] & {`AKG_DOP_W{after_sel[i]}});
       half_stay = half_stay | (half_reg[i] & {2{head_sel_reg[i]}});
@@ -369,6 +382,17 @@ module akg_data_wq #(
     end
   end
 
+  wire valid_stay = |(valid_now & head_sel_reg);
+  wire valid_after = |(valid_now & after_sel);
+  wire defer_stay = |(defer_now & head_sel_reg);
+  wire defer_after = |(defer_now & after_sel);
+  wire ready_stay = |(landable_base & head_sel_reg);
+  wire ready_after = |(landable_base & after_sel);
+  wire cancel_stay = |(cancelable_base & head_sel_reg);
+  wire cancel_after = |(cancelable_base & after_sel);
+  wire write_stay = |(write_kind & head_sel_reg);
+  wire write_after = |(write_kind & after_sel);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       head_valid_reg  <= 1'b0;
@@ -376,23 +400,17 @@ module akg_data_wq #(
       head_ready_reg  <= 1'b0;
       head_cancel_reg <= 1'b0;
       head_write_reg  <= 1'b0;
-    end else if (pop) begin
-      head_valid_reg  <= |(valid_now & after_sel);
-      head_defer_reg  <= |(defer_next & after_sel);
-      head_ready_reg  <= |(landable_next & after_sel);
-      head_cancel_reg <= |(cancelable_next & after_sel);
-      head_write_reg  <= |(write_kind & after_sel);
     end else begin
-      head_valid_reg  <= |(valid_now & head_sel_reg);
-      head_defer_reg  <= |(defer_next & head_sel_reg);
-      head_ready_reg  <= |(landable_next & head_sel_reg);
-      head_cancel_reg <= |(cancelable_next & head_sel_reg);
-      head_write_reg  <= |(write_kind & head_sel_reg);
+      head_valid_reg  <= pop ? valid_after : valid_stay;
+      head_defer_reg  <= pop ? defer_after : (defer_stay && !head_convert);
+      head_ready_reg  <= pop ? ready_after : (ready_stay && !head_convert);
+      head_cancel_reg <= pop ? cancel_after : (cancel_stay && !head_convert);
+      head_write_reg  <= pop ? write_after : write_stay;
     end
   end
 
   always @(posedge clk) begin
-    head_halves_reg <= pop ? halves_after : halves_stay;
+    head_halves_reg <= pop ? halves_after : (head_convert ? head_half_reg : halves_stay);
     head_kind_reg <= pop ? kind_after : kind_stay;
     head_half_reg <= pop ? half_after : half_stay;
     head_half_full_reg <= pop ? half_full_after : half_full_stay;
