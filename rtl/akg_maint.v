@@ -94,6 +94,7 @@ module akg_maint #(
   reg claim_reg;
   reg [MSHRS-1:0] mshr_wait_reg;
   reg [WBUFS-1:0] wbuf_wait_reg;
+  reg [WBUFS-1:0] wbuf_freed_reg;
   reg done_reg;
 
   // Pick the group mask of the command's partition
@@ -132,10 +133,11 @@ module akg_maint #(
   wire [MSHRS-1:0] mshr_left = mshr_wait_reg & ~mshr_freed;
 
   // Watch the busy entries at the snapshot and the recorded ones after it
-  // The free pulses come late from the write-back buffer, so both states share one reduction
-  // and the pulses meet only its last gates.
-  wire [WBUFS-1:0] wbuf_watch = state_reg == ST_SNAP ? wb_busy : wbuf_wait_reg;
-  wire [WBUFS-1:0] wbuf_left = wbuf_watch & ~wb_free_pulse;
+  // The free pulses come late from the write-back buffer's B decode, so they are registered and
+  // applied a cycle late. The snapshot takes the busy flags alone, since a pulse of the cycle
+  // before it may belong to an entry that was taken again for the last step's eviction. A command
+  // therefore ends one cycle after the last watched entry frees.
+  wire [WBUFS-1:0] wbuf_left = state_reg == ST_SNAP ? wb_busy : wbuf_wait_reg & ~wbuf_freed_reg;
   wire wbuf_clear = wbuf_left == {WBUFS{1'b0}};
   wire advance = step_done && !reissue && !first_wait && !last_step;
 
@@ -275,6 +277,11 @@ module akg_maint #(
   always @(posedge clk) begin
     if (step_done) mshr_wait_reg <= tp_mt_done_ms & ~mshr_freed;
     else if (state_reg == ST_WAIT_MSHR) mshr_wait_reg <= mshr_left;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) wbuf_freed_reg <= {WBUFS{1'b0}};
+    else wbuf_freed_reg <= wb_free_pulse;
   end
 
   always @(posedge clk) begin

@@ -29,6 +29,7 @@
   bit claim_model;
   bit [MSHRS-1:0] ms_pending;
   bit [WBUFS-1:0] wb_pending;
+  bit [WBUFS-1:0] wb_freed_model;
   int end_phase;
   int unsigned command_start_cyc;
   int steps_granted;
@@ -222,14 +223,16 @@
       ms_pending &= ~freed;
 
       // Completion
+      // The engine takes the busy entries at the snapshot and applies each free pulse a cycle
+      // after it, so an entry freed in the snapshot cycle still holds the command for a cycle.
       case (end_phase)
         1: begin
-          wb_pending = wb_busy & ~wb_free_pulse;
+          wb_pending = wb_busy;
           end_phase  = wb_pending == 0 ? 3 : 2;
           if (wb_pending != 0) drains++;
         end
         2: begin
-          wb_pending &= ~wb_free_pulse;
+          wb_pending &= ~wb_freed_model;
           if (wb_pending == 0) end_phase = 3;
         end
         3: begin
@@ -255,6 +258,7 @@
       endcase
       if (end_phase != 3 && end_phase != 0 && u_dut.maint_done === 1'b1)
         note_fail("command completed before its write-backs");
+      wb_freed_model = wb_free_pulse;
 
       // Grant
       if (mt_valid && mt_ready) begin
