@@ -145,6 +145,7 @@ module akg_regs #(
   reg [31:0] maint_lines_reg;
   reg [23:0] maint_setway_reg;
   reg maint_accept_reg;
+  reg err_clear_reg;
   reg [FLT_ROWS-1:0] flt_clear_reg;
   reg flt_ovf_clear_reg;
   reg flt_event_reg;
@@ -237,14 +238,17 @@ module akg_regs #(
     end
   end
 
-  // Time the accepted command and the table clears to the access phase
+  // Time the accepted command and the table and log clears to the access phase
   always @(posedge clk) begin
     if (!rst_n) begin
       maint_accept_reg <= 1'b0;
+      err_clear_reg <= 1'b0;
       flt_clear_reg <= {FLT_ROWS{1'b0}};
       flt_ovf_clear_reg <= 1'b0;
     end else begin
       maint_accept_reg <= cmd_write && !cmd_reject;
+      err_clear_reg <= setup && s_apb_pwrite && word == WORD_ERR_STATUS && s_apb_pstrb[1] &&
+          s_apb_pwdata[8];
       flt_clear_reg <= setup && s_apb_pwrite && word == WORD_FLT_CLEAR && s_apb_pstrb[0] ?
           s_apb_pwdata[FLT_ROWS-1:0] : {FLT_ROWS{1'b0}};
       flt_ovf_clear_reg <= setup && s_apb_pwrite && word == WORD_FLT_CLEAR && s_apb_pstrb[1] &&
@@ -341,7 +345,7 @@ module akg_regs #(
       .err_valid(err_valid),
       .err_code(err_code),
       .err_addr(err_addr),
-      .status_clear(write_access && word == WORD_ERR_STATUS && s_apb_pstrb[1] && s_apb_pwdata[8]),
+      .status_clear(write_access && err_clear_reg),
       .count_clear(err_count_clear),
       .event_seen(err_event),
       .status_valid(err_valid_bit),
