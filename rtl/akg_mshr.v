@@ -42,7 +42,10 @@ module akg_mshr #(
     output wire ms_fill_noalloc,
     input wire tp_fill_grant,
     input wire tp_fill_cmt_valid,
+    // The committing entry is followed from its grant, so the index only reaches the checker.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [MSHR_W-1:0] tp_fill_cmt_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire ms_cmt_promote,
     output wire [2:0] ms_cmt_ntgt,
     output wire ms_dt_fill_valid,
@@ -76,6 +79,15 @@ module akg_mshr #(
   localparam HALF_WORDS = `AKG_BEAT_W / 64;
   localparam HALF_ROW_W = HALF_WORDS * 72;
   localparam [3:0] RAM_ID = 4'd4;
+
+  // Copy the reset
+  // Every entry flag takes its reset from this register rather than from the slice's port, whose
+  // input delay and fan-out left too little of the cycle. The unit therefore enters and leaves
+  // reset a cycle after the port, and the outputs that start work elsewhere are held low while
+  // the copy is low, so no neighbour acts on state that has not been reset yet.
+  reg reset_n_reg;
+
+  always @(posedge clk) reset_n_reg <= rst_n;
 
   // Entry state
   reg     [      MSHRS-1:0] valid_reg;
@@ -134,6 +146,8 @@ module akg_mshr #(
   reg                       fill_d2_nofetch_reg;
 
   wire    [     MSHR_W-1:0] fetch_head_idx;
+  wire                      fetch_out_valid;
+  wire                      fill_out_valid;
   wire                      fetch_head_valid;
   wire                      fetch_load;
   wire                      fetch_alloc_out;
@@ -206,6 +220,28 @@ module akg_mshr #(
   assign fill_push_direct = tp_ms_alloc_valid && !tp_ms_alloc_fetch;
   assign fetch_push = tp_ms_alloc_valid && tp_ms_alloc_fetch;
 
+  // Follow each granted fill to its commit
+  // The tag pipeline commits a granted fill exactly four cycles after the grant, so the entry is
+  // taken from this pipe rather than from the committing op's index, whose fan-out into every
+  // entry's fields sat ahead of the replacement unit's T3 forward. The target count and promote
+  // flag are read a cycle early, with a merge that commits in that cycle added.
+  reg [MSHR_W-1:0] grant1_idx_reg;
+  reg [MSHR_W-1:0] grant2_idx_reg;
+  reg [MSHR_W-1:0] grant3_idx_reg;
+  reg [MSHR_W-1:0] cmt_idx_reg;
+  reg [NTGT_W-1:0] cmt_ntgt_reg;
+  reg cmt_promote_reg;
+  wire cmt_merge = tp_ms_merge_valid && tp_ms_merge_idx == grant3_idx_reg;
+
+  always @(posedge clk) begin
+    grant1_idx_reg  <= ms_fill_idx;
+    grant2_idx_reg  <= grant1_idx_reg;
+    grant3_idx_reg  <= grant2_idx_reg;
+    cmt_idx_reg     <= grant3_idx_reg;
+    cmt_ntgt_reg    <= ntgt_reg[grant3_idx_reg] + {{(NTGT_W - 1) {1'b0}}, cmt_merge};
+    cmt_promote_reg <= promote_reg[grant3_idx_reg] || (cmt_merge && !tp_ms_merge_write);
+  end
+
   // Select entries
   assign alloc_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_alloc_valid} << tp_ms_alloc_idx;
   assign merge_sel = {{(MSHRS - 1) {1'b0}}, tp_ms_merge_valid} << tp_ms_merge_idx;
@@ -216,12 +252,12 @@ module akg_mshr #(
   // Update entry control state
   always @(*) begin
     valid_next = valid_reg;
-    if (tp_fill_cmt_valid) valid_next[tp_fill_cmt_idx] = 1'b0;
+    if (tp_fill_cmt_valid) valid_next[cmt_idx_reg] = 1'b0;
     if (tp_ms_alloc_valid) valid_next[tp_ms_alloc_idx] = 1'b1;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       valid_reg    <= {MSHRS{1'b0}};
       noalloc_reg  <= {MSHRS{1'b0}};
       fetch_reg    <= {MSHRS{1'b0}};
@@ -291,7 +327,7 @@ module akg_mshr #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       free_valid_reg <= 1'b0;
       free_idx_reg   <= {MSHR_W{1'b0}};
     end else begin
@@ -325,7 +361,7 @@ module akg_mshr #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       t2_hit_reg      <= 1'b0;
       t2_idx_reg      <= {MSHR_W{1'b0}};
       t2_closed_reg   <= 1'b0;
@@ -350,12 +386,12 @@ module akg_mshr #(
       .WIDTH(MSHR_W)
   ) u_fetch_queue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .push0_valid(fetch_push),
       .push0_data(tp_ms_alloc_idx),
       .push1_valid(1'b0),
       .push1_data({MSHR_W{1'b0}}),
-      .out_valid(ms_fetch_valid),
+      .out_valid(fetch_out_valid),
       .out_data(ms_fetch_idx),
       .out_ready(wb_fetch_ready),
       .head_data(fetch_head_idx),
@@ -374,14 +410,14 @@ module akg_mshr #(
   // choices are formed from registers alongside it.
   assign fetch_alloc_out = tp_ms_alloc_idx == ms_fetch_idx;
   assign fetch_load_alloc = !fetch_head_valid && (tp_ms_alloc_fetch || fetch_alloc_out);
-  assign fetch_idle_alloc = ms_fetch_valid ? fetch_alloc_out : fetch_load_alloc;
+  assign fetch_idle_alloc = fetch_out_valid ? fetch_alloc_out : fetch_load_alloc;
   assign fetch_load_old = fetch_head_valid ? line_reg[fetch_head_idx] : fetch_line;
-  assign fetch_idle_old = ms_fetch_valid ? fetch_line : fetch_load_old;
+  assign fetch_idle_old = fetch_out_valid ? fetch_line : fetch_load_old;
   assign fetch_load_line = (tp_ms_alloc_valid && fetch_load_alloc) ? tp_ms_alloc_line : fetch_load_old;
   assign fetch_idle_line = (tp_ms_alloc_valid && fetch_idle_alloc) ? tp_ms_alloc_line : fetch_idle_old;
 
   always @(posedge clk) begin
-    if (!rst_n) fetch_taken_reg <= 1'b0;
+    if (!reset_n_reg) fetch_taken_reg <= 1'b0;
     else fetch_taken_reg <= wb_fetch_ready;
   end
 
@@ -408,12 +444,12 @@ module akg_mshr #(
       .WIDTH(MSHR_W)
   ) u_fill_queue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .push0_valid(r_last),
       .push0_data(wb_ms_r_idx),
       .push1_valid(fill_push_direct),
       .push1_data(tp_ms_alloc_idx),
-      .out_valid(ms_fill_valid),
+      .out_valid(fill_out_valid),
       .out_data(ms_fill_idx),
       .out_ready(tp_fill_grant),
       .head_data(fill_head_idx),
@@ -489,7 +525,7 @@ module akg_mshr #(
   assign fill_kept_resp = (tp_ms_alloc_valid && fill_take_alloc) ? `AKG_RESP_OKAY : fill_old_resp;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       fill_dirty_reg   <= 1'b0;
       fill_noalloc_reg <= 1'b0;
       fill_resp_reg    <= `AKG_RESP_OKAY;
@@ -507,8 +543,8 @@ module akg_mshr #(
   assign ms_fill_noalloc = fill_noalloc_reg;
 
   // Report the committing entry
-  assign ms_cmt_promote  = promote_reg[tp_fill_cmt_idx];
-  assign ms_cmt_ntgt     = ntgt_reg[tp_fill_cmt_idx];
+  assign ms_cmt_promote  = cmt_promote_reg;
+  assign ms_cmt_ntgt     = cmt_ntgt_reg;
 
   // Encode and register fetched beats
   // The beat is written one cycle late, so the encoder sits ahead of the register and not in
@@ -528,7 +564,7 @@ module akg_mshr #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       beat_low_reg  <= 1'b0;
       beat_high_reg <= 1'b0;
     end else begin
@@ -563,7 +599,7 @@ module akg_mshr #(
   ) u_buffer_low (
       .clk(clk),
       .rd_en(tp_fill_cmt_valid),
-      .rd_addr(tp_fill_cmt_idx),
+      .rd_addr(cmt_idx_reg),
       .rd_data(row_low),
       .wr_en(beat_low_reg),
       .wr_addr(beat_idx_reg),
@@ -577,7 +613,7 @@ module akg_mshr #(
   ) u_buffer_high (
       .clk(clk),
       .rd_en(tp_fill_cmt_valid),
-      .rd_addr(tp_fill_cmt_idx),
+      .rd_addr(cmt_idx_reg),
       .rd_data(row_high),
       .wr_en(beat_high_reg),
       .wr_addr(beat_idx_reg),
@@ -608,7 +644,7 @@ module akg_mshr #(
 
   // Carry the descriptor alongside the buffer read
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       fill_d1_valid_reg <= 1'b0;
       fill_d2_valid_reg <= 1'b0;
     end else begin
@@ -618,14 +654,13 @@ module akg_mshr #(
   end
 
   always @(posedge clk) begin
-    fill_d1_ntgt_reg  <= ntgt_reg[tp_fill_cmt_idx];
-    fill_d1_write_reg <= tgt_write_reg[tp_fill_cmt_idx];
-    fill_d1_slot_reg  <= tgt_slot_reg[tp_fill_cmt_idx];
-    fill_d1_resp_reg  <= resp_reg[tp_fill_cmt_idx];
-    fill_d1_idx_reg   <= tp_fill_cmt_idx;
-    fill_d1_check_reg <= fetched_reg[tp_fill_cmt_idx] &&
-        resp_reg[tp_fill_cmt_idx] == `AKG_RESP_OKAY;
-    fill_d1_nofetch_reg <= !fetched_reg[tp_fill_cmt_idx];
+    fill_d1_ntgt_reg  <= cmt_ntgt_reg;
+    fill_d1_write_reg <= tgt_write_reg[cmt_idx_reg];
+    fill_d1_slot_reg  <= tgt_slot_reg[cmt_idx_reg];
+    fill_d1_resp_reg  <= resp_reg[cmt_idx_reg];
+    fill_d1_idx_reg   <= cmt_idx_reg;
+    fill_d1_check_reg <= fetched_reg[cmt_idx_reg] && resp_reg[cmt_idx_reg] == `AKG_RESP_OKAY;
+    fill_d1_nofetch_reg <= !fetched_reg[cmt_idx_reg];
     fill_d2_ntgt_reg  <= fill_d1_ntgt_reg;
     fill_d2_write_reg <= fill_d1_write_reg;
     fill_d2_slot_reg  <= fill_d1_slot_reg;
@@ -649,7 +684,7 @@ module akg_mshr #(
   reg [MSHR_W-1:0] err_row_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       err_valid_reg <= 1'b0;
     end else begin
       err_valid_reg <= fill_d2_valid_reg && (|{fill_ue, fill_ce});
@@ -662,6 +697,8 @@ module akg_mshr #(
   end
 
   // Drive outputs
+  assign ms_fetch_valid       = fetch_out_valid && reset_n_reg;
+  assign ms_fill_valid        = fill_out_valid && reset_n_reg;
   assign ms_t2_hit            = t2_hit_reg;
   assign ms_t2_idx            = t2_idx_reg;
   assign ms_t2_closed         = t2_closed_reg;
@@ -669,9 +706,9 @@ module akg_mshr #(
   assign ms_t2_has_read       = t2_has_read_reg;
   assign ms_t2_noalloc        = t2_noalloc_reg;
   assign ms_t2_rsv            = t2_rsv_reg;
-  assign ms_free_valid        = free_valid_reg;
+  assign ms_free_valid        = free_valid_reg && reset_n_reg;
   assign ms_free_idx          = free_idx_reg;
-  assign ms_dt_fill_valid     = fill_d2_valid_reg;
+  assign ms_dt_fill_valid     = fill_d2_valid_reg && reset_n_reg;
   assign ms_dt_fill_ntgt      = fill_d2_ntgt_reg;
   assign ms_dt_fill_tgt_write = fill_d2_write_reg;
   assign ms_dt_fill_tgt_slot  = fill_d2_slot_reg;
@@ -679,7 +716,7 @@ module akg_mshr #(
   assign ms_dt_fill_data      = {buffer_high, buffer_low};
   assign ms_dt_fill_ue        = fill_ue;
   assign ms_dt_fill_nofetch   = fill_d2_nofetch_reg;
-  assign ms_err_valid         = err_valid_reg;
+  assign ms_err_valid         = err_valid_reg && reset_n_reg;
   assign ms_err_code          = err_code_reg;
   assign ms_err_addr          = {
     {(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - MSHR_W) {1'b0}}, err_row_reg

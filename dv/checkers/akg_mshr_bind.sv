@@ -3,7 +3,7 @@ bind akg_mshr akg_mshr_chk #(
     .MSHRS(MSHRS)
 ) u_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(reset_n_reg),
     .tp_t1_valid(tp_t1_valid),
     .cam_hit(cam_hit),
     .valid_reg(valid_reg),
@@ -26,6 +26,7 @@ bind akg_mshr akg_mshr_chk #(
     .tp_fill_grant(tp_fill_grant),
     .tp_fill_cmt_valid(tp_fill_cmt_valid),
     .tp_fill_cmt_idx(tp_fill_cmt_idx),
+    .cmt_idx(cmt_idx_reg),
     .ms_dt_fill_valid(ms_dt_fill_valid),
     .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
     .ms_dt_fill_tgt_write(ms_dt_fill_tgt_write),

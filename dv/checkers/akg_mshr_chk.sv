@@ -29,6 +29,7 @@ module akg_mshr_chk #(
     input wire              tp_fill_grant,
     input wire              tp_fill_cmt_valid,
     input wire [MSHR_W-1:0] tp_fill_cmt_idx,
+    input wire [MSHR_W-1:0] cmt_idx,
     input wire              ms_dt_fill_valid,
     input wire              ms_dt_fill_nofetch,
     input wire [       3:0] ms_dt_fill_tgt_write,
@@ -98,6 +99,11 @@ module akg_mshr_chk #(
   a_cmt_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_fill_cmt_valid |-> valid_reg[tp_fill_cmt_idx] && closed_reg[tp_fill_cmt_idx]);
+
+  // The unit's own record of the committing entry agrees with the tag pipe's
+  a_cmt_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_fill_cmt_valid |-> tp_fill_cmt_idx == cmt_idx);
 
   a_dt_fill_after :
   assert property (@(posedge clk) disable iff (!rst_n) tp_fill_cmt_valid |-> ##2 ms_dt_fill_valid);

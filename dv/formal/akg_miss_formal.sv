@@ -57,6 +57,9 @@ module akg_miss_formal #(
 
   always @(posedge clk) init_reg <= 1'b0;
 
+  // Start the MSHR unit's own reset copy low with the port
+  always @* if (init_reg) assume (!u_mshr.reset_n_reg);
+
   // Unit ports
   wire ms_t2_hit;
   wire [MSHR_W-1:0] ms_t2_idx;
@@ -529,6 +532,16 @@ module akg_miss_formal #(
       .wb_ram_err_code(),
       .wb_ram_err_addr()
   );
+
+  // Keep the MSHR unit's own fill pipe equal to the tag pipe's
+  always @* begin
+    if (rst_n) begin
+      if (s1_fill_reg) assert (u_mshr.grant1_idx_reg == s1_fill_idx_reg);
+      if (s2_fill_reg) assert (u_mshr.grant2_idx_reg == s2_fill_idx_reg);
+      if (s3_fill_reg) assert (u_mshr.grant3_idx_reg == s3_fill_idx_reg);
+      if (s4_fill_reg) assert (u_mshr.cmt_idx_reg == s4_fill_idx_reg);
+    end
+  end
 
   // One holder per line, one MSHR per reserved way
   integer a;

@@ -29,6 +29,9 @@ module akg_mshr_formal #(
 
   always @(posedge clk) init_reg <= 1'b0;
 
+  // Start the MSHR unit's own reset copy low with the port
+  always @* if (init_reg) assume (!u_mshr.reset_n_reg);
+
   wire ms_free_valid;
   wire [MSHR_W-1:0] ms_free_idx;
   wire ms_fill_valid;
@@ -245,7 +248,7 @@ module akg_mshr_formal #(
   // Queue and pipe invariants that make the bounds inductive
   reg settled_reg;
 
-  always @(posedge clk) settled_reg <= rst_n;
+  always @(posedge clk) settled_reg <= u_mshr.reset_n_reg;
 
   always @* begin
     if (rst_n) begin
@@ -269,6 +272,16 @@ module akg_mshr_formal #(
         assert (watch_out || piped[watch_reg] != 3'd0);
       if (pending_reg && !requested_reg) assert (age_reg + request_left < REQUEST_BOUND);
       if (pending_reg && u_mshr.valid_reg[watch_reg]) assert (age_reg + free_left < FREE_BOUND);
+    end
+  end
+
+  // Keep the unit's own fill pipe equal to the tag pipe's
+  always @* begin
+    if (rst_n) begin
+      if (fill_stage_reg[0]) assert (u_mshr.grant1_idx_reg == fill_idx_reg[0]);
+      if (fill_stage_reg[1]) assert (u_mshr.grant2_idx_reg == fill_idx_reg[1]);
+      if (fill_stage_reg[2]) assert (u_mshr.grant3_idx_reg == fill_idx_reg[2]);
+      if (fill_stage_reg[3]) assert (u_mshr.cmt_idx_reg == fill_idx_reg[3]);
     end
   end
 

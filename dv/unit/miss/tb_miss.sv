@@ -1337,6 +1337,13 @@ module tb_miss;
     @(negedge clk);
     cyc++;
     rst_n = 1'b1;
+
+    // Wait out the cycle by which the MSHR unit's own reset copy lags the port
+    @(negedge clk);
+    cyc++;
+    idle_inputs();
+    check(!ms_fill_valid && !ms_fetch_valid && !ms_dt_fill_valid && !ms_free_valid && !ms_err_valid,
+          "MSHR output high in the unit's last reset cycle");
   endtask
 
   // Run a phase, then drain every entry
