@@ -11,7 +11,7 @@
 #define AKG_SLC_VERSION_MINOR_SHIFT 0u
 #define AKG_SLC_VERSION_MAJOR_MASK 0x0000FF00u
 #define AKG_SLC_VERSION_MAJOR_SHIFT 8u
-#define AKG_SLC_VERSION_MINOR_VALUE 0x02u
+#define AKG_SLC_VERSION_MINOR_VALUE 0x03u
 #define AKG_SLC_VERSION_MAJOR_VALUE 0x00u
 
 /* Build configuration */
@@ -83,6 +83,18 @@
 #define AKG_SLC_MAINT_SETWAY_SET_SHIFT 0u
 #define AKG_SLC_MAINT_SETWAY_WAY_MASK 0x00FF0000u
 #define AKG_SLC_MAINT_SETWAY_WAY_SHIFT 16u
+
+/* Patrol scrubber: enable and cycles between scrub reads (values below 4 act as 4) */
+#define AKG_SLC_SCRUB_CTRL_OFFSET 0x038u
+#define AKG_SLC_SCRUB_CTRL_ENABLE_MASK 0x00000001u
+#define AKG_SLC_SCRUB_CTRL_ENABLE_SHIFT 0u
+#define AKG_SLC_SCRUB_CTRL_INTERVAL_MASK 0xFFFFFF00u
+#define AKG_SLC_SCRUB_CTRL_INTERVAL_SHIFT 8u
+#define AKG_SLC_SCRUB_INTERVAL_MIN 4u
+#define AKG_SLC_SCRUB_CTRL_RESET 0x00000401u
+#define AKG_SLC_SCRUB_CTRL(enable, interval) \
+  ((((unsigned)(enable) << 0) & AKG_SLC_SCRUB_CTRL_ENABLE_MASK) | \
+   (((unsigned)(interval) << 8) & AKG_SLC_SCRUB_CTRL_INTERVAL_MASK))
 
 /* Error log */
 #define AKG_SLC_ERR_STATUS_OFFSET 0x040u

@@ -76,7 +76,9 @@ module akg_data #(
     output wire dt_rt_clean,
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
-    input wire tp_rt_done_retry
+    input wire tp_rt_done_retry,
+    input wire rg_scrub_enable,
+    input wire [`AKG_SCRUB_INTERVAL_W-1:0] rg_scrub_interval
 );
 
   localparam ROWS = SETS * WAYS;
@@ -244,6 +246,8 @@ module akg_data #(
       .clk(clk),
       .rst_n(rst_n),
       .enable(init_done_reg),
+      .ctrl_enable(rg_scrub_enable),
+      .ctrl_interval(rg_scrub_interval),
       .idle(scrub_idle),
       .op_valid(tp_dop_valid),
       .sel(scrub_sel),

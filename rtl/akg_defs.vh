@@ -17,6 +17,10 @@
 `define AKG_SLOT_W 6
 `define AKG_SLOTS 64
 
+// Scrubber interval field and its floor
+`define AKG_SCRUB_INTERVAL_W 24
+`define AKG_SCRUB_INTERVAL_MIN 24'd4
+
 // AXI response codes
 `define AKG_RESP_OKAY 2'b00
 `define AKG_RESP_EXOKAY 2'b01

@@ -63,7 +63,9 @@ module akg_regs #(
     input wire tp_flt_ovf,
     input wire [`AKG_LINE_W-1:0] tp_flt_drop_line,
     output wire [FLT_ROWS-1:0] rg_flt_clear,
-    output wire rg_flt_ovf_clear
+    output wire rg_flt_ovf_clear,
+    output wire rg_scrub_enable,
+    output wire [`AKG_SCRUB_INTERVAL_W-1:0] rg_scrub_interval
 );
 
   // Word offsets
@@ -80,6 +82,7 @@ module akg_regs #(
   localparam [9:0] WORD_MAINT_BASE_HI = 10'h00B;
   localparam [9:0] WORD_MAINT_LINES = 10'h00C;
   localparam [9:0] WORD_MAINT_SETWAY = 10'h00D;
+  localparam [9:0] WORD_SCRUB_CTRL = 10'h00E;
   localparam [9:0] WORD_ERR_STATUS = 10'h010;
   localparam [9:0] WORD_ERR_ADDR_LO = 10'h011;
   localparam [9:0] WORD_ERR_ADDR_HI = 10'h012;
@@ -95,7 +98,7 @@ module akg_regs #(
   // Fixed values
   localparam [31:0] ID_VALUE = 32'h414B_4753;
   localparam [7:0] VERSION_MAJOR = 8'd0;
-  localparam [7:0] VERSION_MINOR = 8'd2;
+  localparam [7:0] VERSION_MINOR = 8'd3;
   localparam [7:0] WAYS_VALUE = WAYS[7:0];
   localparam [7:0] SET_BITS_VALUE = SET_W[7:0];
   localparam [7:0] PARTS_VALUE = PARTS[7:0];
@@ -104,6 +107,8 @@ module akg_regs #(
   localparam [2:0] PART_LIMIT = PARTS[2:0];
   localparam [GROUPS-1:0] ALL_GROUPS = {GROUPS{1'b1}};
   localparam integer COUNT_WORDS = 8;
+  localparam integer SCRUB_W = `AKG_SCRUB_INTERVAL_W;
+  localparam [SCRUB_W-1:0] SCRUB_INTERVAL_RESET = `AKG_SCRUB_INTERVAL_MIN;
 
   // Interrupt causes
   localparam integer IRQ_ERROR = 0;
@@ -127,12 +132,13 @@ module akg_regs #(
   wire fixed_word = word <= WORD_STATUS;
   wire irq_word = word == WORD_IRQ_STATUS || word == WORD_IRQ_ENABLE;
   wire maint_word = word >= WORD_MAINT_CMD && word <= WORD_MAINT_SETWAY;
+  wire scrub_word = word == WORD_SCRUB_CTRL;
   wire err_word = word >= WORD_ERR_STATUS && word <= WORD_ERR_ADDR_HI;
   wire err_count_word = word[9:3] == WORD_ERR_COUNT[9:3];
   wire gmask_word = word[9:2] == WORD_GMASK[9:2] && {1'b0, word[1:0]} < PART_LIMIT;
   wire flt_word = word[9:4] == WORD_FLT_STATUS[9:4] && word[3:0] < 4'd12;
   wire counter_word = word[9:6] == WORD_COUNTER[9:6] && {1'b0, word[5:2]} < {2'b0, PART_LIMIT};
-  wire mapped = fixed_word || irq_word || maint_word || err_word || err_count_word ||
+  wire mapped = fixed_word || irq_word || maint_word || scrub_word || err_word || err_count_word ||
       gmask_word || flt_word || counter_word;
 
   reg [GROUPS-1:0] gmask_reg[0:PARTS-1];
@@ -146,6 +152,8 @@ module akg_regs #(
   reg [23:0] maint_setway_reg;
   reg maint_accept_reg;
   reg err_clear_reg;
+  reg scrub_enable_reg;
+  reg [SCRUB_W-1:0] scrub_interval_reg;
   reg [FLT_ROWS-1:0] flt_clear_reg;
   reg flt_ovf_clear_reg;
   reg flt_event_reg;
@@ -197,6 +205,7 @@ module akg_regs #(
       WORD_MAINT_BASE_HI: read_data = {24'd0, maint_base_reg[33:26]};
       WORD_MAINT_LINES: read_data = maint_lines_reg;
       WORD_MAINT_SETWAY: read_data = {8'd0, maint_setway_reg};
+      WORD_SCRUB_CTRL: read_data = {scrub_interval_reg, 7'd0, scrub_enable_reg};
       WORD_ERR_STATUS: read_data = {22'd0, err_overflow, err_valid_bit, 4'd0, err_class};
       WORD_ERR_ADDR_LO: read_data = err_addr_first[31:0];
       WORD_ERR_ADDR_HI: read_data = {24'd0, err_addr_first[39:32]};
@@ -292,6 +301,23 @@ module akg_regs #(
       if (word == WORD_MAINT_SETWAY) maint_setway_reg <= setway_next[23:0];
     end
   end
+
+  // Write the scrubber control
+  wire [31:0] scrub_next = merge_lanes({scrub_interval_reg, 7'd0, scrub_enable_reg}, s_apb_pwdata,
+                                       s_apb_pstrb);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_enable_reg   <= 1'b1;
+      scrub_interval_reg <= SCRUB_INTERVAL_RESET;
+    end else if (write_access && scrub_word) begin
+      scrub_enable_reg   <= scrub_next[0];
+      scrub_interval_reg <= scrub_next[31:32-SCRUB_W];
+    end
+  end
+
+  assign rg_scrub_enable   = scrub_enable_reg;
+  assign rg_scrub_interval = scrub_interval_reg;
 
   // Set DONE on completion, ahead of a clear in the same cycle
   wire done_clear = write_access && word == WORD_MAINT_STATUS && s_apb_pstrb[0] &&
@@ -440,7 +466,9 @@ module akg_regs #(
 
   // Protection attributes, the two low address bits and the lanes beyond each field are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{s_apb_pprot, s_apb_paddr[1:0], base_low_next[5:0], setway_next[31:24]};
+  wire unused_inputs = ^{
+    s_apb_pprot, s_apb_paddr[1:0], base_low_next[5:0], setway_next[31:24], scrub_next[7:1]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

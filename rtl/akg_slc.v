@@ -292,6 +292,8 @@ module akg_slc #(
   wire [4*`AKG_LINE_W-1:0] tp_flt_line;
   wire tp_flt_ovf;
   wire [`AKG_LINE_W-1:0] tp_flt_drop_line;
+  wire rg_scrub_enable;
+  wire [`AKG_SCRUB_INTERVAL_W-1:0] rg_scrub_interval;
 
   // Buffer RAM errors
   wire [1:0] fe_wdb_rd_ue;
@@ -865,7 +867,9 @@ module akg_slc #(
       .dt_rt_clean(dt_rt_clean),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
-      .tp_rt_done_retry(tp_rt_done_retry)
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .rg_scrub_enable(rg_scrub_enable),
+      .rg_scrub_interval(rg_scrub_interval)
   );
 
   // Serve the registers and maintenance
@@ -926,7 +930,9 @@ module akg_slc #(
       .tp_flt_ovf(tp_flt_ovf),
       .tp_flt_drop_line(tp_flt_drop_line),
       .rg_flt_clear(rg_flt_clear),
-      .rg_flt_ovf_clear(rg_flt_ovf_clear)
+      .rg_flt_ovf_clear(rg_flt_ovf_clear),
+      .rg_scrub_enable(rg_scrub_enable),
+      .rg_scrub_interval(rg_scrub_interval)
   );
 
 

@@ -36,6 +36,7 @@ module akg_apb_port_chk #(
   localparam [9:0] W_MAINT_BASE_HI = 10'h00B;
   localparam [9:0] W_MAINT_LINES = 10'h00C;
   localparam [9:0] W_MAINT_SETWAY = 10'h00D;
+  localparam [9:0] W_SCRUB_CTRL = 10'h00E;
   localparam [9:0] W_ERR_STATUS = 10'h010;
   localparam [9:0] W_ERR_ADDR_HI = 10'h012;
   localparam [9:0] W_ERR_COUNT = 10'h018;
@@ -58,7 +59,8 @@ module akg_apb_port_chk #(
   wire is_flt = word >= W_FLT_STATUS && word < W_FLT_LINE + 2 * FLT_ROWS;
   wire is_flt_line = word >= W_FLT_LINE && word < W_FLT_LINE + 2 * FLT_ROWS;
   wire is_counter = word >= W_COUNTER && word < W_COUNTER + 4 * PARTS;
-  wire mapped = is_const || word == W_STATUS || is_irq || is_maint || is_err || is_err_count ||
+  wire mapped = is_const || word == W_STATUS || is_irq || is_maint || word == W_SCRUB_CTRL ||
+      is_err || is_err_count ||
       is_gmask || is_flt || is_counter;
   wire access = s_apb_psel && s_apb_penable;
   wire done = access && s_apb_pready;
@@ -69,7 +71,7 @@ module akg_apb_port_chk #(
   always @* begin
     case (word)
       10'h000: const_value = 32'h414b_4753;
-      10'h001: const_value = 32'h0000_0002;
+      10'h001: const_value = 32'h0000_0003;
       10'h002: const_value = BUILD0;
       default: const_value = BUILD1;
     endcase
@@ -88,6 +90,7 @@ module akg_apb_port_chk #(
   reg [7:0] base_hi_reg;
   reg [31:0] lines_reg;
   reg [23:0] setway_reg;
+  reg [31:0] scrub_ctrl_reg;
   reg [GROUPS-1:0] gmask_reg[PARTS];
 
   always @(posedge clk) begin
@@ -97,6 +100,7 @@ module akg_apb_port_chk #(
       base_hi_reg <= 8'd0;
       lines_reg <= 32'd0;
       setway_reg <= 24'd0;
+      scrub_ctrl_reg <= 32'h0000_0401;
       for (int p = 0; p < PARTS; p++) gmask_reg[p] <= {GROUPS{1'b1}};
     end else if (write_done) begin
       if (word == W_IRQ_ENABLE && s_apb_pstrb[0]) irq_enable_reg <= s_apb_pwdata[2:0];
@@ -106,6 +110,8 @@ module akg_apb_port_chk #(
       if (word == W_MAINT_LINES) lines_reg <= merge(lines_reg, s_apb_pwdata, s_apb_pstrb);
       if (word == W_MAINT_SETWAY)
         setway_reg <= merge({8'd0, setway_reg}, s_apb_pwdata, s_apb_pstrb) & 32'h00FF_FFFF;
+      if (word == W_SCRUB_CTRL)
+        scrub_ctrl_reg <= merge(scrub_ctrl_reg, s_apb_pwdata, s_apb_pstrb) & 32'hFFFF_FF01;
       for (int p = 0; p < PARTS; p++)
       if (word == W_GMASK + p && s_apb_pstrb[0]) gmask_reg[p] <= s_apb_pwdata[GROUPS-1:0];
     end
@@ -123,6 +129,7 @@ module akg_apb_port_chk #(
       W_MAINT_BASE_HI: plain_value = {24'd0, base_hi_reg};
       W_MAINT_LINES: plain_value = lines_reg;
       W_MAINT_SETWAY: plain_value = {8'd0, setway_reg};
+      W_SCRUB_CTRL: plain_value = scrub_ctrl_reg;
       default: begin
         is_plain = is_gmask;
         for (int p = 0; p < PARTS; p++)

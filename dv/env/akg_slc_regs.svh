@@ -9,7 +9,7 @@ localparam bit [31:0] AKG_SLC_VERSION_MINOR_MASK = 32'h0000_00FF;
 localparam int AKG_SLC_VERSION_MINOR_SHIFT = 0;
 localparam bit [31:0] AKG_SLC_VERSION_MAJOR_MASK = 32'h0000_FF00;
 localparam int AKG_SLC_VERSION_MAJOR_SHIFT = 8;
-localparam bit [31:0] AKG_SLC_VERSION_MINOR_VALUE = 32'h02;
+localparam bit [31:0] AKG_SLC_VERSION_MINOR_VALUE = 32'h03;
 localparam bit [31:0] AKG_SLC_VERSION_MAJOR_VALUE = 32'h00;
 
 localparam bit [11:0] AKG_SLC_BUILD0_OFFSET = 12'h008;
@@ -79,6 +79,19 @@ localparam bit [31:0] AKG_SLC_MAINT_SETWAY_SET_MASK = 32'h0000_FFFF;
 localparam int AKG_SLC_MAINT_SETWAY_SET_SHIFT = 0;
 localparam bit [31:0] AKG_SLC_MAINT_SETWAY_WAY_MASK = 32'h00FF_0000;
 localparam int AKG_SLC_MAINT_SETWAY_WAY_SHIFT = 16;
+
+localparam bit [11:0] AKG_SLC_SCRUB_CTRL_OFFSET = 12'h038;
+localparam bit [31:0] AKG_SLC_SCRUB_CTRL_ENABLE_MASK = 32'h0000_0001;
+localparam int AKG_SLC_SCRUB_CTRL_ENABLE_SHIFT = 0;
+localparam bit [31:0] AKG_SLC_SCRUB_CTRL_INTERVAL_MASK = 32'hFFFF_FF00;
+localparam int AKG_SLC_SCRUB_CTRL_INTERVAL_SHIFT = 8;
+localparam int AKG_SLC_SCRUB_INTERVAL_MIN = 4;
+localparam bit [31:0] AKG_SLC_SCRUB_CTRL_RESET = 32'h0000_0401;
+
+function automatic bit [31:0] AKG_SLC_SCRUB_CTRL(bit enable, int unsigned interval);
+  return ((32'(enable) << AKG_SLC_SCRUB_CTRL_ENABLE_SHIFT) & AKG_SLC_SCRUB_CTRL_ENABLE_MASK) |
+         ((32'(interval) << AKG_SLC_SCRUB_CTRL_INTERVAL_SHIFT) & AKG_SLC_SCRUB_CTRL_INTERVAL_MASK);
+endfunction
 
 localparam bit [11:0] AKG_SLC_ERR_STATUS_OFFSET = 12'h040;
 localparam bit [31:0] AKG_SLC_ERR_STATUS_CLASS_MASK = 32'h0000_000F;

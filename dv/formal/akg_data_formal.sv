@@ -132,7 +132,9 @@ module akg_data_formal #(
       .dt_rt_clean(),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
-      .tp_rt_done_retry(tp_rt_done_retry)
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .rg_scrub_enable(1'b1),
+      .rg_scrub_interval(`AKG_SCRUB_INTERVAL_MIN)
   );
 
   // Record the recent bubble requests

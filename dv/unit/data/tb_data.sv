@@ -89,7 +89,9 @@ module tb_data;
       .dt_rt_clean(vif.dt_rt_clean),
       .tp_rt_ready(vif.tp_rt_ready),
       .tp_rt_done_valid(vif.tp_rt_done_valid),
-      .tp_rt_done_retry(vif.tp_rt_done_retry)
+      .tp_rt_done_retry(vif.tp_rt_done_retry),
+      .rg_scrub_enable(1'b1),
+      .rg_scrub_interval(`AKG_SCRUB_INTERVAL_MIN)
   );
 
   data_env env;

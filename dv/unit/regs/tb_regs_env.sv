@@ -35,6 +35,7 @@ module tb_regs_env #(
   localparam [11:0] OFF_MAINT_BASE_HI = 12'h02C;
   localparam [11:0] OFF_MAINT_LINES = 12'h030;
   localparam [11:0] OFF_MAINT_SETWAY = 12'h034;
+  localparam [11:0] OFF_SCRUB_CTRL = 12'h038;
   localparam [11:0] OFF_ERR_STATUS = 12'h040;
   localparam [11:0] OFF_ERR_ADDR_LO = 12'h044;
   localparam [11:0] OFF_ERR_ADDR_HI = 12'h048;
@@ -47,7 +48,9 @@ module tb_regs_env #(
   localparam [11:0] OFF_FLT_LINE = 12'h0D0;
   localparam [11:0] OFF_COUNTER = 12'h100;
   localparam [31:0] ID_VALUE = 32'h414B_4753;
-  localparam [31:0] VERSION_VALUE = 32'h0000_0002;
+  localparam [31:0] VERSION_VALUE = 32'h0000_0003;
+  localparam [31:0] SCRUB_CTRL_RESET = 32'h0000_0401;
+  localparam [31:0] SCRUB_CTRL_BITS = 32'hFFFF_FF01;
 
   // Interrupt causes
   localparam IRQ_ERROR = 0;
@@ -78,6 +81,8 @@ module tb_regs_env #(
   wire irq;
   reg init_done;
   wire [PARTS*GROUPS-1:0] gmask;
+  wire scrub_enable;
+  wire [23:0] scrub_interval;
   reg [SRCS-1:0] err_valid;
   reg [SRCS*4-1:0] err_code;
   reg [SRCS*40-1:0] err_addr;
@@ -171,7 +176,9 @@ module tb_regs_env #(
       .tp_flt_ovf(flt_ovf),
       .tp_flt_drop_line(flt_drop_line),
       .rg_flt_clear(flt_clear),
-      .rg_flt_ovf_clear(flt_ovf_clear)
+      .rg_flt_ovf_clear(flt_ovf_clear),
+      .rg_scrub_enable(scrub_enable),
+      .rg_scrub_interval(scrub_interval)
   );
 
   // Port rules of the register map
@@ -204,6 +211,7 @@ module tb_regs_env #(
   bit [31:0] base_hi_model;
   bit [31:0] lines_model;
   bit [31:0] setway_model;
+  bit [31:0] scrub_model;
   bit [15:0] err_count_model[16];
   bit err_valid_model;
   bit err_overflow_model;
@@ -233,7 +241,7 @@ module tb_regs_env #(
     bit [11:0] a;
     a = addr & 12'hFFC;
     if (a <= OFF_IRQ_ENABLE) return 1;
-    if (a >= OFF_MAINT_CMD && a <= OFF_MAINT_SETWAY) return 1;
+    if (a >= OFF_MAINT_CMD && a <= OFF_SCRUB_CTRL) return 1;
     if (a >= OFF_ERR_STATUS && a <= OFF_ERR_ADDR_HI) return 1;
     if (a >= OFF_ERR_COUNT && a < OFF_ERR_COUNT + 32) return 1;
     if (a >= OFF_GMASK && a < OFF_GMASK + 4 * PARTS) return 1;
@@ -271,6 +279,7 @@ module tb_regs_env #(
       OFF_MAINT_BASE_HI: return base_hi_model;
       OFF_MAINT_LINES: return lines_model;
       OFF_MAINT_SETWAY: return setway_model;
+      OFF_SCRUB_CTRL: return scrub_model;
       OFF_ERR_STATUS:
       return {22'd0, err_overflow_model, err_valid_model, 4'd0, err_class_model};
       OFF_ERR_ADDR_LO: return err_addr_model[31:0];
@@ -375,6 +384,7 @@ module tb_regs_env #(
     if (a == OFF_MAINT_BASE_HI && strb[0]) base_hi_model = data[7:0];
     if (a == OFF_MAINT_LINES) lines_model = merge(lines_model, data, strb);
     if (a == OFF_MAINT_SETWAY) setway_model = merge(setway_model, data, strb) & 32'h00FF_FFFF;
+    if (a == OFF_SCRUB_CTRL) scrub_model = merge(scrub_model, data, strb) & SCRUB_CTRL_BITS;
     if (a == OFF_ERR_STATUS && strb[1] && data[8]) begin
       err_valid_model = 0;
       err_overflow_model = 0;
@@ -389,6 +399,9 @@ module tb_regs_env #(
   endtask
 
   task automatic check_masks(string phase);
+    if (scrub_enable !== scrub_model[0] || scrub_interval !== scrub_model[31:8])
+      note_fail($sformatf("%s: scrubber control %0b %0d, expected %0b %0d", phase, scrub_enable,
+                          scrub_interval, scrub_model[0], scrub_model[31:8]));
     for (int p = 0; p < PARTS; p++)
       if (gmask[p*GROUPS+:GROUPS] !== mask_model[p][GROUPS-1:0])
         note_fail($sformatf(
@@ -408,6 +421,7 @@ module tb_regs_env #(
     base_hi_model = 0;
     lines_model = 0;
     setway_model = 0;
+    scrub_model = SCRUB_CTRL_RESET;
     foreach (err_count_model[c]) err_count_model[c] = 0;
     err_valid_model = 0;
     err_overflow_model = 0;

@@ -22,6 +22,7 @@
       OFF_MAINT_BASE_HI,
       OFF_MAINT_LINES,
       OFF_MAINT_SETWAY,
+      OFF_SCRUB_CTRL,
       OFF_GMASK
   };
 
