@@ -712,6 +712,112 @@ class akg_test_scrub extends akg_error_log_test;
   endtask
 endclass
 
+// The scrubber control register on an idle slice: the reset interval, no reads while disabled, a
+// slower interval, the floor of four cycles, and a single-bit error repaired at the slower interval
+class akg_test_scrub_control extends akg_error_log_test;
+  localparam bit [11:0] SCRUB_CTRL = AKG_SLC_SCRUB_CTRL_OFFSET;
+  int unsigned slow = 37;
+  int unsigned quiet_cycles = 20000;
+  akg_ram_access banks[2];
+
+  function new(akg_env env);
+    super.new(env);
+    name = "scrub_control";
+  endfunction
+
+  // Count the reads of both banks over an idle window, which on an idle slice are scrub reads
+  task check_reads(int unsigned cycles, int unsigned interval, string what);
+    longint unsigned expected;
+    foreach (banks[b]) banks[b].clear_reads();
+    idle(cycles);
+    expected = interval == 0 ? 0 : cycles / interval;
+    foreach (banks[b]) begin
+      akg_report::info($sformatf("%s: %s: bank %0d read %0d rows in %0d cycles, gaps %0d to %0d", name, what, b,
+                                 banks[b].reads, cycles, banks[b].reads > 1 ? banks[b].gap_min : 0,
+                                 banks[b].gap_max));
+      if (interval == 0) begin
+        expect_true(banks[b].reads == 0, $sformatf("%s: %s: bank %0d read %0d rows while disabled", name, what, b,
+                                                   banks[b].reads));
+      end else begin
+        expect_true(banks[b].reads + 1 >= expected && banks[b].reads <= expected + 1,
+                    $sformatf("%s: %s: bank %0d read %0d rows in %0d cycles, expected %0d", name, what, b,
+                              banks[b].reads, cycles, expected));
+        expect_true(banks[b].gap_min == interval && banks[b].gap_max == interval,
+                    $sformatf("%s: %s: bank %0d gaps %0d to %0d, expected %0d", name, what, b, banks[b].gap_min,
+                              banks[b].gap_max, interval));
+      end
+    end
+  endtask
+
+  // Write the control and wait until the scrubber has taken it
+  task set_control(bit enable, int unsigned interval);
+    reg_write(SCRUB_CTRL, AKG_SLC_SCRUB_CTRL(enable, interval));
+    idle(2 * AKG_SLC_SCRUB_INTERVAL_MIN + slow);
+  endtask
+
+  virtual task body();
+    bit present;
+    bit [31:0] value;
+    bit [AKG_RAM_MAX_W-1:0] original;
+    bit [AKG_RAM_MAX_W-1:0] now;
+    bit [39:0] addr;
+    int unsigned half;
+    int unsigned set;
+    int unsigned row;
+    int way;
+    log_present(present);
+    if (!present) return;
+    banks[0] = ram(bank_ram(0));
+    banks[1] = ram(bank_ram(1));
+    if (banks[0] == null || banks[1] == null) return;
+    clear_log();
+
+    // The reset value keeps one read in four cycles
+    reg_read(SCRUB_CTRL, value);
+    expect_true(value == AKG_SLC_SCRUB_CTRL_RESET,
+                $sformatf("%s: SCRUB_CTRL read %08h after reset, expected %08h", name, value, AKG_SLC_SCRUB_CTRL_RESET));
+    check_reads(4000, AKG_SLC_SCRUB_INTERVAL_MIN, "reset value");
+
+    // Disable, then put a dirty line with a single-bit error a little ahead of where it stopped
+    set_control(0, slow);
+    set = (banks[0].last_read_row / env.ways + 2) % env.sets;
+    used_set[set] = 1;
+    addr = fresh_line(set);
+    write_line(addr);
+    idle(50);
+    find_way(addr, way);
+    if (way < 0) return;
+    row = set * env.ways + way;
+    half = $urandom_range(1);
+    banks[half].peek(row, original);
+    flip_word(bank_ram(half), row, $urandom_range(3), 1, $sformatf("dirty line %010h ahead of the scrubber", addr));
+
+    // A disabled scrubber reads nothing and leaves the error in place
+    check_reads(quiet_cycles, 0, "disabled");
+    banks[half].peek(row, now);
+    expect_true(now != original, $sformatf("%s: row %0d corrected while the scrubber was disabled", name, row));
+    expect_quiet("disabled");
+
+    // A slower interval holds, and the scrubber reaches the row and repairs it
+    set_control(1, slow);
+    check_reads(slow * 400, slow, $sformatf("interval %0d", slow));
+    banks[half].peek(row, now);
+    expect_true(now == original, $sformatf("%s: row %0d of %010h not repaired at interval %0d", name, row, addr, slow));
+    expect_log(DATA_CE, set_way_field(set, way), 1, 1, "single-bit error at the slower interval");
+    check_line(addr, $sformatf("%s repaired line", name));
+
+    // Intervals below four cycles act as four
+    set_control(1, 1);
+    check_reads(2000, AKG_SLC_SCRUB_INTERVAL_MIN, "interval 1");
+
+    // Put the reset value back
+    reg_write(SCRUB_CTRL, AKG_SLC_SCRUB_CTRL_RESET);
+    reg_read(SCRUB_CTRL, value);
+    expect_true(value == AKG_SLC_SCRUB_CTRL_RESET, $sformatf("%s: SCRUB_CTRL read %08h after restoring it", name, value));
+    akg_report::info($sformatf("%s: done", name));
+  endtask
+endclass
+
 // Memory refusing many fetches and write-backs while data and tag bits flip under traffic
 class akg_test_error_storm extends akg_error_log_test;
   function new(akg_env env);
@@ -943,12 +1049,14 @@ function automatic akg_test akg_create_error_log_test(string name, akg_env env);
   akg_test_failed_lines failed_lines;
   akg_test_retire_lines retire_lines;
   akg_test_scrub scrub;
+  akg_test_scrub_control scrub_control;
   akg_test_error_storm error_storm;
   case (name)
     "error_log": begin error_log = new(env); return error_log; end
     "failed_lines": begin failed_lines = new(env); return failed_lines; end
     "retire_lines": begin retire_lines = new(env); return retire_lines; end
     "scrub": begin scrub = new(env); return scrub; end
+    "scrub_control": begin scrub_control = new(env); return scrub_control; end
     "error_storm": begin error_storm = new(env); return error_storm; end
     default: return null;
   endcase

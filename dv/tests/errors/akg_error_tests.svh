@@ -18,6 +18,13 @@ class akg_ram_access;
   bit served;
   event request;
 
+  // Reads seen on the enable since the last clear, with the shortest and longest gap between two
+  longint unsigned reads;
+  longint unsigned last_read_cycle;
+  int unsigned last_read_row;
+  longint unsigned gap_min;
+  longint unsigned gap_max;
+
   static akg_ram_access models[string];
 
   function new(string path, int unsigned depth, int unsigned width);
@@ -58,6 +65,24 @@ class akg_ram_access;
     ->request;
     wait (served);
   endtask
+
+  function void note_read(longint unsigned cycle, int unsigned row);
+    longint unsigned gap;
+    if (reads != 0) begin
+      gap = cycle - last_read_cycle;
+      if (gap < gap_min) gap_min = gap;
+      if (gap > gap_max) gap_max = gap;
+    end
+    reads++;
+    last_read_cycle = cycle;
+    last_read_row = row;
+  endfunction
+
+  function void clear_reads();
+    reads = 0;
+    gap_min = '1;
+    gap_max = 0;
+  endfunction
 
   static function void register(akg_ram_access model);
     models[model.path] = model;

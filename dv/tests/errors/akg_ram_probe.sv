@@ -12,6 +12,7 @@ module akg_ram_probe_sp #(
   import akg_test_pkg::*;
 
   akg_ram_access handle;
+  longint unsigned cycle = 0;
 
   initial begin
     handle = new($sformatf("%m"), DEPTH, WIDTH);
@@ -22,6 +23,13 @@ module akg_ram_probe_sp #(
       else handle.data = AKG_RAM_MAX_W'(akg_ram_sp.mem[handle.row]);
       handle.served = 1;
     end
+  end
+
+  // Count the reads presented on the wrapper's enable, for the scrubber tests
+  always @(posedge akg_ram_sp.clk) begin
+    cycle <= cycle + 1;
+    if (handle != null && akg_ram_sp.en === 1'b1 && akg_ram_sp.we === 1'b0)
+      handle.note_read(cycle, int'(akg_ram_sp.addr));
   end
 endmodule
 
