@@ -241,6 +241,10 @@ access to a line that is being evicted                 read data is forwarded fr
                                                        buffer, or the access waits until memory has the
                                                        line; either way it sees the evicted data
 fetch of a line and the write-back of that line        the fetch is issued after the write-back's B
+SCRUB_CTRL written while the scrubber runs             a scrub read that has started completes; reads
+                                                       that start from the second cycle after the access
+                                                       phase follow the new value, and the wait after a
+                                                       read keeps the interval of that read
 =====================================================  ===================================================
 
 A partition allocates only in the groups of its group mask, and a stash write allocates in the

@@ -32,6 +32,7 @@ offset              name            access    description
 0x02C               MAINT_BASE_HI   RW        Range base address, bits 39:32
 0x030               MAINT_LINES     RW        Range length in lines
 0x034               MAINT_SETWAY    RW        Set and way of a set-and-way command
+0x038               SCRUB_CTRL      RW        Patrol scrubber enable and interval
 0x040               ERR_STATUS      RO, W1C   Class and flags of the first logged error
 0x044               ERR_ADDR_LO     RO        Address field of the first error, bits 31:0
 0x048               ERR_ADDR_HI     RO        Address field of the first error, bits 39:32
@@ -51,7 +52,7 @@ offset              name            access    description
 
 Partition p runs from 0 to 3 in the large build and from 0 to 1 in the small one, and the
 GMASK and counter registers of the partitions that a build lacks are unmapped. Every other
-address is unmapped too, in particular 0x01C, 0x038 to 0x03F, 0x04C to 0x05F, 0x090 to 0x0BF,
+address is unmapped too, in particular 0x01C, 0x03C, 0x04C to 0x05F, 0x090 to 0x0BF,
 0x0F0 to 0x0FF and 0x200 to 0xFFF.
 
 ID
@@ -74,7 +75,7 @@ and the major number when existing fields change.
 ======  =====  =====  =================================
 bits    field  reset  description
 ======  =====  =====  =================================
-7:0     MINOR  0x02   Minor version
+7:0     MINOR  0x03   Minor version
 15:8    MAJOR  0x00   Major version
 31:16   \-     0      Reserved, reads as zero
 ======  =====  =====  =================================
@@ -256,6 +257,34 @@ bits    field  reset  description
 23:16   WAY    0      Way of a set-and-way command
 31:24   \-     0      Reserved, reads as zero
 ======  =====  =====  =========================================================================
+
+SCRUB_CTRL
+----------
+
+Offset 0x038, read-write. The patrol scrubber reads one row of the data array at a time in bank
+cycles that no operation uses (Patrol scrubber section of the Specification). This register turns
+it off or spaces its reads further apart, which saves the power of the reads on an idle slice.
+
+======  ========  ======  ======================================================================
+bits    field     reset   description
+======  ========  ======  ======================================================================
+0       ENABLE    1       The scrubber reads rows. While it is clear no scrub read starts
+7:1     \-        0       Reserved, reads as zero
+31:8    INTERVAL  4       Cycles from the start of one scrub read to the start of the next.
+                          Values below 4 act as 4
+======  ========  ======  ======================================================================
+
+The reset value reads 0x00000401. On an idle slice an enabled scrubber starts a read exactly every
+INTERVAL cycles (every 4 cycles for INTERVAL below 4), and a pass over the array takes
+INTERVAL × SETS × WAYS cycles, so the largest interval of 16,777,215 cycles makes a pass of the
+large build last about 15 minutes at 600 MHz. Traffic delays a read to the next cycle that no
+operation uses, and the count restarts from there.
+
+A write takes effect for reads that start from the second cycle after its access phase. A scrub
+read that has started is completed and its result is handled as usual, and the wait that follows
+a read keeps the interval that was in force when the read started. While ENABLE is clear the
+scrubber keeps its place in the array and resumes from the next row when ENABLE is set again.
+No scrub read starts during the initialization walk, whatever the register holds.
 
 ERR_STATUS
 ----------

@@ -448,9 +448,14 @@ Patrol scrubber
 
 The scrubber walks every row of the data array in the order ``set * WAYS + way``, reading both
 banks of a row together. It reads only in a cycle that no data operation, deferred operation or
-ready pending write uses, and at most one row in four cycles, so it never delays an operation.
-An idle slice therefore reads every row once in ``4 * SETS * WAYS`` cycles (131072 in the large
-build, 32768 in the small one), and traffic stretches the pass.
+ready pending write uses, so it never delays an operation. Its reads start at least
+SCRUB_CTRL.INTERVAL cycles apart, and never closer than four cycles, so that each read is decided
+before the next starts. With the reset value of 4 an idle slice reads every row once in
+``4 * SETS * WAYS`` cycles (131072 in the large build, 32768 in the small one), a larger interval
+stretches the pass in proportion, and traffic stretches it further. You can stop the scrubber
+with SCRUB_CTRL.ENABLE, for example on a slice whose power budget has no room for it, and it then
+reads nothing. Errors are then found only by the operations that read a row, so a single-bit
+error can grow into a second flip in the same word before it is corrected.
 
 Every scrub read that finds an error logs DATA_CE or DATA_UE with its set and way, like an
 operation's read. A row with a single-bit error is rewritten with the corrected data through the

@@ -39,8 +39,8 @@ replacement policy. The RTL is Verilog-2005; the testbench is class-based System
   stash writes allocating into the named partition.
 - 16-entry write-back buffer that forwards whole lines to later reads and holds the AXI4 manager.
 - Two data banks of 256-bit half-lines with (72,64) SECDED and read-modify-write under byte
-  strobes, a patrol scrubber in idle bank cycles, and retire operations that evict lines with
-  uncorrectable data.
+  strobes, a patrol scrubber in idle bank cycles that software can slow down or stop, and retire
+  operations that evict lines with uncorrectable data.
 - (72,64) SECDED in the read data, write data, write-back and MSHR line buffers, so a flipped bit
   anywhere in the slice is corrected, answered SLVERR or written to memory with poison.
 - A four-entry failed-line table for write-backs that fail twice, with an overflow flag that
@@ -161,8 +161,6 @@ review, with its reason.
   failing rows could still fill the queue, and a raise into the full queue is then lost unless
   the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
   write-back entry keeps its claim until akg_data offers it again.
-- **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
-  cycles.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
