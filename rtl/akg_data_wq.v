@@ -84,6 +84,7 @@ module akg_data_wq #(
   reg [DEPTH-1:0] head_sel_next;
   reg [DEPTH-1:0] data_sel_reg;
   reg push_reg;
+  reg [DEPTH-1:0] last_sel_reg;
   reg push_defer_reg;
   reg push_rewrite_reg;
   reg [ROW_W-1:0] push_row_reg;
@@ -246,11 +247,12 @@ module akg_data_wq #(
   end
 
   // Apply a push a cycle late
-  // The late push decision only loads the push registers, so it drives no per-entry logic. A
+  // The late push decision only loads the push registers and a one-hot copy of the pushed entry,
+  // so it drives no per-entry logic and the flag has no fan-out into every entry's fields. A
   // pushed rewrite is ready at once, and any other entry waits for its data.
   assign tail_sel = push_reg ? {tail_base_reg[DEPTH-2:0], tail_base_reg[DEPTH-1]} : tail_base_reg;
   assign tail_wrap = tail_wrap_reg ^ (push_reg && tail_base_reg[DEPTH-1]);
-  assign last_sel = tail_base_reg & {DEPTH{push_reg}};
+  assign last_sel = last_sel_reg;
   assign valid_now = valid_reg | last_sel;
   assign defer_now = (defer_reg & ~last_sel) | (last_sel & {DEPTH{push_defer_reg}});
   assign rewrite_now = (rewrite_reg & ~last_sel) | (last_sel & {DEPTH{push_rewrite_reg}});
@@ -293,6 +295,7 @@ module akg_data_wq #(
       head_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       data_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       push_reg <= 1'b0;
+      last_sel_reg <= {DEPTH{1'b0}};
       tail_wrap_reg <= 1'b0;
       tail_base_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
     end else begin
@@ -305,6 +308,7 @@ module akg_data_wq #(
       head_sel_reg <= head_sel_next;
       data_sel_reg <= head_sel_next;
       push_reg <= push_valid;
+      last_sel_reg <= tail_sel & {DEPTH{push_valid}};
       tail_wrap_reg <= tail_wrap;
       tail_base_reg <= tail_sel;
     end
