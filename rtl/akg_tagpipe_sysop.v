@@ -259,22 +259,46 @@ module akg_tagpipe_sysop #(
     end
   endfunction
 
+  // Carry the tag of the lowest qualifying way through a tree of pairs
+  // A node takes its upper half's tag only when the lower half has no qualifying way, so the tag
+  // arrives after one mux per level rather than after the index and a full select.
+  function [TAG_W-1:0] lowest_tag;
+    input [WAYS-1:0] qual;
+    input [WAYS*TAG_W-1:0] tags;
+    reg [WAYS-1:0] any;
+    reg [WAYS*TAG_W-1:0] node_tag;
+    integer level;
+    integer k;
+    begin
+      any = qual;
+      node_tag = tags;
+      for (level = 0; level < WAY_W; level = level + 1) begin
+        for (k = 0; k < (WAYS >> (level + 1)); k = k + 1) begin
+          node_tag[k*TAG_W+:TAG_W] = any[2*k] ? node_tag[2*k*TAG_W+:TAG_W] :
+              node_tag[(2*k+1)*TAG_W+:TAG_W];
+          any[k] = any[2*k] | any[2*k+1];
+        end
+      end
+      lowest_tag = any[0] ? node_tag[TAG_W-1:0] : {TAG_W{1'b0}};
+    end
+  endfunction
+
   // Pick the lowest qualifying way of a step
   wire [WAY_W:0] pick_lowest = lowest_way(t4_qual, t4_dirty);
+  wire [TAG_W-1:0] step_tag = lowest_tag(t4_qual, t4_way_tag);
 
   assign pick_any = |t4_qual;
   assign pick_dirty = pick_any && pick_lowest[WAY_W];
   assign pick = {{(WAYS - 1) {1'b0}}, pick_any} << pick_lowest[WAY_W-1:0];
 
-  reg [TAG_W-1:0] sys_tag;
+  reg [TAG_W-1:0] retire_tag;
 
   always @* begin
     pick_way = pick_lowest[WAY_W-1:0];
-    pick_tag = {TAG_W{1'b0}};
-    sys_tag  = {TAG_W{1'b0}};
+    pick_tag = step_tag;
+    retire_tag = {TAG_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (pick[w]) pick_tag = pick_tag | t4_way_tag[w*TAG_W+:TAG_W];
-      if (pick[w] || t4_rt_sel[w]) sys_tag = sys_tag | t4_way_tag[w*TAG_W+:TAG_W];
+      if (t4_rt_sel[w]) retire_tag = retire_tag | t4_way_tag[w*TAG_W+:TAG_W];
     end
   end
 
@@ -300,7 +324,7 @@ module akg_tagpipe_sysop #(
   assign tag_way = t4_rt_way | pick_way;
   assign tag_entry = t4_clean ? {1'b0, 1'b1, pick_tag} : {ENTRY_W{1'b0}};
   assign wback = (step_acts && step_needs_wb) || (rt_acts && rt_needs_wb);
-  assign wback_tag = sys_tag;
+  assign wback_tag = pick_tag | retire_tag;
 
   // Report the step and the retire
   assign tp_mt_done_valid = t4_valid_reg && !t4_retire;
