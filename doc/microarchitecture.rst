@@ -249,8 +249,10 @@ No EVICT is dropped in a cycle in which a write lands on its row. A FILL to a ro
 leaves the queue without an offer.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
-no deferred head and no ready head, then waits three cycles, so one scrub read is decided at D3
-before the next starts. A write that lands on the row in between drops both the rewrite and the
+no deferred head and no ready head, then waits until SCRUB_CTRL.INTERVAL cycles have passed since
+the read, and at least three cycles, so one scrub read is decided at D3 before the next starts.
+The enable and the wait that follows a read are taken from registered copies of the control
+fields, and a down counter with a registered zero flag times the wait. A write that lands on the row in between drops both the rewrite and the
 retire of that read, and a write to the row still queued at D3 drops the rewrite.
 
 MSHR entries
@@ -267,6 +269,18 @@ without a fetch) the entry raises ``ms_fill_valid``. It takes merges until its f
 (``ms_t2_closed`` from then on) and holds at most four targets. The fill commits at T4, which frees
 the entry; the descriptor and the line reach akg_data on ``ms_dt_fill_*`` exactly two cycles later.
 The line buffer row is not rewritten before it has been read for that fill.
+
+The unit follows each granted fill through its own four-stage copy of the grant index, so a
+committing fill's entry, target count and promote flag come from registers rather than from the
+tag pipe's T4 index. The target count and promote flag are read at the fill's T3 with a merge
+that commits in that cycle added. A checker asserts that the copy equals ``tp_fill_cmt_idx``.
+
+The unit's flops take their reset from a registered copy of ``rst_n``, so the unit enters and
+leaves reset a cycle after the other units. ``ms_fill_valid``, ``ms_fetch_valid``,
+``ms_dt_fill_valid``, ``ms_free_valid`` and ``ms_err_valid`` are held low while the copy is low,
+which keeps the neighbours from acting on entries that are not yet reset in the first cycle of a
+reset. No op reaches the unit in the extra cycle at the end, because the initialization walk
+holds every port closed for thousands of cycles.
 
 Write-back entries
 ------------------
@@ -342,6 +356,14 @@ from its own allocations and fill commits. Every entry is compared with the held
 registered stage, and the result is updated with each cycle's allocation and fill, so
 ``tp_mt_done_ms`` includes an allocation made one cycle before the step's T4 and leaves out an
 entry whose fill has just committed.
+
+The T4 pick of a step carries the lowest qualifying way's tag through the same tree of pairs as
+its index and dirty flag, so the tag write and the EVICT's tag wait for one mux per level. The
+retire's way and one-hot select are registered at T3 and held at zero for a step, and the step's
+pick is zero for a retire, so the outputs of the two kinds are ORed. After its last step a
+command waits for the write-back entries that were busy at that moment. The engine applies
+``wb_free_pulse`` a cycle after the buffer raises it, so the command completes a cycle after the
+last of those entries frees.
 
 Unit interface
 --------------
