@@ -310,7 +310,7 @@ module akg_tagpipe #(
   assign tp_fill_grant = grant_fill;
   assign tp_unpark = grant_fill;
   assign tp_rp_rd_valid = grant_fill || grant_front;
-  assign tp_rp_rd_set = grant_fill ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
+  assign tp_rp_rd_set = ms_fill_valid ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
 
   // Compare the granted fill with older front ops
   assign t1_line = t1_op[P_LINE+:LINE_W];
@@ -332,6 +332,8 @@ module akg_tagpipe #(
   assign fill_entry = fill_ok ? {fill_dirty, 1'b1, ms_fill_line[LINE_W-1:SET_W]} : {ENTRY_W{1'b0}};
 
   // Drive the tag RAM ports
+  // A waiting fill sets the write address and entry whether or not it is granted, so the late
+  // grant reaches only the enables. No read is made while a fill waits.
   always @* begin
     array_wr_en   = {WAYS{1'b0}};
     array_wr_sel  = {WAYS{1'b0}};
@@ -353,10 +355,11 @@ module akg_tagpipe #(
           array_wr_sel[w] = 1'b1;
         end
       end
-    end else if (grant_fill && !ms_fill_noalloc) begin
+    end else if (ms_fill_valid) begin
       array_wr_set  = ms_fill_line[SET_W-1:0];
       array_entry_a = fill_entry;
-      for (w = 0; w < WAYS; w = w + 1) if (ms_fill_way == w[WAY_W-1:0]) array_wr_en[w] = 1'b1;
+      if (grant_fill && !ms_fill_noalloc)
+        for (w = 0; w < WAYS; w = w + 1) if (ms_fill_way == w[WAY_W-1:0]) array_wr_en[w] = 1'b1;
     end
   end
 
@@ -370,6 +373,7 @@ module akg_tagpipe #(
       .rd_en     (grant_front || grant_sys),
       .rd_set    (t0_read_set),
       .wr_en     (array_wr_en),
+      .wr_any    (walk_busy_reg || t4_tag_write || ms_fill_valid),
       .wr_sel    (array_wr_sel),
       .wr_set    (array_wr_set),
       .wr_entry_a(array_entry_a),
