@@ -127,6 +127,7 @@ module akg_wbuf #(
   // Registered B response
   reg                       b_valid_reg;
   reg     [     WBUF_W-1:0] b_idx_reg;
+  reg     [     LINE_W-1:0] b_line_reg;
   reg     [            1:0] b_resp_reg;
 
   // Free entry
@@ -264,9 +265,12 @@ module akg_wbuf #(
     else b_valid_reg <= m_axi_bvalid && run_reg;
   end
 
+  // The entry's line is taken beside its index, because a line stays fixed while its entry is
+  // busy, and the failed-line table would otherwise wait for a select by the registered index.
   always @(posedge clk) begin
     b_idx_reg  <= m_axi_bid[WBUF_W-1:0];
     b_resp_reg <= m_axi_bresp;
+    b_line_reg <= line_reg[m_axi_bid[WBUF_W-1:0]];
   end
 
   // Decode the registered response
@@ -658,7 +662,7 @@ module akg_wbuf #(
   always @(posedge clk) begin
     if (b_log) begin
       wr_err_code_reg <= b_log_code;
-      wr_err_line_reg <= line_reg[b_idx];
+      wr_err_line_reg <= b_line_reg;
     end
   end
 
@@ -698,7 +702,7 @@ module akg_wbuf #(
 
   // Report failed write-backs
   assign wb_fail_valid = b_free && b_error;
-  assign wb_fail_line = line_reg[b_idx];
+  assign wb_fail_line = b_line_reg;
 
   // Drive the error sources
   assign wb_wr_err_valid = wr_err_valid_reg;
