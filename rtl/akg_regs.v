@@ -248,6 +248,8 @@ module akg_regs #(
   end
 
   // Time the accepted command and the table and log clears to the access phase
+  // The log clear acts in the cycle after the setup phase without looking at PENABLE, because
+  // the access phase always follows and the capture registers are too wide to wait for a port.
   always @(posedge clk) begin
     if (!rst_n) begin
       maint_accept_reg <= 1'b0;
@@ -371,7 +373,7 @@ module akg_regs #(
       .err_valid(err_valid),
       .err_code(err_code),
       .err_addr(err_addr),
-      .status_clear(write_access && err_clear_reg),
+      .status_clear(err_clear_reg),
       .count_clear(err_count_clear),
       .event_seen(err_event),
       .status_valid(err_valid_bit),

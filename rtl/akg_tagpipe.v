@@ -373,7 +373,6 @@ module akg_tagpipe #(
       .rd_en     (grant_front || grant_sys),
       .rd_set    (t0_read_set),
       .wr_en     (array_wr_en),
-      .wr_any    (walk_busy_reg || t4_tag_write || ms_fill_valid),
       .wr_sel    (array_wr_sel),
       .wr_set    (array_wr_set),
       .wr_entry_a(array_entry_a),

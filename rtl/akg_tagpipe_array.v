@@ -15,7 +15,6 @@ module akg_tagpipe_array #(
     input wire rd_en,
     input wire [SET_W-1:0] rd_set,
     input wire [WAYS-1:0] wr_en,
-    input wire wr_any,
     input wire [WAYS-1:0] wr_sel,
     input wire [SET_W-1:0] wr_set,
     input wire [ENTRY_W-1:0] wr_entry_a,
@@ -88,8 +87,6 @@ module akg_tagpipe_array #(
       wire fast_double0;
 
       // Tag RAM of this way
-      // The address follows the early flag of a cycle that may write, since no read is made in
-      // such a cycle, rather than the way's own late write enable.
       akg_ram_sp #(
           .DEPTH(SETS),
           .WIDTH(ROW_W)
@@ -97,7 +94,7 @@ module akg_tagpipe_array #(
           .clk  (clk),
           .en   (rd_en || wr_en[w]),
           .we   (wr_en[w]),
-          .addr (wr_any ? wr_set : rd_set),
+          .addr (wr_en[w] ? wr_set : rd_set),
           .wdata(wr_sel[w] ? row_b : row_a),
           .rdata(rdata[w*ROW_W+:ROW_W])
       );
