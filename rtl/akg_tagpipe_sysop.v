@@ -230,35 +230,23 @@ module akg_tagpipe_sysop #(
 
   assign t4_valid = t4_valid_reg;
 
-  // Find the lowest qualifying way by a tree of pairs
-  // Each node carries the index of its lowest qualifying way and that way's dirty bit, so the
-  // write-back decision waits for no carry chain or index decode. A node takes its upper half
-  // only when the lower half has no qualifying way. The result is {dirty, index}.
-  function [WAY_W:0] lowest_way;
-    input [WAYS-1:0] qual;
-    input [WAYS-1:0] dirty;
-    reg [WAYS-1:0] any;
-    reg [WAYS-1:0] node_dirty;
-    reg [WAYS*WAY_W-1:0] index;
-    reg [WAY_W-1:0] half_bit;
-    integer level;
-    integer k;
-    begin
-      any = qual;
-      node_dirty = dirty;
-      index = {(WAYS * WAY_W) {1'b0}};
-      for (level = 0; level < WAY_W; level = level + 1) begin
-        half_bit = {{(WAY_W - 1) {1'b0}}, 1'b1} << level;
-        for (k = 0; k < (WAYS >> (level + 1)); k = k + 1) begin
-          index[k*WAY_W+:WAY_W] = (!any[2*k] && any[2*k+1])
-              ? (index[(2*k+1)*WAY_W+:WAY_W] | half_bit) : index[2*k*WAY_W+:WAY_W];
-          node_dirty[k] = any[2*k] ? node_dirty[2*k] : node_dirty[2*k+1];
-          any[k] = any[2*k] | any[2*k+1];
-        end
-      end
-      lowest_way = {node_dirty[0], index[WAY_W-1:0]};
+  // Mark the lowest qualifying way
+  // Each way looks at an OR of the qualifying ways below it, so the pick, its dirty flag and its
+  // index each wait for one OR tree and a gate or two, rather than for a chain of muxes.
+  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
+
+  reg [WAYS-1:0] lower_any;
+  reg [WAYS-1:0] pick_one;
+  reg [WAY_W-1:0] pick_index;
+
+  always @* begin
+    pick_index = {WAY_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      lower_any[w] = |(t4_qual & ((WAY_ONE << w) - WAY_ONE));
+      pick_one[w]  = t4_qual[w] && !lower_any[w];
+      if (pick_one[w]) pick_index = pick_index | w[WAY_W-1:0];
     end
-  endfunction
+  end
 
   // Carry the tag of the lowest qualifying way through a tree of pairs
   // A node takes its upper half's tag only when the lower half has no qualifying way, so the tag
@@ -285,17 +273,16 @@ module akg_tagpipe_sysop #(
   endfunction
 
   // Pick the lowest qualifying way of a step
-  wire [WAY_W:0] pick_lowest = lowest_way(t4_qual, t4_dirty);
   wire [TAG_W-1:0] step_tag = lowest_tag(t4_qual, t4_way_tag);
 
   assign pick_any = |t4_qual;
-  assign pick_dirty = pick_any && pick_lowest[WAY_W];
-  assign pick = {{(WAYS - 1) {1'b0}}, pick_any} << pick_lowest[WAY_W-1:0];
+  assign pick_dirty = |(pick_one & t4_dirty);
+  assign pick = pick_one;
 
   reg [TAG_W-1:0] retire_tag;
 
   always @* begin
-    pick_way = pick_lowest[WAY_W-1:0];
+    pick_way = pick_index;
     pick_tag = step_tag;
     retire_tag = {TAG_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin

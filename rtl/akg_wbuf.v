@@ -608,11 +608,14 @@ module akg_wbuf #(
     end
   end
 
+  // The slot and response are selected from registers and loaded on the late ready alone. With
+  // nothing to offer they load unused values under a clear valid.
+  wire [`AKG_SLOT_W-1:0] pick_slot = slot_reg[cmp_pick];
+  wire [1:0] pick_resp = bresp_reg[cmp_pick];
+
   always @(posedge clk) begin
-    if (cmp_start) begin
-      cmp_slot_reg <= slot_reg[cmp_pick];
-      cmp_resp_reg <= bresp_reg[cmp_pick];
-    end
+    cmp_slot_reg <= cmp_load ? pick_slot : cmp_slot_reg;
+    cmp_resp_reg <= cmp_load ? pick_resp : cmp_resp_reg;
   end
 
 
