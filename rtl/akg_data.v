@@ -33,6 +33,8 @@ module akg_data #(
     input wire [7:0] ms_dt_fill_ue,
     input wire ms_dt_fill_nofetch,
     input wire tp_dop_valid,
+    input wire tp_dop_cmt_valid,
+    input wire tp_dop_sys,
     input wire [`AKG_DOP_W-1:0] tp_dop_kind,
     input wire [SET_W-1:0] tp_dop_set,
     input wire [WAY_W-1:0] tp_dop_way,
@@ -165,7 +167,12 @@ module akg_data #(
   wire [FILL_W-1:0] fill_settle_entry;
 
   // Decode the op at D0
+  // A system op at T4 decides its write-back late, so the D0 cycle of every system op counts as
+  // used for the banks, reissues, the scrubber and the bubble credit, and the decisions that no
+  // EVICT reaches take the valid of fills and front commits alone.
   wire ext_valid;
+  wire ext_cmt_valid;
+  wire d0_busy;
   wire [ROW_W-1:0] ext_row;
   wire ext_read;
   wire ext_write;
@@ -178,6 +185,8 @@ module akg_data #(
   wire [1:0] ext_banks;
 
   assign ext_valid = tp_dop_valid && init_done_reg;
+  assign ext_cmt_valid = tp_dop_cmt_valid && init_done_reg;
+  assign d0_busy = tp_dop_cmt_valid || tp_dop_sys;
   assign ext_row = {tp_dop_set, tp_dop_way};
   assign ext_read = (tp_dop_kind == `AKG_DOP_READ);
   assign ext_write = (tp_dop_kind == `AKG_DOP_WRITE);
@@ -190,7 +199,7 @@ module akg_data #(
   // Defer a row read that would miss an older pending write. The bank read is still made, so the
   // queue match stays off the RAM enable path.
   assign ext_defer = ext_valid && ext_reads_row && wq_query_write_hit;
-  assign ext_land = ext_valid && !ext_defer && (ext_write ||
+  assign ext_land = ext_cmt_valid && !(ext_reads_row && wq_query_write_hit) && (ext_write ||
       (ext_fill && (tp_dop_resp == `AKG_RESP_OKAY) && !tp_dop_noalloc));
 
   // Reissue a deferred op
@@ -200,7 +209,7 @@ module akg_data #(
   wire [1:0] head_banks;
   wire [1:0] reissue_banks;
 
-  assign reissue = init_done_reg && !tp_dop_valid && wq_head_valid && wq_head_defer;
+  assign reissue = init_done_reg && !d0_busy && wq_head_valid && wq_head_defer;
   assign head_write = (wq_head_kind == `AKG_DOP_WRITE);
   assign head_rmw = wq_head_half & ~wq_head_half_full;
   assign head_banks = head_write ? head_rmw : 2'b11;
@@ -246,7 +255,7 @@ module akg_data #(
       .ctrl_enable(rg_scrub_enable),
       .ctrl_interval(rg_scrub_interval),
       .idle(scrub_idle),
-      .op_valid(tp_dop_valid),
+      .op_valid(d0_busy),
       .sel(scrub_sel),
       .go(scrub_go),
       .row(scrub_row),
@@ -267,7 +276,8 @@ module akg_data #(
   wire [ROW_BITS-1:0] bank_wdata[0:1];
   wire [ROW_BITS-1:0] bank_rdata[0:1];
 
-  assign d0_banks = !init_done_reg ? 2'b00 : (tp_dop_valid ? ext_banks : reissue_banks);
+  assign d0_banks = !init_done_reg ? 2'b00 :
+      (tp_dop_sys ? 2'b11 : (tp_dop_cmt_valid ? ext_banks : reissue_banks));
   assign land_go  = init_done_reg && wq_head_ready && ((wq_head_halves & d0_banks) == 2'b00);
   assign idle_row = scrub_sel ? scrub_row : wq_head_row;
 
@@ -278,7 +288,7 @@ module akg_data #(
           scrub_go;
       assign bank_we[g] = !init_done_reg || (land_go && wq_head_halves[g]);
       assign bank_addr[g] = !init_done_reg ? init_row_reg :
-          ((tp_dop_valid && ext_banks[g]) ? ext_row : idle_row);
+          ((tp_dop_sys || (tp_dop_cmt_valid && ext_banks[g])) ? ext_row : idle_row);
       assign bank_wdata[g] = init_done_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b0}};
     end
   endgenerate
@@ -310,11 +320,11 @@ module akg_data #(
   // Read the write data and write-back buffers
   wire d0_wdb;
 
-  assign d0_wdb = (ext_valid && (ext_write || (tp_dop_kind == `AKG_DOP_WTHRU))) ||
+  assign d0_wdb = (ext_cmt_valid && (ext_write || (tp_dop_kind == `AKG_DOP_WTHRU))) ||
       (reissue && head_write);
   assign dt_wdb_rd_valid = d0_wdb || fill_wdb_req;
   assign dt_wdb_rd_slot = d0_wdb ? iss_slot : fill_wdb_slot;
-  assign dt_wb_rd_valid = ext_valid && (tp_dop_kind == `AKG_DOP_FWD);
+  assign dt_wb_rd_valid = ext_cmt_valid && (tp_dop_kind == `AKG_DOP_FWD);
   assign dt_wb_rd_idx = tp_dop_wbuf;
 
   // Stage ops through D1 to D3
@@ -404,7 +414,7 @@ module akg_data #(
       .fill_find_entry(fill_find_entry),
       .fill_settle(fill_settle),
       .fill_settle_entry(fill_settle_entry),
-      .ext_valid(ext_valid),
+      .ext_valid(ext_cmt_valid),
       .ext_fill(ext_fill),
       .ext_write(ext_write),
       .ext_evict(ext_evict),
@@ -479,7 +489,8 @@ module akg_data #(
       (wq_count < WQ_THROTTLE[WQ_W:0]);
 
   assign wq_push_valid = d0_push || rewrite_ok;
-  assign wq_push_op = ext_valid && (ext_reads_row || ext_write || ext_fill);
+  assign wq_push_op = (ext_cmt_valid && (ext_reads_row || ext_write || ext_fill)) ||
+      (init_done_reg && tp_dop_sys);
   assign wq_push_defer = d0_push && ext_defer;
   assign wq_push_rewrite = !d0_push;
   assign wq_push_row = d0_push ? ext_row : merge_row;
@@ -604,11 +615,11 @@ module akg_data #(
   wire [FILL_W:0] fills_pending;
   wire throttle;
 
-  assign free_d0 = init_done_reg && !tp_dop_valid;
+  assign free_d0 = init_done_reg && !d0_busy;
   assign blocked = (wq_head_ready && !land_go) || (fill_wdb_req && d0_wdb) ||
       (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready) ||
       (fill_rt_req && !fill_rt_grant);
-  assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_valid && ext_fill} +
+  assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_cmt_valid && ext_fill} +
       {{FILL_W{1'b0}}, d1_fill} + {{FILL_W{1'b0}}, d2_fill};
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
 

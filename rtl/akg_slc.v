@@ -214,6 +214,8 @@ module akg_slc #(
   wire tp_wb_alloc_wthru;
   wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot;
   wire tp_dop_valid;
+  wire tp_dop_cmt_valid;
+  wire tp_dop_sys;
   wire [`AKG_DOP_W-1:0] tp_dop_kind;
   wire [SET_W-1:0] tp_dop_set;
   wire [WAY_W-1:0] tp_dop_way;
@@ -553,6 +555,8 @@ module akg_slc #(
       .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
       .tp_wb_alloc_slot(tp_wb_alloc_slot),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
+      .tp_dop_sys(tp_dop_sys),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),
@@ -836,6 +840,8 @@ module akg_slc #(
       .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
+      .tp_dop_sys(tp_dop_sys),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),

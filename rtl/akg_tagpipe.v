@@ -93,6 +93,8 @@ module akg_tagpipe #(
     output wire tp_wb_alloc_wthru,
     output wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
     output wire tp_dop_valid,
+    output wire tp_dop_cmt_valid,
+    output wire tp_dop_sys,
     output wire [`AKG_DOP_W-1:0] tp_dop_kind,
     output wire [SET_W-1:0] tp_dop_set,
     output wire [WAY_W-1:0] tp_dop_way,
@@ -305,6 +307,7 @@ module akg_tagpipe #(
   );
 
   assign tp_op_ready = grant_front;
+  assign tp_dop_sys = t4_sys;
   assign tp_mt_ready = grant_step;
   assign tp_rt_ready = grant_retire;
   assign tp_fill_grant = grant_fill;
@@ -591,6 +594,7 @@ module akg_tagpipe #(
       .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
       .tp_wb_alloc_slot(tp_wb_alloc_slot),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),

@@ -113,6 +113,7 @@ module akg_tagpipe_commit #(
     output wire tp_wb_alloc_wthru,
     output wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
     output wire tp_dop_valid,
+    output wire tp_dop_cmt_valid,
     output wire [`AKG_DOP_W-1:0] tp_dop_kind,
     output wire [SET_W-1:0] tp_dop_set,
     output wire [WAY_W-1:0] tp_dop_way,
@@ -337,8 +338,11 @@ module akg_tagpipe_commit #(
   assign tp_wb_alloc_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
 
   // Issue the data op
-  assign tp_dop_valid = t4_fill || sys_wback ||
+  // The op of a fill or a front commit is also offered without the system op's late write-back
+  // decision, which only a system op at T4 can add.
+  assign tp_dop_cmt_valid = t4_fill ||
       (t4_commit && (t4_hit || t4_fwd || t4_resp || t4_wthru || (t4_alloc && t4_victim_dirty)));
+  assign tp_dop_valid = tp_dop_cmt_valid || sys_wback;
   assign tp_dop_kind = t4_fill ? `AKG_DOP_FILL :
       t4_hit ? (t4_write ? `AKG_DOP_WRITE : `AKG_DOP_READ) :
       t4_fwd ? `AKG_DOP_FWD :

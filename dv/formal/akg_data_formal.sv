@@ -92,6 +92,8 @@ module akg_data_formal #(
       .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_valid),
+      .tp_dop_sys(1'b0),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),

@@ -49,6 +49,8 @@ module tb_data;
       .ms_dt_fill_ue(vif.ms_dt_fill_ue),
       .ms_dt_fill_nofetch(vif.ms_dt_fill_nofetch),
       .tp_dop_valid(vif.tp_dop_valid),
+      .tp_dop_cmt_valid(vif.tp_dop_valid),
+      .tp_dop_sys(1'b0),
       .tp_dop_kind(vif.tp_dop_kind),
       .tp_dop_set(vif.tp_dop_set),
       .tp_dop_way(vif.tp_dop_way),
