@@ -250,7 +250,10 @@ Limits
 ------
 
 The write landing proof covers the order and the bound of the work queue in ``akg_data`` only,
-and leaves the array data, the returns and the retire queue to the simulator. The tag pipeline
-itself is not proved, so the rules above are checked for it only in simulation. The uniqueness
+and leaves the array data, the returns and the retire queue to the simulator. It drives
+``tp_dop_sys`` low and ``tp_dop_cmt_valid`` equal to ``tp_dop_valid``, so every op it sends counts
+as a fill's or a front commit's, and the D0 cycles that a system op holds for its late EVICT are
+left to the simulator's bound check. The tag pipeline itself is not proved, so the rules above are
+checked for it only in simulation. The uniqueness
 proof is bounded at 32 cycles, which covers an MSHR's allocation, fetch, fill and reuse and a
 write-back entry's allocation, write and reuse.

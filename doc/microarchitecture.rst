@@ -166,7 +166,13 @@ queue and the tag pipeline without a read mux.
 Data ops
 --------
 
-The tag pipe sends at most one data op per cycle at T4, and akg_data must accept it.
+The tag pipe sends at most one data op per cycle at T4, and akg_data must accept it. A system op
+decides its EVICT late in T4, so akg_data treats the D0 cycle of every system op
+(``tp_dop_sys``) as used: both banks are read, and no pending write lands, no deferred op is
+reissued, no scrub read starts and no bubble credit is spent in it. The decisions that an EVICT
+never reaches (write data and write-back buffer reads, fill counts) take ``tp_dop_cmt_valid``. The
+cycle is not lost, because T0 is left empty while the system op is at T4 and the matching D0 cycle
+four cycles later is free.
 
 ===========  =========================================================================================
 kind         action in akg_data
@@ -639,6 +645,10 @@ Unit interface
 | tp_wb_alloc_slot     | SLOT_W       | tagpipe | wbuf        | WDB slot of a write-through                                                              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_valid         | 1            | tagpipe | data        | Data op at T4 (D0), no backpressure                                                      |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_cmt_valid     | 1            | tagpipe | data        | The data op is a fill's or a front commit's (tp_dop_valid without a system op's EVICT)   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_sys           | 1            | tagpipe | data        | A system op is at T4; its EVICT, if any, comes on tp_dop_valid                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_kind          | DOP_W        | tagpipe | data        | Kind                                                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
