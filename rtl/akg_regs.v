@@ -123,6 +123,14 @@ module akg_regs #(
   localparam [15:0] SET_LIMIT = SETS[15:0];
   localparam [7:0] WAY_LIMIT = WAYS[7:0];
 
+  // Copy the reset
+  // The register file, the error log, the counters and the engine take their reset from this
+  // register, because the port's input delay and fan-out left too little of the cycle for the
+  // read data. irq is held low while the copy is low, so it falls at the first reset edge.
+  reg reset_n_reg;
+
+  always @(posedge clk) reset_n_reg <= rst_n;
+
   wire [9:0] word = s_apb_paddr[11:2];
   wire setup = s_apb_psel && !s_apb_penable;
   wire access = s_apb_psel && s_apb_penable;
@@ -237,19 +245,22 @@ module akg_regs #(
   wire cmd_write = setup && s_apb_pwrite && word == WORD_MAINT_CMD && s_apb_pstrb[0];
 
   // Register the response in the setup phase
+  // These registers and the access-phase pulses below keep the port's own reset, so a setup phase
+  // in the first cycle after reset is taken. The read data needs no reset, since PRDATA counts only
+  // in an access phase.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      prdata_reg  <= 32'd0;
-      pslverr_reg <= 1'b0;
-    end else if (setup) begin
-      prdata_reg  <= s_apb_pwrite ? 32'd0 : read_data;
-      pslverr_reg <= !mapped || (cmd_write && cmd_reject);
-    end
+    if (!rst_n) pslverr_reg <= 1'b0;
+    else if (setup) pslverr_reg <= !mapped || (cmd_write && cmd_reject);
+  end
+
+  always @(posedge clk) begin
+    if (setup) prdata_reg <= s_apb_pwrite ? 32'd0 : read_data;
   end
 
   // Time the accepted command and the table and log clears to the access phase
-  // The log clear acts in the cycle after the setup phase without looking at PENABLE, because
-  // the access phase always follows and the capture registers are too wide to wait for a port.
+  // The log clear and the command start act in the cycle after the setup phase without looking
+  // at PENABLE, because the access phase always follows and the registers they load are too wide
+  // to wait for a port.
   always @(posedge clk) begin
     if (!rst_n) begin
       maint_accept_reg <= 1'b0;
@@ -267,7 +278,7 @@ module akg_regs #(
     end
   end
 
-  wire maint_start = write_access && maint_accept_reg;
+  wire maint_start = maint_accept_reg;
 
   // Write the group masks
   genvar gp;
@@ -276,7 +287,7 @@ module akg_regs #(
       wire write_mask = write_access && s_apb_pstrb[0] && gmask_word && word[1:0] == gp;
 
       always @(posedge clk) begin
-        if (!rst_n) gmask_reg[gp] <= ALL_GROUPS;
+        if (!reset_n_reg) gmask_reg[gp] <= ALL_GROUPS;
         else if (write_mask) gmask_reg[gp] <= s_apb_pwdata[GROUPS-1:0];
       end
 
@@ -289,7 +300,7 @@ module akg_regs #(
   wire [31:0] setway_next = merge_lanes({8'd0, maint_setway_reg}, s_apb_pwdata, s_apb_pstrb);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       maint_cmd_reg <= {CMD_W{1'b0}};
       maint_base_reg <= {`AKG_LINE_W{1'b0}};
       maint_lines_reg <= 32'd0;
@@ -309,7 +320,7 @@ module akg_regs #(
                                        s_apb_pstrb);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       scrub_enable_reg   <= 1'b1;
       scrub_interval_reg <= SCRUB_INTERVAL_RESET;
     end else if (write_access && scrub_word) begin
@@ -326,7 +337,7 @@ module akg_regs #(
       s_apb_pwdata[1];
 
   always @(posedge clk) begin
-    if (!rst_n) maint_done_reg <= 1'b0;
+    if (!reset_n_reg) maint_done_reg <= 1'b0;
     else if (maint_done) maint_done_reg <= 1'b1;
     else if (done_clear) maint_done_reg <= 1'b0;
   end
@@ -340,7 +351,7 @@ module akg_regs #(
   assign irq_set[IRQ_FLT] = flt_event_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       flt_event_reg <= 1'b0;
       irq_status_reg <= {IRQ_W{1'b0}};
       irq_enable_reg <= {IRQ_W{1'b0}};
@@ -369,7 +380,7 @@ module akg_regs #(
       .COUNT_WORDS(COUNT_WORDS)
   ) u_errlog (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .err_valid(err_valid),
       .err_code(err_code),
       .err_addr(err_addr),
@@ -395,7 +406,7 @@ module akg_regs #(
       .PARTS(PARTS)
   ) u_counters (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .tp_evt_valid(tp_evt_valid),
       .tp_evt_part(tp_evt_part),
       .tp_evt_hit(tp_evt_hit),
@@ -416,7 +427,7 @@ module akg_regs #(
       .PARTS(PARTS)
   ) u_maint (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .init_done(init_done),
       .start(maint_start),
       .start_op(cmd_value[1:0]),
@@ -462,7 +473,7 @@ module akg_regs #(
   assign s_apb_pready = ready_reg;
   assign s_apb_prdata = prdata_reg;
   assign s_apb_pslverr = access && ready_reg && pslverr_reg;
-  assign irq = irq_reg;
+  assign irq = irq_reg && reset_n_reg;
   assign rg_flt_clear = flt_clear_reg;
   assign rg_flt_ovf_clear = flt_ovf_clear_reg;
 
