@@ -337,19 +337,26 @@ module akg_tagpipe_commit #(
   assign tp_wb_alloc_wthru = t4_wthru;
   assign tp_wb_alloc_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
 
+  // Copy the fill flag for the data op's kind and way
+  // The flag fans out widely, and the kind and way reach akg_data's queue match, so they select by
+  // a copy of their own. It has no reset, because both count only beside a valid data op.
+  reg t4_fill_copy;
+
+  always @(posedge clk) t4_fill_copy <= t3_fill;
+
   // Issue the data op
   // The op of a fill or a front commit is also offered without the system op's late write-back
   // decision, which only a system op at T4 can add.
   assign tp_dop_cmt_valid = t4_fill ||
       (t4_commit && (t4_hit || t4_fwd || t4_resp || t4_wthru || (t4_alloc && t4_victim_dirty)));
   assign tp_dop_valid = tp_dop_cmt_valid || sys_wback;
-  assign tp_dop_kind = t4_fill ? `AKG_DOP_FILL :
+  assign tp_dop_kind = t4_fill_copy ? `AKG_DOP_FILL :
       t4_hit ? (t4_write ? `AKG_DOP_WRITE : `AKG_DOP_READ) :
       t4_fwd ? `AKG_DOP_FWD :
       t4_resp ? `AKG_DOP_RESP :
       t4_wthru ? `AKG_DOP_WTHRU : `AKG_DOP_EVICT;
   assign tp_dop_set = t4_set;
-  assign tp_dop_way = t4_fill ? t4_op[P_FWAY+:WAY_W] : t4_sys ? sys_tag_way :
+  assign tp_dop_way = t4_fill_copy ? t4_op[P_FWAY+:WAY_W] : t4_sys ? sys_tag_way :
       t4_hit ? t4_hit_way : t4_victim_way;
   assign tp_dop_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
   assign tp_dop_write = t4_write;

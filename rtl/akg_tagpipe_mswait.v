@@ -53,6 +53,38 @@ module akg_tagpipe_mswait #(
   wire alloc_cover;
   integer i;
 
+  // Compare two tags as a tree of bit pairs
+  // Each node holds whether its upper part already decides the order, so the compare takes one
+  // gate per level rather than a carry chain along the tag. The result is a > b, or a == b when
+  // equal_ok is set.
+  localparam CMP_LEVELS = $clog2(TAG_W);
+  localparam CMP_W = 1 << CMP_LEVELS;
+
+  function tag_above;
+    input [TAG_W-1:0] a;
+    input [TAG_W-1:0] b;
+    input equal_ok;
+    reg [CMP_W-1:0] greater;
+    reg [CMP_W-1:0] equal;
+    integer level;
+    integer k;
+    begin
+      greater = {CMP_W{1'b0}};
+      equal = {CMP_W{1'b1}};
+      for (k = 0; k < TAG_W; k = k + 1) begin
+        greater[k] = a[k] && !b[k];
+        equal[k] = a[k] == b[k];
+      end
+      for (level = 0; level < CMP_LEVELS; level = level + 1) begin
+        for (k = 0; k < (CMP_W >> (level + 1)); k = k + 1) begin
+          greater[k] = greater[2*k+1] || (equal[2*k+1] && greater[2*k]);
+          equal[k] = equal[2*k+1] && equal[2*k];
+        end
+      end
+      tag_above = greater[0] || (equal[0] && equal_ok);
+    end
+  endfunction
+
   // Return whether a line, way and kind of entry are covered by the step
   function covered;
     input [LINE_W-1:0] line;
@@ -67,8 +99,8 @@ module akg_tagpipe_mswait #(
     input hi_set_ok;
     begin
       covered = (line[SET_W-1:0] == set) && (range ?
-          (((line[LINE_W-1:SET_W] > lo_tag) || ((line[LINE_W-1:SET_W] == lo_tag) && lo_set_ok)) &&
-           ((line[LINE_W-1:SET_W] < hi_tag) || ((line[LINE_W-1:SET_W] == hi_tag) && hi_set_ok))) :
+          (tag_above(line[LINE_W-1:SET_W], lo_tag, lo_set_ok) &&
+           tag_above(hi_tag, line[LINE_W-1:SET_W], hi_set_ok)) :
           (!noalloc && ways[way]));
     end
   endfunction
