@@ -288,6 +288,12 @@ which keeps the neighbours from acting on entries that are not yet reset in the 
 reset. No op reaches the unit in the extra cycle at the end, because the initialization walk
 holds every port closed for thousands of cycles.
 
+akg_regs takes the same kind of copy for its register files, error log, counters and maintenance
+engine, and holds ``irq`` low while the copy is low. PREADY, PSLVERR and the setup-phase decodes
+of a MAINT_CMD write and of the FLT_CLEAR and ERR_STATUS clears keep the port's reset, so a
+transfer whose setup phase falls in the first cycle after reset is served. The command start and
+the log clear act in the cycle after the setup phase from those registered decodes alone.
+
 Write-back entries
 ------------------
 
