@@ -382,8 +382,13 @@ module akg_wbuf #(
   end
 
   // Precompute the next free entry
+  // Both outcomes of this cycle's allocation are formed from the entries left after the frees,
+  // and the late allocation valid picks one at the end. The allocated index comes early.
+  wire [WBUFS-1:0] kept_busy = valid_reg & ~free_sel;
+  wire [WBUFS-1:0] taken_busy = kept_busy | ({{(WBUFS - 1) {1'b0}}, 1'b1} << tp_wb_alloc_idx);
+
   always @(*) begin
-    free_idx_next = lowest(~valid_next);
+    free_idx_next = tp_wb_alloc_valid ? lowest(~taken_busy) : lowest(~kept_busy);
   end
 
   always @(posedge clk) begin
@@ -391,7 +396,7 @@ module akg_wbuf #(
       free_valid_reg <= 1'b0;
       free_idx_reg   <= {WBUF_W{1'b0}};
     end else begin
-      free_valid_reg <= !(&valid_next);
+      free_valid_reg <= tp_wb_alloc_valid ? !(&taken_busy) : !(&kept_busy);
       free_idx_reg   <= free_idx_next;
     end
   end
