@@ -382,13 +382,23 @@ module akg_wbuf #(
   end
 
   // Precompute the next free entry
-  // Both outcomes of this cycle's allocation are formed from the entries left after the frees,
-  // and the late allocation valid picks one at the end. The allocated index comes early.
-  wire [WBUFS-1:0] kept_busy = valid_reg & ~free_sel;
-  wire [WBUFS-1:0] taken_busy = kept_busy | ({{(WBUFS - 1) {1'b0}}, 1'b1} << tp_wb_alloc_idx);
+  // The entries left busy are formed for each outcome of this cycle's late completion take and
+  // allocation, and those two valids pick among them at the end. Both indexes come early.
+  wire [WBUFS-1:0] base_busy = valid_reg & ~(({WBUFS{b_free}} & b_sel) | (drop_sel & ~wthru_reg));
+  wire [WBUFS-1:0] taken_one = {{(WBUFS - 1) {1'b0}}, 1'b1} << cmp_idx_reg;
+  wire [WBUFS-1:0] alloc_one = {{(WBUFS - 1) {1'b0}}, 1'b1} << tp_wb_alloc_idx;
+  wire [WBUFS-1:0] busy_taken = base_busy & ~taken_one;
+  wire [WBUFS-1:0] busy_alloc = base_busy | alloc_one;
+  wire [WBUFS-1:0] busy_taken_alloc = busy_taken | alloc_one;
+  wire free_kept = !(&base_busy);
+  wire free_taken = !(&busy_taken);
+  wire free_kept_alloc = !(&busy_alloc);
+  wire free_taken_alloc = !(&busy_taken_alloc);
 
   always @(*) begin
-    free_idx_next = tp_wb_alloc_valid ? lowest(~taken_busy) : lowest(~kept_busy);
+    if (tp_wb_alloc_valid)
+      free_idx_next = cmp_taken ? lowest(~busy_taken_alloc) : lowest(~busy_alloc);
+    else free_idx_next = cmp_taken ? lowest(~busy_taken) : lowest(~base_busy);
   end
 
   always @(posedge clk) begin
@@ -396,7 +406,8 @@ module akg_wbuf #(
       free_valid_reg <= 1'b0;
       free_idx_reg   <= {WBUF_W{1'b0}};
     end else begin
-      free_valid_reg <= tp_wb_alloc_valid ? !(&taken_busy) : !(&kept_busy);
+      free_valid_reg <= tp_wb_alloc_valid ? (cmp_taken ? free_taken_alloc : free_kept_alloc) :
+          (cmp_taken ? free_taken : free_kept);
       free_idx_reg   <= free_idx_next;
     end
   end
