@@ -104,40 +104,62 @@ consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 re
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
 
-Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
-RTL): 260,319 cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Every one of the 374
-stages meets the 1,667 ps clock, and the synthesis tool's layout estimate meets it with 8 ps to
-spare. Worst setup slack per unit:
+Synthesis of the large build at the slow corner (`make synth BUILD=large`, two runs on the final
+RTL, which gave the same netlist and the same figures): 258,238 cells, 351 SRAM macros, about
+1.0 mm2 of cell and macro area. Every one of the 384 stages meets the 1,667 ps clock, and the
+synthesis tool's layout estimate meets it with 5 ps to spare. The target of 167 ps (10 % of the
+clock) in every stage is not met (see the known issues). Worst setup slack per unit:
 
 | unit | worst slack | worst stage |
 | --- | --- | --- |
-| akg_tagpipe | +7.6 ps | arbiter's fill hold (from the T4 op) |
-| akg_regs | +66.5 ps | maintenance engine state (from the write-back buffer's B index) |
-| akg_data | +74.1 ps | write queue head (from the maintenance step's qualifying ways) |
-| akg_mshr | +98.5 ps | dirty flags (from the reset port) |
-| akg_front | +111.3 ps | read line queue count (from the RDB read) |
-| akg_repl | +115.2 ps | state RAM read address (from the issue queue) |
-| akg_wbuf | +149.4 ps | data RAM check-bit decode (from the buffer RAM) |
+| akg_wbuf | +18.0 ps | write-through completion slot and response (from the data unit's fill head) |
+| akg_regs | +61.6 ps | APB read data (from the address port; +921.4 ps from registers) |
+| akg_tagpipe | +82.1 ps | tag RAM address (from a maintenance step's T4 pick) |
+| akg_data | +92.5 ps | write queue push row (from a maintenance step's T4 pick) |
+| akg_front | +138.2 ps | write address register (from the write order) |
+| akg_mshr | +179.2 ps | fill way (from the write-back buffer's read-beat gate) |
+| akg_repl | +288.3 ps | T4 group (from the T4 allocation flag) |
 
-The stages that missed in the runs of this release were pipelined or cut without adding a cycle:
-the MSHR fetch queue (-81.4 ps before, now +431.4 ps or more), which compared a selected fetch line
-with every write-back entry and now compares both candidates and selects the result; the fill
-queue head from the read ID port; the tag pipe's T4 victim-dirty bit, now carried through the
-victim search; the maintenance step's way pick, now a tree; and the retire queue's head, now
-offered from a register copy. The same paths moved by 100 to 250 ps between runs on unchanged
-logic (the arbiter's fill hold was +185.2 ps in the run before, on RTL that differed only in the
-register unit), so one run is an estimate, not sign-off, and stages within about 150 ps of the
-clock may miss in another run.
+Stages below 167 ps in both runs:
+
+| stage | slack | start of the worst path |
+| --- | --- | --- |
+| write-back completion slot and response | +18.0 ps | data unit's fill head |
+| APB read data | +61.6 ps | APB address port |
+| tag RAM address | +82.1 ps | maintenance step's T4 pick |
+| write queue push registers | +92.5 ps | maintenance step's T4 pick |
+| retire queue EVICT drop flags | +111.2 ps | a row register shared with the error log |
+| maintenance engine line | +115.5 ps | maintenance step's T4 pick |
+| data bubble credit | +119.5 ps | data unit's fill head |
+| fill queue live flags, line and head selects | +121.4 to +134.5 ps | data unit's fill head |
+| front write address | +138.2 ps | front write order |
+| tag RAM read register | +151.4 ps | maintenance step's T4 pick |
+| retire queue late flags | +160.4 ps | data unit's fill head |
+| maintenance engine ways | +161.9 ps | maintenance step's T4 pick |
+| write queue pushed entry | +165.8 ps | maintenance step's T4 pick |
+
+The stages that this release named as within about 150 ps of the clock now have room: the
+arbiter's fill hold (+7.6 ps before, +1,009.4 ps now), whose target count is read from the fill's
+own MSHR pipe a cycle early; the maintenance engine state (+66.5 ps, now +455.3 ps), which applies
+the write-back free pulses a cycle late; the write queue head (+74.1 ps, now +415.9 ps), whose next
+state is formed for a pop and for none; and the MSHR flags (+98.5 ps, now +416.6 ps), which take a
+registered copy of the reset. The error log capture (+151.4 ps, now +366.1 ps), the buffer RAM
+decodes and the replacement state RAM address gained as well. The slack of a stage still moves by
+100 to 250 ps when unrelated logic changes, because the synthesis tool's buffering and sizing
+follow the whole design, while two runs of the same RTL give the same result.
 
 ## Known issues
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
 review, with its reason.
 
-- **Timing margin is thin.** `make synth BUILD=large` meets 600 MHz at the slow corner in every
-  stage in the last run, by 7.6 ps at worst, and the layout estimate by 8 ps. In this release a
-  stage whose logic had not changed moved from +90 ps in one run to -134 ps in another, so a run
-  can still miss.
+- **Timing margin target missed.** `make synth BUILD=large` meets 600 MHz at the slow corner in
+  every stage, by 18.0 ps at worst, and the layout estimate by 5 ps, but 15 stages (listed with
+  the synthesis results) have less than the 167 ps that the target asks for. Most of them start at
+  a maintenance step's T4 pick, whose write-back decision reaches the data unit's D0 logic, or at
+  the data unit's fill head, whose return request reaches the write-back buffer's completion port.
+  A small change elsewhere moves these stages by 100 to 250 ps, so a later run can also miss the
+  clock.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
   against the plan's 68. The streaming targets are met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
