@@ -285,6 +285,10 @@ held in the failed-line table                          counted as a MISS of the 
                                                        not a HIT. The way, its tag, the replacement
                                                        state and the array are left untouched, and no
                                                        tag error is repaired or logged
+SCRUB_CTRL written while the scrubber runs             a scrub read that has started completes; reads
+                                                       that start from the second cycle after the access
+                                                       phase follow the new value, and the wait after a
+                                                       read keeps the interval of that read
 =====================================================  ===================================================
 
 A partition allocates only in the groups of its group mask, and a stash write allocates in the

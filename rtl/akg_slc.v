@@ -214,6 +214,8 @@ module akg_slc #(
   wire tp_wb_alloc_wthru;
   wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot;
   wire tp_dop_valid;
+  wire tp_dop_cmt_valid;
+  wire tp_dop_sys;
   wire [`AKG_DOP_W-1:0] tp_dop_kind;
   wire [SET_W-1:0] tp_dop_set;
   wire [WAY_W-1:0] tp_dop_way;
@@ -300,6 +302,8 @@ module akg_slc #(
   wire [4*`AKG_LINE_W-1:0] tp_flt_line;
   wire tp_flt_ovf;
   wire [`AKG_LINE_W-1:0] tp_flt_drop_line;
+  wire rg_scrub_enable;
+  wire [`AKG_SCRUB_INTERVAL_W-1:0] rg_scrub_interval;
 
   // Buffer RAM errors
   wire [1:0] fe_wdb_rd_ue;
@@ -553,6 +557,8 @@ module akg_slc #(
       .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
       .tp_wb_alloc_slot(tp_wb_alloc_slot),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
+      .tp_dop_sys(tp_dop_sys),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),
@@ -838,6 +844,8 @@ module akg_slc #(
       .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
+      .tp_dop_sys(tp_dop_sys),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),
@@ -880,7 +888,9 @@ module akg_slc #(
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
-      .tp_rt_done_wb(tp_rt_done_wb)
+      .tp_rt_done_wb(tp_rt_done_wb),
+      .rg_scrub_enable(rg_scrub_enable),
+      .rg_scrub_interval(rg_scrub_interval)
   );
 
   // Serve the registers and maintenance
@@ -941,7 +951,9 @@ module akg_slc #(
       .tp_flt_ovf(tp_flt_ovf),
       .tp_flt_drop_line(tp_flt_drop_line),
       .rg_flt_clear(rg_flt_clear),
-      .rg_flt_ovf_clear(rg_flt_ovf_clear)
+      .rg_flt_ovf_clear(rg_flt_ovf_clear),
+      .rg_scrub_enable(rg_scrub_enable),
+      .rg_scrub_interval(rg_scrub_interval)
   );
 
 

@@ -93,6 +93,8 @@ module akg_tagpipe #(
     output wire tp_wb_alloc_wthru,
     output wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
     output wire tp_dop_valid,
+    output wire tp_dop_cmt_valid,
+    output wire tp_dop_sys,
     output wire [`AKG_DOP_W-1:0] tp_dop_kind,
     output wire [SET_W-1:0] tp_dop_set,
     output wire [WAY_W-1:0] tp_dop_way,
@@ -313,12 +315,13 @@ module akg_tagpipe #(
   );
 
   assign tp_op_ready = grant_front;
+  assign tp_dop_sys = t4_sys;
   assign tp_mt_ready = grant_step;
   assign tp_rt_ready = grant_retire;
   assign tp_fill_grant = grant_fill;
   assign tp_unpark = grant_fill;
   assign tp_rp_rd_valid = grant_fill || grant_front;
-  assign tp_rp_rd_set = grant_fill ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
+  assign tp_rp_rd_set = ms_fill_valid ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
 
   // Compare the granted fill with older front ops
   assign t1_line = t1_op[P_LINE+:LINE_W];
@@ -340,6 +343,8 @@ module akg_tagpipe #(
   assign fill_entry = fill_ok ? {fill_dirty, 1'b1, ms_fill_line[LINE_W-1:SET_W]} : {ENTRY_W{1'b0}};
 
   // Drive the tag RAM ports
+  // A waiting fill sets the write address and entry whether or not it is granted, so the late
+  // grant reaches only the enables. No read is made while a fill waits.
   always @* begin
     array_wr_en   = {WAYS{1'b0}};
     array_wr_sel  = {WAYS{1'b0}};
@@ -361,10 +366,11 @@ module akg_tagpipe #(
           array_wr_sel[w] = 1'b1;
         end
       end
-    end else if (grant_fill && !ms_fill_noalloc) begin
+    end else if (ms_fill_valid) begin
       array_wr_set  = ms_fill_line[SET_W-1:0];
       array_entry_a = fill_entry;
-      for (w = 0; w < WAYS; w = w + 1) if (ms_fill_way == w[WAY_W-1:0]) array_wr_en[w] = 1'b1;
+      if (grant_fill && !ms_fill_noalloc)
+        for (w = 0; w < WAYS; w = w + 1) if (ms_fill_way == w[WAY_W-1:0]) array_wr_en[w] = 1'b1;
     end
   end
 
@@ -598,6 +604,7 @@ module akg_tagpipe #(
       .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
       .tp_wb_alloc_slot(tp_wb_alloc_slot),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),

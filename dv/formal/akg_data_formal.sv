@@ -93,6 +93,8 @@ module akg_data_formal #(
       .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_valid),
+      .tp_dop_sys(1'b0),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),
@@ -135,7 +137,9 @@ module akg_data_formal #(
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
-      .tp_rt_done_wb(tp_rt_done_wb)
+      .tp_rt_done_wb(tp_rt_done_wb),
+      .rg_scrub_enable(1'b1),
+      .rg_scrub_interval(`AKG_SCRUB_INTERVAL_MIN)
   );
 
   // Record the recent bubble requests
