@@ -704,7 +704,7 @@ module akg_mshr #(
   assign ms_t2_full           = t2_full_reg;
   assign ms_t2_has_read       = t2_has_read_reg;
   assign ms_t2_noalloc        = t2_noalloc_reg;
-  assign ms_t2_rsv            = t2_rsv_reg;
+  assign ms_t2_rsv            = t2_rsv_reg & {WAYS{reset_n_reg}};
   assign ms_free_valid        = free_valid_reg && reset_n_reg;
   assign ms_free_idx          = free_idx_reg;
   assign ms_dt_fill_valid     = fill_d2_valid_reg && reset_n_reg;

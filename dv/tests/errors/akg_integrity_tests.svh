@@ -382,13 +382,19 @@ class akg_test_retire_overflow extends akg_integrity_test;
 
   virtual task body();
     bit present;
+    bit slverr;
     log_present(present);
     if (!present) return;
     clear_log();
     watch_writes();
+
+    // Stop the patrol scrubber, which may otherwise retire a broken line before its read does, and
+    // the read then misses with OKAY
+    env.apb.write(AKG_SLC_SCRUB_CTRL_OFFSET, AKG_SLC_SCRUB_CTRL(0, AKG_SLC_SCRUB_INTERVAL_MIN), slverr);
     pass(4, $sformatf("%s four IDs", name));
     pass(16, $sformatf("%s sixteen IDs", name));
     pass(0, $sformatf("%s random IDs", name));
+    env.apb.write(AKG_SLC_SCRUB_CTRL_OFFSET, AKG_SLC_SCRUB_CTRL_RESET, slverr);
     akg_report::info($sformatf("%s: done", name));
   endtask
 endclass
