@@ -110,6 +110,16 @@ Results
      - 4 s
      - ``make formal-mshr_merge``
 
+   * - A raise never finds the retire queue full: queued retires, owed raises and fills on their
+       way to a capture stay within 16
+     - akg_data_retire
+     - k-induction
+     - unbounded
+     - pass
+     - 5 s
+     - ``make formal-retire_credit``
+
+
 The run times come from one run of ``make formal`` on the final RTL with two proofs running at a
 time, which took 414 s while other jobs kept the load average of the 8-core machine between 40 and
 48. An earlier run of the first five proofs on a quieter machine took about three minutes, and
@@ -117,7 +127,7 @@ time, which took 414 s while other jobs kept the load average of the 8-core mach
 ``miss_unique`` and ``pipe_unique`` reached the 480-second limit. The harnesses include the buffer
 RAMs' check-bit encoders and decoders. The inductive proofs close at induction depths of 6
 (replacement), 4 (MSHR progress), 10 (write landing), 6 (tag pipe reports and fill bound) and 8
-(write merges) cycles.
+(write merges) cycles. The retire credit proof was added after that run and timed alone.
 
 Replacement unit
 ----------------
@@ -257,6 +267,33 @@ finished owns its own waiting queue entry, that no credit of the bubble requeste
 five cycles, and that the fill and work queue counts stay within the margin that their throttles
 leave. The last of these implies ``a_fill_no_overflow`` and ``a_wq_no_overflow``.
 
+Retire credit
+-------------
+
+The retire credit proof drives ``akg_data_retire`` alone, with 2-bit rows and tags and the full
+16 entries. Every row, tag, mask, fill, eviction and landing write input is free. The harness
+keeps its own count of the ops that hold a credit and models the rules below. Under them the
+proof asserts ``a_rt_no_overflow`` together with the invariant that the queued entries, the
+credits and the fills granted but not yet captured never exceed 16, and the queue's pointers and
+valid bits as strengthening invariants, with k-induction of depth 12. The same proof
+with a margin of 7 fails the invariant in the base case at cycle 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption on the neighbours
+     - asserted in the simulator by
+   * - A hit, a scrub read and a fill grant start only with ``dt_rt_room``, and a hit and a scrub
+       read never start in one cycle.
+     - ``akg_tagpipe_chk.a_hit_needs_room`` and ``a_fill_needs_room``, ``akg_data_chk.a_scrub_free_cycle``
+   * - A fill takes its credit at its capture, six cycles after its grant, if it may raise.
+     - the data unit's fill capture timing (``a_fill_desc_timing``)
+   * - Each credit is given back once, by a raise or without one, at most one raise or one D2
+       decision in a cycle.
+     - ``akg_data_chk.a_rt_owed_bound``
+   * - The tag pipe reports a retire's T4 four cycles after its grant, one retire at a time.
+     - ``akg_tagpipe_chk.a_retire_done_granted``, ``akg_data_chk.a_rt_one_in_flight``
+
 Tag pipe composition
 --------------------
 
@@ -284,7 +321,7 @@ register unit and memory are replaced by free inputs under the rules below.
      - none needed
    * - akg_data
      - ``dt_hold_req``, forward reads and completion ready take any value in any cycle. No retire
-       is requested and no write-back is dropped. Line data reaches a write-back entry once, after
+       is requested, the retire room is always there, and no write-back is dropped. Line data reaches a write-back entry once, after
        its allocation.
      - ``akg_wbuf_chk.a_data_entry``
    * - Memory
@@ -426,7 +463,10 @@ Limits
 ------
 
 The write landing proof covers the order and the bound of the work queue in ``akg_data`` only, and
-leaves the array data, the returns and the retire queue to the simulator. The MSHR and write-back
+leaves the array data, the returns and the retire queue to the simulator. It drives ``tp_dop_sys``
+low and ``tp_dop_cmt_valid`` equal to ``tp_dop_valid``, so every op it sends counts as a fill's or a
+front commit's, and the D0 cycles that a system op holds for its late EVICT are left to the
+simulator's bound check. The MSHR and write-back
 uniqueness proof is bounded at 32 cycles, which covers an MSHR's allocation, fetch, fill and reuse
 and a write-back entry's allocation, write and reuse. It assumes the tag pipe's rules, which the
 simulator checks.

@@ -22,7 +22,6 @@ module akg_tagpipe_sysop #(
     input wire [WAY_W-1:0] dt_rt_way,
     input wire [TAG_W-1:0] dt_rt_tag,
     input wire dt_rt_any,
-    input wire dt_rt_clean,
     input wire rg_mt_valid,
     input wire dt_rt_valid,
     input wire t3_valid,
@@ -53,6 +52,7 @@ module akg_tagpipe_sysop #(
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
     output wire tp_rt_done_acted,
+    output wire tp_rt_done_wb,
     output wire retire_claim
 );
 
@@ -91,6 +91,9 @@ module akg_tagpipe_sysop #(
   reg t4_hazard;
   reg t4_rt_ok;
   reg t4_rt_dirty;
+  reg t4_clean;
+  reg [WAY_W-1:0] t4_rt_way;
+  reg [WAYS-1:0] t4_rt_sel;
   wire [WAYS-1:0] pick;
   reg [WAY_W-1:0] pick_way;
   wire pick_any;
@@ -209,50 +212,81 @@ module akg_tagpipe_sysop #(
     t4_rt_dirty <= t3_way_dirty[rt_way_reg];
   end
 
+  // Register the way fields of either kind, zero for the other
+  // A step qualifies no way at T4 when a retire is there, so its pick is zero, and the retire's
+  // way is zero for a step. The outputs then OR the two without a mux on the retire flag, whose
+  // fan-out is high.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t4_clean  <= 1'b0;
+      t4_rt_way <= {WAY_W{1'b0}};
+      t4_rt_sel <= {WAYS{1'b0}};
+    end else begin
+      t4_clean  <= t3_valid && !t3_retire && (mt_op_reg == OP_CLEAN);
+      t4_rt_way <= (t3_valid && t3_retire) ? rt_way_reg : {WAY_W{1'b0}};
+      t4_rt_sel <= {{(WAYS - 1) {1'b0}}, t3_valid && t3_retire} << rt_way_reg;
+    end
+  end
+
   assign t4_valid = t4_valid_reg;
 
-  // Find the lowest qualifying way by a tree of pairs
-  // Each node carries the index of its lowest qualifying way and that way's dirty bit, so the
-  // write-back decision waits for no carry chain or index decode. A node takes its upper half
-  // only when the lower half has no qualifying way. The result is {dirty, index}.
-  function [WAY_W:0] lowest_way;
+  // Mark the lowest qualifying way
+  // Each way looks at an OR of the qualifying ways below it, so the pick, its dirty flag and its
+  // index each wait for one OR tree and a gate or two, rather than for a chain of muxes.
+  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
+
+  reg [WAYS-1:0] lower_any;
+  reg [WAYS-1:0] pick_one;
+  reg [WAY_W-1:0] pick_index;
+
+  always @* begin
+    pick_index = {WAY_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      lower_any[w] = |(t4_qual & ((WAY_ONE << w) - WAY_ONE));
+      pick_one[w]  = t4_qual[w] && !lower_any[w];
+      if (pick_one[w]) pick_index = pick_index | w[WAY_W-1:0];
+    end
+  end
+
+  // Carry the tag of the lowest qualifying way through a tree of pairs
+  // A node takes its upper half's tag only when the lower half has no qualifying way, so the tag
+  // arrives after one mux per level rather than after the index and a full select.
+  function [TAG_W-1:0] lowest_tag;
     input [WAYS-1:0] qual;
-    input [WAYS-1:0] dirty;
+    input [WAYS*TAG_W-1:0] tags;
     reg [WAYS-1:0] any;
-    reg [WAYS-1:0] node_dirty;
-    reg [WAYS*WAY_W-1:0] index;
-    reg [WAY_W-1:0] half_bit;
+    reg [WAYS*TAG_W-1:0] node_tag;
     integer level;
     integer k;
     begin
       any = qual;
-      node_dirty = dirty;
-      index = {(WAYS * WAY_W) {1'b0}};
+      node_tag = tags;
       for (level = 0; level < WAY_W; level = level + 1) begin
-        half_bit = {{(WAY_W - 1) {1'b0}}, 1'b1} << level;
         for (k = 0; k < (WAYS >> (level + 1)); k = k + 1) begin
-          index[k*WAY_W+:WAY_W] = (!any[2*k] && any[2*k+1])
-              ? (index[(2*k+1)*WAY_W+:WAY_W] | half_bit) : index[2*k*WAY_W+:WAY_W];
-          node_dirty[k] = any[2*k] ? node_dirty[2*k] : node_dirty[2*k+1];
+          node_tag[k*TAG_W+:TAG_W] = any[2*k] ? node_tag[2*k*TAG_W+:TAG_W] :
+              node_tag[(2*k+1)*TAG_W+:TAG_W];
           any[k] = any[2*k] | any[2*k+1];
         end
       end
-      lowest_way = {node_dirty[0], index[WAY_W-1:0]};
+      lowest_tag = any[0] ? node_tag[TAG_W-1:0] : {TAG_W{1'b0}};
     end
   endfunction
 
   // Pick the lowest qualifying way of a step
-  wire [WAY_W:0] pick_lowest = lowest_way(t4_qual, t4_dirty);
+  wire [TAG_W-1:0] step_tag = lowest_tag(t4_qual, t4_way_tag);
 
   assign pick_any = |t4_qual;
-  assign pick_dirty = pick_any && pick_lowest[WAY_W];
-  assign pick = {{(WAYS - 1) {1'b0}}, pick_any} << pick_lowest[WAY_W-1:0];
+  assign pick_dirty = |(pick_one & t4_dirty);
+  assign pick = pick_one;
+
+  reg [TAG_W-1:0] retire_tag;
 
   always @* begin
-    pick_way = pick_lowest[WAY_W-1:0];
-    pick_tag = {TAG_W{1'b0}};
+    pick_way = pick_index;
+    pick_tag = step_tag;
+    retire_tag = {TAG_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (pick[w]) pick_tag = pick_tag | t4_way_tag[w*TAG_W+:TAG_W];
+      if (t4_rt_sel[w]) retire_tag = retire_tag | t4_way_tag[w*TAG_W+:TAG_W];
     end
   end
 
@@ -265,7 +299,9 @@ module akg_tagpipe_sysop #(
   assign step_acts = pick_any && !step_wait_wb;
 
   // Decide the retire
-  assign rt_needs_wb = t4_rt_dirty && !dt_rt_clean;
+  // A dirty line is always written back. akg_data drops the write-back or narrows its strobes
+  // when the eviction reaches D2, where every older write to the line has been decided.
+  assign rt_needs_wb = t4_rt_dirty;
   assign rt_retry = t4_rt_ok && rt_needs_wb && !wb_free_valid;
   assign rt_acts = t4_rt_ok && !rt_retry;
 
@@ -275,10 +311,10 @@ module akg_tagpipe_sysop #(
   assign t4_may_write = t4_valid_reg;
   assign t4_may_wback = (pick_any && step_needs_wb) || (t4_rt_ok && t4_rt_dirty);
   assign tag_write = step_acts || rt_acts;
-  assign tag_way = t4_retire ? rt_way_reg : pick_way;
-  assign tag_entry = (t4_retire || (mt_op_reg != OP_CLEAN)) ? {ENTRY_W{1'b0}} : {1'b0, 1'b1, pick_tag};
+  assign tag_way = t4_rt_way | pick_way;
+  assign tag_entry = t4_clean ? {1'b0, 1'b1, pick_tag} : {ENTRY_W{1'b0}};
   assign wback = (step_acts && step_needs_wb) || (rt_acts && rt_needs_wb);
-  assign wback_tag = t4_retire ? t4_way_tag[rt_way_reg*TAG_W+:TAG_W] : pick_tag;
+  assign wback_tag = pick_tag | retire_tag;
 
   // Report the step and the retire
   assign tp_mt_done_valid = t4_valid_reg && !t4_retire;
@@ -290,6 +326,7 @@ module akg_tagpipe_sysop #(
   assign tp_rt_done_valid = t4_retire;
   assign tp_rt_done_retry = t4_retire && rt_retry;
   assign tp_rt_done_acted = rt_acts;
+  assign tp_rt_done_wb = rt_acts && rt_needs_wb;
 
   // Claim the next free write-back entry for a retire that retried
   // The claim lasts until that retire next reaches T4, so a stream of front

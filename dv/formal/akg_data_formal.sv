@@ -43,6 +43,7 @@ module akg_data_formal #(
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
     input wire tp_rt_done_retry,
+    input wire tp_rt_done_wb,
     input wire pick_first,
     input wire pick_second
 );
@@ -92,6 +93,8 @@ module akg_data_formal #(
       .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_valid),
+      .tp_dop_sys(1'b0),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),
@@ -113,6 +116,7 @@ module akg_data_formal #(
       .dt_wb_strb(),
       .dt_wb_poison(),
       .dt_wb_drop(),
+      .dt_wb_words(),
       .dt_wb_rd_valid(),
       .dt_wb_rd_idx(),
       .wb_dt_rd_data(wb_dt_rd_data),
@@ -129,10 +133,13 @@ module akg_data_formal #(
       .dt_rt_way(),
       .dt_rt_tag(),
       .dt_rt_any(),
-      .dt_rt_clean(),
+      .dt_rt_room(),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
-      .tp_rt_done_retry(tp_rt_done_retry)
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_wb(tp_rt_done_wb),
+      .rg_scrub_enable(1'b1),
+      .rg_scrub_interval(`AKG_SCRUB_INTERVAL_MIN)
   );
 
   // Record the recent bubble requests

@@ -39,6 +39,7 @@ module akg_pipe_formal #(
     input wire dt_wb_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_idx,
     input wire dt_wb_poison,
+    input wire [7:0] dt_wb_words,
     input wire dt_wb_rd_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_rd_idx,
     input wire dt_wb_cmp_ready,
@@ -275,11 +276,12 @@ module akg_pipe_formal #(
       .dt_rt_way({WAY_W{1'b0}}),
       .dt_rt_tag({TAG_W{1'b0}}),
       .dt_rt_any(1'b0),
-      .dt_rt_clean(1'b0),
+      .dt_rt_room(1'b1),
       .tp_rt_ready(),
       .tp_rt_done_valid(),
       .tp_rt_done_retry(),
       .tp_rt_done_acted(),
+      .tp_rt_done_wb(),
       .tp_tag_lost_valid(),
       .tp_tag_lost_way(),
       .wb_fail_valid(wb_fail_valid),
@@ -466,6 +468,7 @@ module akg_pipe_formal #(
       .dt_wb_data({`AKG_LINE_BITS{1'b0}}),
       .dt_wb_strb({64{1'b1}}),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_drop(1'b0),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
@@ -539,6 +542,7 @@ module akg_pipe_formal #(
                 m_axi_rlast == (beats_left_reg[r_idx] == 2'd1));
       if (m_axi_bvalid) assume (m_axi_bid < WBUFS && aw_open_reg[b_idx] && w_done_reg[b_idx]);
       if (dt_wb_valid) assume (u_wbuf.valid_reg[dt_wb_idx] && !u_wbuf.arrived_reg[dt_wb_idx]);
+      if (dt_wb_valid) assume (dt_wb_words != 8'h00);
     end
   end
 
