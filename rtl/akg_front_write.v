@@ -127,7 +127,7 @@ module akg_front_write #(
   reg [SLOT_W:0] stg_wr_reg;
   reg stg_empty_reg;
   reg stg_one_reg;
-  reg [STG_W-1:0] stg_head_reg;
+  reg [TRK_W-1:0] stg_head_trk_reg;
   reg [TRK_W-1:0] slot_trk_reg[0:SLOTS-1];
 
   // B output and error event
@@ -319,8 +319,9 @@ module akg_front_write #(
   };
 
   // Release staged ops
-  // The tracker at the release pointer and the staged head are registers, so the release decision
-  // starts from flops instead of two table lookups.
+  // The tracker at the release pointer and the staged head's tracker are registers, so the release
+  // decision starts from flops instead of two table lookups. The rest of the staged head is read
+  // from the table, since it only goes into the op skid buffer.
   wire order_rel_avail = (order_rel_reg != order_w_reg);
   wire [TRK_W-1:0] rel_trk = rel_trk_reg;
   wire rel_ready = order_rel_avail && (|(wlast_reg & rel_onehot_reg)) &&
@@ -331,7 +332,8 @@ module akg_front_write #(
   wire [LINE_W-1:0] stg_line;
   wire [1:0] stg_half;
   wire [1:0] stg_full;
-  assign {stg_trk, stg_slot, stg_line, stg_half, stg_full} = stg_head_reg;
+  assign stg_trk = stg_head_trk_reg;
+  assign {stg_slot, stg_line, stg_half, stg_full} = stg_reg[stg_rd_reg[SLOT_W-1:0]][STG_W-TRK_W-1:0];
   wire stg_match = stg_any && (stg_trk == rel_trk);
   wire rel_err = |(err_reg & rel_onehot_reg);
 
@@ -641,14 +643,15 @@ module akg_front_write #(
   end
 
   // Stage flushed ops
-  // The head is a register loaded from the entry behind it. While the head would be empty it loads
-  // the assembly entry in every cycle, flushed or not, so the late flush stays off its select. The
-  // empty and one-entry flags are registers, because comparing the pointers there would fan out
-  // behind an incrementer.
+  // The head's tracker is a register loaded from the entry behind it. While the head would be empty
+  // it loads the assembly tracker in every cycle, flushed or not, so the late flush stays off its
+  // select. The empty and one-entry flags are registers, because comparing the pointers there would
+  // fan out behind an incrementer.
   wire [STG_W-1:0] stg_entry = {asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full};
   wire [SLOT_W:0] stg_rd_inc = stg_rd_reg + 1'b1;
-  wire [STG_W-1:0] stg_head_cur = stg_empty_reg ? stg_entry : stg_head_reg;
-  wire [STG_W-1:0] stg_head_inc = stg_one_reg ? stg_entry : stg_reg[stg_rd_inc[SLOT_W-1:0]];
+  wire [TRK_W-1:0] stg_trk_cur = stg_empty_reg ? asm_trk_reg : stg_head_trk_reg;
+  wire [TRK_W-1:0] stg_trk_inc = stg_one_reg ? asm_trk_reg :
+      stg_reg[stg_rd_inc[SLOT_W-1:0]][STG_W-1:STG_W-TRK_W];
 
   // Count the staged entries
   wire [SLOT_W:0] stg_count = stg_wr_reg - stg_rd_reg;
@@ -672,7 +675,7 @@ module akg_front_write #(
   end
 
   always @(posedge clk) begin
-    stg_head_reg <= stg_pop ? stg_head_inc : stg_head_cur;
+    stg_head_trk_reg <= stg_pop ? stg_trk_inc : stg_trk_cur;
     if (flush) begin
       stg_reg[stg_wr_reg[SLOT_W-1:0]] <= stg_entry;
       slot_trk_reg[asm_slot_reg] <= asm_trk_reg;
