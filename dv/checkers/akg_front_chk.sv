@@ -69,8 +69,8 @@ module akg_front_chk (
     input logic w_stg_empty,
     input logic w_stg_one,
     input logic [6:0] w_stg_count,
-    input logic [`AKG_LINE_W+`AKG_SLOT_W+8:0] w_stg_head,
-    input logic [`AKG_LINE_W+`AKG_SLOT_W+8:0] w_stg_lookup,
+    input logic [4:0] w_stg_head,
+    input logic [4:0] w_stg_lookup,
     input logic [2:0] lq_count,
     input logic lq_empty,
     input logic rdb_rd_en,
@@ -229,7 +229,7 @@ module akg_front_chk (
   a_w_order_trk :
   assert property (w_order_avail |-> w_order_trk == w_order_lookup);
 
-  // Keep the staged head equal to the staged entry at the read pointer
+  // Keep the staged head's tracker equal to the staged entry at the read pointer
   a_w_stg_head :
   assert property (w_stg_any |-> w_stg_head == w_stg_lookup);
 
