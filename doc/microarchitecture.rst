@@ -184,10 +184,12 @@ On the write side the tracker at the release pointer, in binary and one-hot form
 W pointer and the oldest staged line op are kept in registers and loaded ahead of the decisions that
 use them. The zero flag of each tracker's pending count is derived from the previous flag and the
 count's increment and decrement, not from the new count. These registers hold the same values as the
-lookups they replace, and no write takes an extra cycle. The staged ops also keep an empty flag and
-a one-entry flag in registers, updated from the flush and the pop. While the staged head would be
-empty it loads the assembly entry in every cycle, so neither the flush nor a pointer compare
-reaches the select of the head. The skid buffers on AR, AW, W and the released write ops keep their
+lookups they replace, and no write takes an extra cycle. Of the oldest staged op only the tracker
+is held in a register, because the release decision compares it, and the other fields are read
+from the staged table on their way into the op skid buffer. The staged ops also keep an empty flag
+and a one-entry flag in registers, updated from the flush and the pop. While the staged head would
+be empty its tracker register loads the assembly tracker in every cycle, so neither the flush nor a
+pointer compare reaches its select, and the release pop drives 5 register inputs. The skid buffers on AR, AW, W and the released write ops keep their
 oldest entry in a register of its own, so the line of a write op reaches the issue queue and the
 tag pipeline without a read mux. A skid buffer forms the head it would have after a pop and the
 head it would keep without one, and the pop chooses last, because it comes late from the consumer.
@@ -208,8 +210,8 @@ entries.
 The RDB's second read cycle has one valid flag for control and two registered copies of it, one
 that selects between the buffered and the returning descriptor and one that selects between the
 buffered and the returning line. Each wide select then has a driver of its own. The front checker
-asserts that the index register, the staged head, the staged flags and the flag copies each equal
-the lookup, compare or flag that they stand for (``a_iq_index``, ``a_w_stg_head``,
+asserts that the index register, the staged head's tracker, the staged flags and the flag copies
+each equal the lookup, compare or flag that they stand for (``a_iq_index``, ``a_w_stg_head``,
 ``a_w_stg_empty``, ``a_w_stg_one``, ``a_rdb_ram2_desc_valid`` and ``a_rdb_ram2_data_valid``).
 
 Data ops
