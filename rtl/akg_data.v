@@ -141,6 +141,7 @@ module akg_data #(
   wire [1:0] wq_head_half_full;
   wire [WBUF_W-1:0] wq_head_wbuf;
   wire [TAG_W-1:0] wq_head_tag;
+  wire wq_head_dirty;
 
   // Fill unit wires
   wire fill_wdb_req;
@@ -236,7 +237,7 @@ module akg_data #(
   assign iss_wbuf = reissue ? wq_head_wbuf : tp_dop_wbuf;
   assign iss_land_idx = reissue ? wq_head_idx : wq_tail_idx;
   assign iss_tag = reissue ? wq_head_tag : tp_dop_tag;
-  assign iss_clean = !reissue && !tp_dop_dirty;
+  assign iss_clean = reissue ? !wq_head_dirty : !tp_dop_dirty;
 
   // Run the patrol scrubber
   wire land_go;
@@ -523,6 +524,7 @@ module akg_data #(
       .push_half_full(tp_dop_half_full),
       .push_wbuf(tp_dop_wbuf),
       .push_tag(tp_dop_tag),
+      .push_dirty(tp_dop_dirty),
       .tail_idx(wq_tail_idx),
       .count(wq_count),
       .query_row(ext_row),
@@ -551,6 +553,7 @@ module akg_data #(
       .head_half_full(wq_head_half_full),
       .head_wbuf(wq_head_wbuf),
       .head_tag(wq_head_tag),
+      .head_dirty(wq_head_dirty),
       .land_go(land_go),
       .reissue_go(reissue)
   );

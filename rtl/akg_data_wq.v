@@ -23,6 +23,7 @@ module akg_data_wq #(
     input wire [1:0] push_half_full,
     input wire [WBUF_W-1:0] push_wbuf,
     input wire [TAG_W-1:0] push_tag,
+    input wire push_dirty,
     output wire [DEPTH_W-1:0] tail_idx,
     output wire [DEPTH_W:0] count,
 
@@ -54,6 +55,7 @@ module akg_data_wq #(
     output wire [1:0] head_half_full,
     output wire [WBUF_W-1:0] head_wbuf,
     output wire [TAG_W-1:0] head_tag,
+    output wire head_dirty,
     input wire land_go,
     input wire reissue_go
 );
@@ -76,6 +78,7 @@ module akg_data_wq #(
   reg [1:0] half_full_reg[0:DEPTH-1];
   reg [WBUF_W-1:0] wbuf_reg[0:DEPTH-1];
   reg [TAG_W-1:0] tag_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] dirty_reg;
   wire [575:0] entry_data[0:DEPTH-1];
   reg head_wrap_reg;
   reg [DEPTH-1:0] head_sel_reg;
@@ -136,6 +139,7 @@ module akg_data_wq #(
   reg [1:0] half_full_after;
   reg [WBUF_W-1:0] head_wbuf_sel;
   reg [TAG_W-1:0] head_tag_sel;
+  reg head_dirty_sel;
   integer i;
 
   // Encode a one-hot pointer
@@ -159,12 +163,14 @@ module akg_data_wq #(
     head_slot_sel = {`AKG_SLOT_W{1'b0}};
     head_wbuf_sel = {WBUF_W{1'b0}};
     head_tag_sel  = {TAG_W{1'b0}};
+    head_dirty_sel = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       head_row_sel  = head_row_sel | (row_reg[i] & {ROW_W{head_sel_reg[i]}});
       head_data_sel = head_data_sel | (entry_data[i] & {576{data_sel_reg[i]}});
       head_slot_sel = head_slot_sel | (slot_reg[i] & {`AKG_SLOT_W{head_sel_reg[i]}});
       head_wbuf_sel = head_wbuf_sel | (wbuf_reg[i] & {WBUF_W{head_sel_reg[i]}});
       head_tag_sel  = head_tag_sel | (tag_reg[i] & {TAG_W{head_sel_reg[i]}});
+      head_dirty_sel = head_dirty_sel | (dirty_reg[i] & head_sel_reg[i]);
     end
   end
 
@@ -181,6 +187,7 @@ module akg_data_wq #(
   assign head_half_full = head_half_full_reg;
   assign head_wbuf = head_wbuf_sel;
   assign head_tag = head_tag_sel;
+  assign head_dirty = head_dirty_sel;
   assign tail_idx = tail_index;
   assign count = count_now;
 
@@ -329,6 +336,7 @@ module akg_data_wq #(
         half_full_reg[i] <= push_half_full;
         wbuf_reg[i] <= push_wbuf;
         tag_reg[i] <= push_tag;
+        dirty_reg[i] <= push_dirty;
       end
     end
   end

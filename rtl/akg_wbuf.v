@@ -181,7 +181,6 @@ module akg_wbuf #(
 
   wire                      fetch_hazard;
   wire                      aw_start;
-  wire                      aw_take;
   wire                      cand_valid;
   wire    [     WBUF_W-1:0] cand_idx;
   wire    [     LINE_W-1:0] cand_line;
@@ -475,8 +474,6 @@ module akg_wbuf #(
   assign fetch_hazard = ms_fetch_taken ? (|taken_match) : (|kept_match);
 
   // Issue write addresses in hold order
-  assign aw_take = m_axi_awvalid && m_axi_awready;
-
   akg_wbuf_aw #(
       .WBUFS (WBUFS),
       .WBUF_W(WBUF_W)
@@ -638,7 +635,6 @@ module akg_wbuf #(
       .cand_line(cand_line),
       .cand_poison(cand_poison),
       .aw_start(aw_start),
-      .aw_take(aw_take),
       .m_axi_wdata(m_axi_wdata),
       .m_axi_wstrb(m_axi_wstrb),
       .m_axi_wlast(m_axi_wlast),

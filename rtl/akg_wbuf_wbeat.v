@@ -20,7 +20,6 @@ module akg_wbuf_wbeat #(
     output wire [`AKG_LINE_W-1:0] cand_line,
     output wire cand_poison,
     input wire aw_start,
-    input wire aw_take,
     output wire [`AKG_BEAT_W-1:0] m_axi_wdata,
     output wire [31:0] m_axi_wstrb,
     output wire m_axi_wlast,
@@ -37,8 +36,6 @@ module akg_wbuf_wbeat #(
   // Held rows
   reg [HOLD_ROWS-1:0] hold_valid_reg;
   reg [HOLD_ROWS-1:0] hold_sent_reg;
-  reg [HOLD_ROWS-1:0] hold_acked_reg;
-  reg [HOLD_W-1:0] aw_row_reg;
   reg [HOLD_W-1:0] hold_head_reg;
   reg [HOLD_W-1:0] hold_tail_reg;
   reg [HOLD_W-1:0] hold_aw_reg;
@@ -56,14 +53,12 @@ module akg_wbuf_wbeat #(
   assign hold_count = hold_count_reg;
 
   // Track held rows and their addresses
-  // A row's address goes out in hold order, and its beats only after memory took the address,
-  // so W beats follow the AW order.
+  // A row's address goes out in hold order, so W beats follow the AW order. The beats do not wait
+  // for AWREADY, because a manager must never wait for it before asserting WVALID.
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_valid_reg <= {HOLD_ROWS{1'b0}};
       hold_sent_reg  <= {HOLD_ROWS{1'b0}};
-      hold_acked_reg <= {HOLD_ROWS{1'b0}};
-      aw_row_reg     <= {HOLD_W{1'b0}};
       hold_head_reg  <= {HOLD_W{1'b0}};
       hold_tail_reg  <= {HOLD_W{1'b0}};
       hold_aw_reg    <= {HOLD_W{1'b0}};
@@ -73,13 +68,10 @@ module akg_wbuf_wbeat #(
       if (row_valid) begin
         hold_valid_reg[hold_tail_reg] <= 1'b1;
         hold_sent_reg[hold_tail_reg]  <= 1'b0;
-        hold_acked_reg[hold_tail_reg] <= 1'b0;
         hold_tail_reg <= hold_tail_reg + 1'b1;
       end
-      if (aw_take) hold_acked_reg[aw_row_reg] <= 1'b1;
       if (aw_start) begin
         hold_sent_reg[hold_aw_reg] <= 1'b1;
-        aw_row_reg <= hold_aw_reg;
         hold_aw_reg <= hold_aw_reg + 1'b1;
       end
       if (w_take) hold_beat_reg <= !hold_beat_reg;
@@ -107,12 +99,12 @@ module akg_wbuf_wbeat #(
   assign cand_line = hold_line_reg[hold_aw_reg];
   assign cand_poison = hold_poison_reg[hold_aw_reg];
 
-  // Send the head row's beats once its address was taken
+  // Send the head row's beats once its address is out
   assign m_axi_wdata = hold_beat_reg ? hold_data_reg[hold_head_reg][BEAT_W+:BEAT_W] :
       hold_data_reg[hold_head_reg][0+:BEAT_W];
   assign m_axi_wstrb = hold_beat_reg ? hold_strb_reg[hold_head_reg][32+:32] :
       hold_strb_reg[hold_head_reg][0+:32];
   assign m_axi_wlast = hold_beat_reg;
-  assign m_axi_wvalid = hold_valid_reg[hold_head_reg] && hold_acked_reg[hold_head_reg];
+  assign m_axi_wvalid = hold_valid_reg[hold_head_reg] && hold_sent_reg[hold_head_reg];
 
 endmodule

@@ -150,6 +150,12 @@ module akg_wbuf_formal #(
   wire [WBUF_W-1:0] b_idx = m_axi_bid[WBUF_W-1:0];
   wire [WBUF_W-1:0] aw_idx = m_axi_awid[WBUF_W-1:0];
   wire aw_hs = m_axi_awvalid && m_axi_awready;
+
+  // Order data beats by when each address is first presented, since W need not wait for AWREADY
+  reg aw_held_reg;
+  wire aw_new = m_axi_awvalid && !aw_held_reg;
+
+  always @(posedge clk) aw_held_reg <= rst_n && m_axi_awvalid && !m_axi_awready;
   wire w_end = m_axi_wvalid && m_axi_wready && m_axi_wlast;
   wire [WBUF_W-1:0] w_owner = aw_order_reg[0];
   integer m;
@@ -166,15 +172,15 @@ module akg_wbuf_formal #(
       end
       if (w_end) w_done_reg[w_owner] <= 1'b1;
       if (aw_hs) aw_open_reg[aw_idx] <= 1'b1;
-      aw_count_reg <= aw_count_reg + {{WBUF_W{1'b0}}, aw_hs} - {{WBUF_W{1'b0}}, w_end};
+      aw_count_reg <= aw_count_reg + {{WBUF_W{1'b0}}, aw_new} - {{WBUF_W{1'b0}}, w_end};
     end
   end
 
   always @(posedge clk) begin
     if (w_end) begin
       for (m = 0; m < WBUFS - 1; m = m + 1) aw_order_reg[m] <= aw_order_reg[m+1];
-      if (aw_hs) aw_order_reg[aw_count_reg-1] <= aw_idx;
-    end else if (aw_hs) aw_order_reg[aw_count_reg] <= aw_idx;
+      if (aw_new) aw_order_reg[aw_count_reg-1] <= aw_idx;
+    end else if (aw_new) aw_order_reg[aw_count_reg] <= aw_idx;
   end
 
   // Count stalls on the fair channels
@@ -230,7 +236,7 @@ module akg_wbuf_formal #(
         age_reg <= 6'd0;
       end else if (age_reg != 6'h3f) age_reg <= age_reg + 6'd1;
       if (aw_hs && aw_idx == watch_reg) aw_pending_reg <= 1'b0;
-      if (w_end && w_owner == watch_reg && !aw_pending_reg) w_pending_reg <= 1'b0;
+      if (w_end && w_owner == watch_reg) w_pending_reg <= 1'b0;
     end
   end
 
