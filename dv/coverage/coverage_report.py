@@ -104,16 +104,29 @@ def read_exclusions(path, sources):
 
 
 def read_plan_points(path):
+    """Names of the Features section, and the builds that each checker cover point must be hit in."""
     with open(path, encoding="utf-8") as handle:
         text = handle.read()
     match = re.search(r"^Features\n-+\n(.*?)(?=^\S[^\n]*\n-{3,}\n)", text, re.S | re.M)
     if not match:
-        return None
+        return None, {}
     names = []
     for name in re.findall(r"``(c_\w+)``", match.group(1)):
         if name not in names:
             names.append(name)
-    return names
+    builds = {}
+    scopes = {"both": ("large", "small"), "large": ("large",), "none": ()}
+    for name, scope in re.findall(r"^``(c_\w+)``\s.*\s(both|large|none)\s*$", match.group(1), re.M):
+        builds[name] = scopes[scope]
+    return names, builds
+
+
+def read_user_points(path):
+    counts = defaultdict(int)
+    for point in read_points(path):
+        if point.get("t", "") == "user":
+            counts[point.get("o", "")] += point["count"]
+    return counts
 
 
 def all_shapes(channel):
@@ -279,12 +292,23 @@ def main():
             error(f"{log}: no port cover line")
 
     # Report the cover points of the test plan
-    names = read_plan_points(args.plan)
+    names, plan_builds = read_plan_points(args.plan)
     if not names:
         error(f"{args.plan}: no cover point in the Features section")
         names = []
+
+    # Read each build's top-level runs for the points that must be hit in every build
+    build_user = {}
+    for build in ("large", "small"):
+        path = os.path.join(out, f"top_{build}.dat")
+        if os.path.exists(path):
+            try:
+                build_user[build] = read_user_points(path)
+            except (OSError, ValueError) as problem:
+                error(f"coverage data of the {build} build: {problem}")
     hit = []
     missed = []
+    reported = []
     for name in names:
         if name in SHAPE_POINTS:
             channel = SHAPE_POINTS[name]
@@ -299,15 +323,38 @@ def main():
             missed.append(f"{name} (no passing top-level test)")
         elif name not in user:
             error(f"cover point {name} of the test plan is not in the coverage data")
+        elif name in plan_builds and not plan_builds[name]:
+            reported.append(f"{name} ({user[name]}, not required, see the test plan)")
+        elif name in plan_builds:
+            per_build = []
+            absent = []
+            for build in plan_builds[name]:
+                if build not in build_user:
+                    absent.append(f"no passing top-level test in the {build} build")
+                elif name not in build_user[build]:
+                    error(f"cover point {name} is not in the coverage data of the {build} build")
+                    absent.append(f"not in the {build} build")
+                elif build_user[build][name]:
+                    per_build.append(f"{build} {build_user[build][name]}")
+                else:
+                    absent.append(f"not hit in the {build} build")
+            if absent:
+                missed.append(f"{name} ({', '.join(absent)})")
+            else:
+                hit.append(f"{name} ({', '.join(per_build)})")
         elif user[name]:
             hit.append(f"{name} ({user[name]})")
         else:
             missed.append(name)
-    print(f"cover points of the test plan: {len(hit)} hit, {len(missed)} missed")
+    print(f"cover points of the test plan: {len(hit)} hit, {len(missed)} missed, {len(reported)} reported only")
     for label in hit:
         print(f"  hit    {label}")
     for label in missed:
         print(f"  missed {label}")
+    for label in reported:
+        print(f"  report {label}")
+    if missed:
+        error(f"{len(missed)} cover points of the test plan missed")
 
     # Compare the totals with the target
     line_figure = 100.0 * total[0] / total[1] if total[1] else 0.0

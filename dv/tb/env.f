@@ -7,3 +7,4 @@ dv/env/akg_apb_if.sv
 dv/env/akg_dv_pkg.sv
 dv/tests/akg_test_pkg.sv
 dv/tests/errors/akg_ram_probe.sv
+dv/tests/errors/akg_counter_probe.sv

@@ -19,6 +19,8 @@ dv/checkers/akg_wbuf_bind.sv
 dv/checkers/akg_wbuf_chk.sv
 dv/checkers/akg_inv_chk.sv
 dv/checkers/akg_inv_bind.sv
+dv/checkers/akg_cover_chk.sv
+dv/checkers/akg_cover_bind.sv
 -f dv/tb/env.f
 dv/checkers/akg_fill_window_monitor.sv
 dv/tb/akg_tb.sv

@@ -7,6 +7,7 @@ package akg_test_pkg;
   `include "directed/akg_directed_tests.svh"
   `include "akg_reg_tests.svh"
   `include "errors/akg_error_tests.svh"
+  `include "errors/akg_limit_tests.svh"
   `include "model/akg_model_case_tests.svh"
 
   // Replacement and miss-handling tests

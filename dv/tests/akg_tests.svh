@@ -613,6 +613,7 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       test = akg_create_directed_test(name, env);
       if (test == null) test = akg_create_reg_test(name, env);
       if (test == null) test = akg_create_error_test(name, env);
+      if (test == null) test = akg_create_counter_limit_test(name, env);
       if (test == null) test = akg_create_model_case_test(name, env);
       if (test == null) test = akg_create_repl_test(name, env);
       if (test == null) test = akg_create_counter_test(name, env);

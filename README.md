@@ -159,8 +159,10 @@ review, with its reason.
 - **The retire queue relies on merging and bubbles.** Retires of one row share an entry and four
   waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
   failing rows could still fill the queue, and a raise into the full queue is then lost unless
-  the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
-  write-back entry keeps its claim until akg_data offers it again.
+  the head leaves in the same cycle; an assertion reports the loss. `retire_flood` sends reads of
+  48 such lines at once, fills the queue and loses raises in both builds, so it fails and is
+  listed among the known failures. A retire that retried for a write-back entry keeps its claim
+  until akg_data offers it again.
 - **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
   cycles.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
