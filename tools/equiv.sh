@@ -93,7 +93,7 @@ prove() {
   echo "equiv: $unit: synthesizing the candidate"
   if ! TMPDIR=/tmp gatesyn --top "$unit" "${lib_args[@]}" --threads "$threads" \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-    --same-polarity "${boxes[@]}" --stages "$dir/in/stages" -I"$PWD/rtl" "${candidate_params[@]}" \
+    --same-polarity --reset rst_n "${boxes[@]}" --stages "$dir/in/stages" -I"$PWD/rtl" "${candidate_params[@]}" \
     -o "$dir/in/candidate.v" "${candidate_files[@]}" >"$dir/synth.log" 2>&1; then
     echo "equiv: $unit: FAIL, synthesis of the candidate failed (see $dir/synth.log)"
     return 1
@@ -118,6 +118,8 @@ prove() {
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: ['clk']"
+    echo "reset: {rst_n: 0}"
+    echo "reset_cycles: 1"
     echo "hints: ['in/stages']"
     echo "budget_wall_s: $budget"
     echo "threads: $threads"
