@@ -21,6 +21,8 @@ dv/checkers/akg_inv_chk.sv
 dv/checkers/akg_inv_bind.sv
 dv/checkers/akg_cover_chk.sv
 dv/checkers/akg_cover_bind.sv
+dv/checkers/akg_pipe_chk.sv
+dv/checkers/akg_pipe_bind.sv
 -f dv/tb/env.f
 dv/checkers/akg_fill_window_monitor.sv
 dv/tb/akg_tb.sv

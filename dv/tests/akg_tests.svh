@@ -616,15 +616,18 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       if (test == null) test = akg_create_counter_limit_test(name, env);
       if (test == null) test = akg_create_model_case_test(name, env);
       if (test == null) test = akg_create_repl_test(name, env);
+      if (test == null) test = akg_create_repl_maint_test(name, env);
       if (test == null) test = akg_create_counter_test(name, env);
       if (test == null) test = akg_create_rate_test(name, env);
       if (test == null) test = akg_create_full_write_test(name, env);
       if (test == null) test = akg_create_review_test(name, env);
       if (test == null) test = akg_create_partial_merge_test(name, env);
+      if (test == null) test = akg_create_integrity_test(name, env);
       if (test == null) test = akg_create_counter_event_test(name, env);
       if (test == null) test = akg_create_meet_test(name, env);
       if (test == null) test = akg_create_maint_meet_test(name, env);
       if (test == null) test = akg_create_meet2_test(name, env);
+      if (test == null) test = akg_create_log_latency_test(name, env);
       return test;
     end
   endcase
