@@ -120,6 +120,7 @@ class akg_test_retire_flood extends akg_error_log_test;
 
   virtual task body();
     bit present;
+    bit slverr;
     bit [39:0] addrs[$];
     akg_axi_burst reads[$];
     akg_axi_burst b;
@@ -130,6 +131,9 @@ class akg_test_retire_flood extends akg_error_log_test;
     bit seen;
     log_present(present);
     if (!present) return;
+
+    // Stop the patrol scrubber, which may otherwise retire a broken line before its read does
+    env.apb.write(AKG_SLC_SCRUB_CTRL_OFFSET, AKG_SLC_SCRUB_CTRL(0, AKG_SLC_SCRUB_INTERVAL_MIN), slverr);
 
     // Make clean resident lines with an uncorrectable word in their low half
     for (int unsigned i = 0; i < lines; i++) begin
@@ -162,6 +166,7 @@ class akg_test_retire_flood extends akg_error_log_test;
       wait_fetch(addrs[i], fetches, seen);
       expect_true(seen, $sformatf("%s: line %010h was not retired", name, addrs[i]));
     end
+    env.apb.write(AKG_SLC_SCRUB_CTRL_OFFSET, AKG_SLC_SCRUB_CTRL_RESET, slverr);
     akg_report::info($sformatf("%s: done", name));
   endtask
 endclass
