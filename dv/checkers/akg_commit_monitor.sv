@@ -75,6 +75,7 @@ module akg_commit_monitor #(
   always @(negedge clk) begin
     akg_commit_rec r;
     cycle <= cycle + 1;
+    if (rst_n !== 1'b1) akg_commit_hub::publish_reset();
     if (rst_n !== 1'b1) akg_repl_model::observe_reset();
     else begin
       r = '{default: 0};
@@ -124,6 +125,7 @@ module akg_commit_monitor #(
       r.m_b_id = m_axi_bid;
       r.m_b_resp = m_axi_bresp;
       akg_repl_model::observe(r);
+      akg_commit_hub::publish(r);
     end
   end
 endmodule

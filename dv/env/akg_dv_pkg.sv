@@ -13,6 +13,7 @@ package akg_dv_pkg;
 
   // Replacement model and its commit records
   `include "akg_repl_model.svh"
+  `include "akg_commit_hub.svh"
 
   // Register, placement and counter models
   `include "akg_reg_model.svh"
