@@ -46,20 +46,28 @@ read_test_list() {
   done <"$1"
 }
 
-# Tell whether a test is listed as a known failure
+# Tell whether a test is listed as a known failure: kind, name, build and an optional seed
+# A line whose fourth word is a number names that one seed, and any other line every seed.
 known_failure() {
-  local known=dv/tests/known_failures.txt
-  [[ -f $known ]] && grep -qE "^$1[[:space:]]+$2[[:space:]]+$3([[:space:]]|$)" "$known"
+  local known=dv/tests/known_failures.txt seed=${4:-}
+  local -a words
+  [[ -f $known ]] || return 1
+  while read -r -a words; do
+    [[ ${#words[@]} -ge 3 && ${words[0]} == "$1" && ${words[1]} == "$2" && ${words[2]} == "$3" ]] || continue
+    [[ ${words[3]:-} =~ ^[0-9]+$ && ${words[3]} != "$seed" ]] && continue
+    return 0
+  done <"$known"
+  return 1
 }
 
 # Set TEST_OUTCOME to pass, known or fail for a finished run, and TEST_SUMMARY from its log
 # A pass needs exit 0 and a closing "N passed, 0 failed" line.
 test_outcome() {
-  local rc=$1 log=$2 kind=$3 name=$4 build=$5
+  local rc=$1 log=$2 kind=$3 name=$4 build=$5 seed=${6:-}
   TEST_SUMMARY=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -n 1)
   if [[ $rc -eq 0 && $TEST_SUMMARY == *" 0 failed"* ]]; then
     TEST_OUTCOME=pass
-  elif known_failure "$kind" "$name" "$build"; then
+  elif known_failure "$kind" "$name" "$build" "$seed"; then
     TEST_OUTCOME=known
   else
     TEST_OUTCOME=fail
@@ -69,7 +77,7 @@ test_outcome() {
 # Print the outcome of one run and set TEST_OUTCOME
 report_outcome() {
   local rc=$1 took=$2 log=$3
-  test_outcome "$rc" "$log" "$TEST_KIND" "$TEST_NAME" "$TEST_BUILD"
+  test_outcome "$rc" "$log" "$TEST_KIND" "$TEST_NAME" "$TEST_BUILD" "$TEST_SEED"
   case $TEST_OUTCOME in
     pass)
       echo "  pass ($took s) $TEST_SUMMARY"

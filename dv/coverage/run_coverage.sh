@@ -129,7 +129,7 @@ run_test() {
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [[ $rc -eq 0 && "$summary" == *" 0 failed" && -s $dat ]]; then
     status=pass
-  elif known_failure "$kind" "$name" "$build"; then
+  elif known_failure "$kind" "$name" "$build" "$seed"; then
     status=known
   else
     status=fail
