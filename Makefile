@@ -21,7 +21,7 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 
-.PHONY: all lint test test-sim test-verilator elab clean
+.PHONY: all lint test test-sim test-verilator soak elab clean
 
 all: lint test elab
 
@@ -47,6 +47,11 @@ test-sim:
 
 test-verilator:
 	@dv/run_verilator.sh dv/tests/tests_verilator.txt $(OUT)/verilator
+
+# Run hostile_mix on many seeds of both builds on the simulator, outside CI
+SOAK_SEEDS ?= 100
+soak:
+	@SOAK_SEEDS=$(SOAK_SEEDS) dv/soak.sh $(TEST_RUNNER) $(OUT)/soak
 
 # Elaborate both builds with the synthesis front end
 elab: $(addprefix elab-,$(BUILDS))
