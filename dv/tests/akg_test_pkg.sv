@@ -27,5 +27,8 @@ package akg_test_pkg;
   `include "maint/akg_maint_meet_tests.svh"
   `include "directed/akg_meet2_tests.svh"
 
+  // Many sources at once
+  `include "hostile/akg_hostile_tests.svh"
+
   `include "akg_tests.svh"
 endpackage

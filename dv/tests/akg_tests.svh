@@ -624,6 +624,7 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       if (test == null) test = akg_create_meet_test(name, env);
       if (test == null) test = akg_create_maint_meet_test(name, env);
       if (test == null) test = akg_create_meet2_test(name, env);
+      if (test == null) test = akg_create_hostile_test(name, env);
       return test;
     end
   endcase
