@@ -1,6 +1,7 @@
 // Hostile traffic mix
 
 `include "hostile/akg_isolation_check.svh"
+`include "hostile/akg_drop_follower.svh"
 
 class akg_test_hostile_mix extends akg_error_log_test;
   localparam int CAMERA = 0;
@@ -12,6 +13,7 @@ class akg_test_hostile_mix extends akg_error_log_test;
   localparam longint unsigned OTHER_TAG = 'h3000;
 
   akg_isolation_check isolation;
+  akg_drop_follower drops;
 
   int unsigned camera_part;
   int unsigned guarded_part;
@@ -284,8 +286,6 @@ class akg_test_hostile_mix extends akg_error_log_test;
     end
     op = $urandom_range(19) == 0 ? AKG_SLC_MAINT_OP_NONE : $urandom_range(3, 1);
 
-    // Pure invalidates are left out until the scoreboard can follow the dirty lines they drop
-    if (op == AKG_SLC_MAINT_OP_INVALIDATE) op = AKG_SLC_MAINT_OP_CLEAN_INVALIDATE;
     choice = $urandom_range(19);
     scope = choice < 9 ? AKG_SLC_MAINT_SCOPE_RANGE : choice < 15 ? AKG_SLC_MAINT_SCOPE_SETWAY : AKG_SLC_MAINT_SCOPE_PART;
     part = $urandom_range(env.parts - 1);
@@ -309,6 +309,7 @@ class akg_test_hostile_mix extends akg_error_log_test;
     reg_write(AKG_SLC_MAINT_SETWAY_OFFSET, 32'(set) | (32'(way) << AKG_SLC_MAINT_SETWAY_WAY_SHIFT));
     reg_write(AKG_SLC_MAINT_STATUS_OFFSET, AKG_SLC_MAINT_STATUS_DONE_MASK);
     isolation.command(op, scope, base[39:6], lines, set, way, mask[part]);
+    drops.dropping = op == AKG_SLC_MAINT_OP_INVALIDATE;
     reg_write(AKG_SLC_MAINT_CMD_OFFSET, AKG_SLC_MAINT_CMD(op, scope, part));
     maint_busy = 1;
     commands[op][scope]++;
@@ -399,7 +400,8 @@ class akg_test_hostile_mix extends akg_error_log_test;
           5: error_log();
           6: counters();
           7: failed_lines();
-          8: refused_command();
+          8: if ($urandom_range(1)) refused_command();
+          else interrupts();
           default: interrupts();
         endcase
       apb_lock.put();
@@ -523,6 +525,7 @@ class akg_test_hostile_mix extends akg_error_log_test;
     akg_report::info($sformatf("%s: partition %0d allocated %0d times, evicted its own lines %0d times, lost %0d to maintenance and %0d to retires, %0d isolation failures",
                                name, guarded_part, isolation.guarded_allocations, isolation.own_evictions,
                                isolation.maintenance_drops, isolation.retires, isolation.violations));
+    akg_report::info($sformatf("%s: %0d lines dropped by invalidate commands", name, drops.drops));
     rate = isolation.working_ops == 0 ? 0.0 : 100.0 * isolation.working_hits / isolation.working_ops;
     akg_report::info($sformatf("%s: working set hit %0d of %0d line operations", name, isolation.working_hits,
                                isolation.working_ops));
@@ -599,7 +602,9 @@ function automatic akg_test akg_create_hostile_test(string name, akg_env env);
     "hostile_mix": begin
       hostile_mix = new(env);
       hostile_mix.isolation = new(env.sets, env.ways, 1);
+      hostile_mix.drops = new(env.scoreboard, env.mem);
       akg_commit_hub::subscribe(hostile_mix.isolation);
+      akg_commit_hub::subscribe(hostile_mix.drops);
       return hostile_mix;
     end
     default: return null;

@@ -81,6 +81,7 @@ class akg_isolation_check extends akg_commit_listener;
   endfunction
 
   virtual function void commit(akg_commit_rec r);
+    if (r.inv_valid) invalidated(r.cycle, r.inv_set, r.inv_way, r.inv_line, r.inv_cause);
     if (r.cmt_valid && !r.cmt_replay) front_commit(r);
     if (r.op_enter) begin
       entry_line[r.qid] = r.line;
@@ -130,6 +131,15 @@ class akg_isolation_check extends akg_commit_listener;
     int unsigned key;
     key = set * ways + way;
     if (!resident.exists(key)) return;
+
+    // A lost tag gives no line, only the set
+    if (cause == AKG_INV_TAG_LOST) begin
+      violations++;
+      akg_report::fail($sformatf("%s, cycle %0d: line %09h of partition %0d left way %0d of set %0d because both tag copies were lost",
+                                 name, cycle, resident[key], guarded, way, set));
+      resident.delete(key);
+      return;
+    end
     if (resident[key] != line) begin
       violations++;
       akg_report::fail($sformatf("%s, cycle %0d: way %0d of set %0d invalidated with line %09h, but it holds line %09h of partition %0d",
@@ -138,7 +148,7 @@ class akg_isolation_check extends akg_commit_listener;
       return;
     end
     case (cause)
-      0: begin
+      AKG_INV_MAINT: begin
         if (command_covers(set, way, line)) maintenance_drops++;
         else begin
           violations++;
@@ -146,7 +156,7 @@ class akg_isolation_check extends akg_commit_listener;
                                      name, cycle, line, guarded, way, set, command_op, command_scope));
         end
       end
-      1: retires++;
+      AKG_INV_RETIRE: retires++;
       default: begin
         violations++;
         akg_report::fail($sformatf("%s, cycle %0d: line %09h of partition %0d left way %0d of set %0d by an invalidation of cause %0d",
