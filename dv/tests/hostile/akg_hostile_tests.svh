@@ -431,7 +431,9 @@ class akg_test_hostile_mix extends akg_error_log_test;
     env.mem.b_error_pct = 0;
     akg_report::info($sformatf("%s: reset with %0d requests open", name, env.scoreboard.outstanding()));
     env.reset($urandom_range(20, 2));
-    read = line_op(0, camera_line(0), 'h60, camera_part);
+
+    // Use lines no source touches, so that no poisoned copy in memory can answer them
+    read = line_op(0, env.line_addr(OTHER_TAG + 9, window_first), 'h60, camera_part);
     write = line_op(1, env.line_addr(OTHER_TAG + 8, window_first), 'h61, camera_part);
     send(read);
     send(write);
