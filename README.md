@@ -70,7 +70,8 @@ front end refuse latches, combinational loops, and undriven or multiply driven n
 coverage` measures line, branch and cover-point coverage under Verilator, `make formal` runs the
 SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutants/mutants.tsv`
 against their tests. `make model` (the Murphi models, which need the Debian package `rumur`) and `make synth` run
-outside CI.
+outside CI. `make soak`, also outside CI, runs `hostile_mix` on `SOAK_SEEDS` seeds of each build (100
+by default) and ends with the count of passing and failing runs and the failing seeds.
 
 The test runners start as many tests or Verilator builds at once as `nproc` reports, and you can
 set `TEST_JOBS` to use fewer on a shared machine. Each test prints its line when it finishes, so
