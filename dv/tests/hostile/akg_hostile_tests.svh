@@ -607,6 +607,7 @@ function automatic akg_test akg_create_hostile_test(string name, akg_env env);
       hostile_mix.drops = new(env.scoreboard, env.mem);
       akg_commit_hub::subscribe(hostile_mix.isolation);
       akg_commit_hub::subscribe(hostile_mix.drops);
+      env.monitor.subscribe(hostile_mix.drops.watch);
       return hostile_mix;
     end
     default: return null;
