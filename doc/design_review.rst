@@ -311,8 +311,8 @@ exist yet says so.
        retire waits joins that retire. A retire waits up to 15 cycles for the undecided writes to
        its row, and a write still undecided when the retire commits counts as applied.
      - the data unit testbench (a second failed write, a write with a bad buffer row, a failed
-       write after a fill without a fetch); ``a_rt_flag_applied`` in the data checker; no
-       top-level test
+       write after a fill without a fetch); ``a_rt_flag_applied`` in the data checker;
+       ``retire_bad_writes`` at the top level, which fails on this design
    * - 42
      - A full-line write merged behind the failed one covers every word, yet the line is retired
        and written back with poison, so later reads of data answered OKAY get SLVERR.
@@ -338,7 +338,8 @@ exist yet says so.
      - Open. Either the retire writes back only the words that applied writes covered, as a
        strobed write, or the MSHR fetches the line when the first write's row is uncorrectable.
      - the data unit testbench checks the poisoned write-back that the specification now states;
-       listed in the README known issues
+       ``full_write_word_merge`` checks the outcome that keeps the write's data and memory's copy,
+       and fails on this design; listed in the README known issues
    * - 45
      - Reads of such a line before its retire, a scrub read of it and the retire's own eviction
        each log DATA_UE, although the event was logged once as WDB_UE.
@@ -354,7 +355,7 @@ exist yet says so.
      - The pop clears the head's valid bit before the push sets the tail's, so the raise takes the
        freed slot as the new tail, and the row match keeps the new tail.
      - the data unit testbench (a raise meeting a pop with 16 and with 15 retires queued);
-       ``a_rt_count_valid`` in the data checker
+       ``a_rt_count_valid`` in the data checker; ``retire_overflow`` at the top level
    * - 47
      - A write-back that fails twice while the failed-line table is full sets IRQ_STATUS.FLT, and
        the drop's error event sets it again a cycle later, so software that clears the cause in
@@ -364,3 +365,36 @@ exist yet says so.
        or drops its line.
      - ``irq_flt_meets_insert``; the register unit testbench (an overflow error event alone
        leaves the cause clear)
+   * - 48
+     - An eviction whose write-back data row turns out uncorrectable after its address went out
+       without poison is sent with every strobe clear, then sent again with poison, so memory
+       sees two writes of one line and the first carries no poison.
+     - wrong write
+     - The row is read and decoded before the address, which carries the poison of what the
+       beats hold. A write-through with an uncorrectable row sends nothing and completes with
+       SLVERR. The address leaves three cycles later than before.
+     - ``flip_buffers`` and ``error_log`` (flipped rows held behind four lines that wait for W);
+       ``a_aw_after_decode`` and ``a_aw_poison_known`` in the write-back buffer checker; the
+       memory model counts the writes of each eviction
+   * - 49
+     - A strobed eviction writes only some words, and a double-bit flip in a word outside them
+       while the entry waits poisons the address, so memory marks a good write poisoned.
+     - wrong response
+     - The check before the address counts only the words the eviction writes, for poison and
+       for the log.
+     - ``full_write_partial_merge``
+   * - 50
+     - The AW latency check expected an address one cycle after an eviction's data arrived, which
+       no longer holds when the hold ahead of the W channel is full or a forward read takes the
+       RAM port.
+     - false check
+     - The check now asserts that a decoded row offers its address in the next cycle
+       (``a_aw_offer``), and the invariant checker keeps the bound on how many other addresses
+       may pass.
+     - every top-level test with W backpressure (``backpressure``, ``flip_buffers``)
+   * - 51
+     - A write-back that memory fails is read and decoded again for its second attempt, and the
+       same uncorrectable word is logged a second time.
+     - log wrong
+     - An entry logs WBUF_UE once, on the first read that finds the word, forward reads included.
+     - ``error_log``; ``failed_lines``

@@ -11,6 +11,7 @@ package akg_test_pkg;
 
   // Replacement and miss-handling tests
   `include "repl/akg_repl_tests.svh"
+  `include "repl/akg_repl_maint_tests.svh"
 
   // Counters under pipelined traffic and data rate figures
   `include "maint/akg_counter_tests.svh"
@@ -20,12 +21,14 @@ package akg_test_pkg;
   `include "errors/akg_full_write_tests.svh"
   `include "directed/akg_review_tests.svh"
   `include "errors/akg_partial_merge_tests.svh"
+  `include "errors/akg_integrity_tests.svh"
   `include "maint/akg_counter_event_tests.svh"
 
   // Requests and register writes that meet
   `include "directed/akg_meet_tests.svh"
   `include "maint/akg_maint_meet_tests.svh"
   `include "directed/akg_meet2_tests.svh"
+  `include "errors/akg_log_latency_tests.svh"
 
   // Many sources at once
   `include "hostile/akg_hostile_tests.svh"

@@ -86,6 +86,7 @@ build with the same seed.
 | --- | --- | --- | --- | --- |
 | read-hit latency, AR handshake to first R beat | at most 10 cycles | 9 cycles | 9 cycles | `make test` (`read_hit_latency`) |
 | read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
+| read-hit bandwidth, one ID, 32-byte reads | at least 28 bytes per cycle | 32.00 | 32.00 | `make test` (`read_hit_one_id`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
 | scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
@@ -103,8 +104,7 @@ outstanding, and pass 23 and 17 with many, because a working-set line that misse
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
-(`narrow_stream`, both builds), and 32-byte read hits from one ID reach 16.00 bytes per cycle
-(`read_hit_one_id`, both builds). The progress bound of the specification (2,528 cycles large,
+(`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
 2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
@@ -151,13 +151,11 @@ review, with its reason.
   cycle with 1,024 replays for 2,048 reads, in both builds, with one ID or random IDs.
 - **Poisoned evictions are not forwarded.** A read of such a line waits for its write-back and then
   misses, because the forward path carries no error code.
-- **An uncorrectable word in the write-back data RAM costs an extra write.** The address goes out
-  before the row is read, so the line is first written with every strobe clear (memory keeps its
-  copy) and then written again with poison. The first AW of such a line carries no poison.
 - **Flops between a buffer RAM and its consumer hold data without check bits** (the write data
   hold rows, the line queue, the assembly and beat registers).
-- **A bad buffer row is logged on every read of it,** so a poisoned eviction or a forward logs it
-  more than once, and `error_log` checks those counts as ranges.
+- **A bad buffer row is logged on every read of it** in the read data, write data and MSHR line
+  buffers, so a line read twice logs it twice, and `error_log` checks those counts as ranges. The
+  write-back buffer logs an entry's uncorrectable row once.
 - **A clean line whose maintenance write-back failed twice can later read stale data** once
   software clears its failed-line entry (review row 33). The specification defines the line's
   contents as undefined after the clear.
@@ -165,35 +163,46 @@ review, with its reason.
   waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
   failing rows could still fill the queue, and a raise into the full queue is then lost unless
   the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
-  write-back entry keeps its claim until akg_data offers it again.
+  write-back entry keeps its claim until akg_data offers it again. `retire_overflow` reads 48
+  failing rows back to back and fails in both builds: the queue's overflow and count assertions
+  fire, and about half of the lines (24 of 48 in most passes) are never retired and still hit.
 - **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
   cycles.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
-- **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
-  akg_wbuf, and the write landing order and bound on akg_data, with the tag pipe's rules as
-  assumptions. The maintenance engine, the data unit's returns and its retire queue are not
-  proved.
+- **Line uniqueness with the ways is proved only to a bounded depth.** On the tag pipe composed
+  with akg_repl, akg_mshr and akg_wbuf, `make formal-pipe_unique` shows that a line lives in at
+  most one way, MSHR or write-back entry for 15 cycles after reset, which reaches the first fills
+  but not the reuse of a way. An unbounded proof did not finish within the 480-second limit of
+  `make formal` after two attempts at reducing it (two sets instead of four with tags drawn from
+  32 values, and a property-directed reachability engine), so the simulator checks the ways at
+  every lookup instead. The report and fill-bound proofs of the same composition are unbounded.
+  The composition proofs leave out maintenance steps, retires and tag bit errors, and the
+  maintenance engine, the data unit's returns and its retire queue are not proved.
+- **`make formal` can time out on a loaded machine.** With a load average near 70 on the 8 cores,
+  `miss_unique` and `pipe_unique` both reached the 480-second limit (19 of 32 and 12 of 15 steps),
+  which counts as a failure. The run times in Formal verification (Results) were measured with
+  less load.
 - **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
   retire waits and that is still undecided when the retire commits (in the tag pipe already, or
   after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
-  write then fails. No test reaches this window, and every retire now starts at least one cycle
-  later.
+  write then fails. Every retire now starts at least one cycle later. `retire_bad_writes` reaches
+  this window and fails in both builds: writes with uncorrectable buffered data sent 0 to 2 cycles
+  after the read that raised the retire (committing 12 to 14 cycles after it) get the clean line
+  written back with poison, and memory's good copy is lost.
+- **A refused write leaves a clean line dirty.** A write hit whose write data buffer row is
+  uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
+  own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
+  for this too, because the specification lets such a write send nothing to memory.
 - **A write of whole words merged into a full-line write whose buffered data is uncorrectable**
   is answered OKAY, and the line is then written back with poison, so that write's data and
   memory's good copy of the rest of the line read SLVERR afterwards (review row 44). A merged write
   of part of a word is refused with SLVERR and changes nothing (row 43).
+  `full_write_word_merge` checks the outcome that keeps the write's data and memory's copy of the
+  other words, and fails in both builds.
   `full_write_partial_merge` checks such a whole-word merge against the poisoned write-back that
   the specification states.
-- **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
-  so 32-byte read hits from one ID reach 16 bytes per cycle (`read_hit_one_id`), against 31.86
-  with random IDs.
-- **Invalidating maintenance under traffic is not followed by the replacement model.**
-  `counters_events` checks every partition's counters exactly while maintenance commands run. The
-  commit monitor shows nothing for a step that invalidates without a write-back, so the
-  testbench's replacement model applies such invalidations when the command ends, and follows
-  invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
 - **`hostile_mix` seed 61 of the large build fails in the scoreboard, not in the design.** The
