@@ -93,10 +93,10 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
-| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | 99 of 100 seeds pass, seed 61 fails in the testbench (known issues) | 100 of 100 seeds pass | `make soak` |
+| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80 pass, 40 runs (known issues) | seeds 41 to 80 pass, 40 runs | `make soak` |
 
 Figures reported without a target: in the same `make soak` run the working set of `hostile_mix` hit
-in 80.1 % to 95.7 % of its line operations (large, 90.6 % on average) and 76.4 % to 95.4 % (small,
+in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 % to 95.4 % (small,
 89.1 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
 changes. The scan pattern runs 48 passes and the first 24 are the
 warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
@@ -205,9 +205,12 @@ review, with its reason.
   the specification states.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
-- **`hostile_mix` seed 61 of the large build fails in the scoreboard, not in the design.** The
-  scoreboard takes a partial memory write as a write's own write-through when every byte it
-  carries matches that write, so a refused one-byte write-through of another write whose byte
-  happens to hold the same value makes it expect that error on the B of a write that hit. The
-  seed is listed in `dv/tests/known_failures.txt`.
+- **The soak of `hostile_mix` on the current RTL covers 40 seeds per build, not 100.** `make soak`
+  with seeds 41 to 80 passed all 80 runs. A run of seeds 1 to 100 in each build, made on the RTL
+  before the latest write-back buffer and front changes, passed 199 of 200.
+- **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
+  write as a write's own write-through when every byte it carries matches that write, so a refused
+  one-byte write-through of another write whose byte happens to hold the same value makes it expect
+  that error on the B of a write that hit. This failed the one run of the 100-seed soak above
+  (large build, seed 61), which passes on the current RTL because the timing moved.
 - **Not run yet.** `make pnr` and equivalence checking.
