@@ -33,6 +33,8 @@ module akg_data #(
     input wire [7:0] ms_dt_fill_ue,
     input wire ms_dt_fill_nofetch,
     input wire tp_dop_valid,
+    input wire tp_dop_cmt_valid,
+    input wire tp_dop_sys,
     input wire [`AKG_DOP_W-1:0] tp_dop_kind,
     input wire [SET_W-1:0] tp_dop_set,
     input wire [WAY_W-1:0] tp_dop_way,
@@ -57,6 +59,7 @@ module akg_data #(
     output wire [63:0] dt_wb_strb,
     output wire dt_wb_poison,
     output wire dt_wb_drop,
+    output wire [7:0] dt_wb_words,
     output wire dt_wb_rd_valid,
     output wire [WBUF_W-1:0] dt_wb_rd_idx,
     input wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
@@ -73,10 +76,13 @@ module akg_data #(
     output wire [WAY_W-1:0] dt_rt_way,
     output wire [TAG_W-1:0] dt_rt_tag,
     output wire dt_rt_any,
-    output wire dt_rt_clean,
+    output wire dt_rt_room,
     input wire tp_rt_ready,
     input wire tp_rt_done_valid,
-    input wire tp_rt_done_retry
+    input wire tp_rt_done_retry,
+    input wire tp_rt_done_wb,
+    input wire rg_scrub_enable,
+    input wire [`AKG_SCRUB_INTERVAL_W-1:0] rg_scrub_interval
 );
 
   localparam ROWS = SETS * WAYS;
@@ -120,7 +126,6 @@ module akg_data #(
   wire wq_query_write_hit;
   wire wq_check_hit;
   wire [WQ_DEPTH-1:0] wq_check_rows;
-  wire wq_pend_hit;
   wire [ROW_W-1:0] rt_row;
   wire wq_upd_valid;
   wire wq_head_valid;
@@ -152,7 +157,7 @@ module akg_data #(
   wire fill_rt_req;
   wire [ROW_W-1:0] fill_rt_row;
   wire [TAG_W-1:0] fill_rt_tag;
-  wire fill_rt_clean;
+  wire [7:0] fill_rt_words;
   wire [FILL_W-1:0] fill_rt_entry;
   wire fill_rt_grant;
   wire [ROW_W-1:0] fill_find_row;
@@ -160,10 +165,16 @@ module akg_data #(
   wire fill_find_hit;
   wire [FILL_W-1:0] fill_find_entry;
   wire fill_settle;
+  wire fill_credit_free;
   wire [FILL_W-1:0] fill_settle_entry;
 
   // Decode the op at D0
+  // A system op at T4 decides its write-back late, so the D0 cycle of every system op counts as
+  // used for the banks, reissues, the scrubber and the bubble credit, and the decisions that no
+  // EVICT reaches take the valid of fills and front commits alone.
   wire ext_valid;
+  wire ext_cmt_valid;
+  wire d0_busy;
   wire [ROW_W-1:0] ext_row;
   wire ext_read;
   wire ext_write;
@@ -176,6 +187,8 @@ module akg_data #(
   wire [1:0] ext_banks;
 
   assign ext_valid = tp_dop_valid && init_done_reg;
+  assign ext_cmt_valid = tp_dop_cmt_valid && init_done_reg;
+  assign d0_busy = tp_dop_cmt_valid || tp_dop_sys;
   assign ext_row = {tp_dop_set, tp_dop_way};
   assign ext_read = (tp_dop_kind == `AKG_DOP_READ);
   assign ext_write = (tp_dop_kind == `AKG_DOP_WRITE);
@@ -188,7 +201,7 @@ module akg_data #(
   // Defer a row read that would miss an older pending write. The bank read is still made, so the
   // queue match stays off the RAM enable path.
   assign ext_defer = ext_valid && ext_reads_row && wq_query_write_hit;
-  assign ext_land = ext_valid && !ext_defer && (ext_write ||
+  assign ext_land = ext_cmt_valid && !(ext_reads_row && wq_query_write_hit) && (ext_write ||
       (ext_fill && (tp_dop_resp == `AKG_RESP_OKAY) && !tp_dop_noalloc));
 
   // Reissue a deferred op
@@ -198,7 +211,7 @@ module akg_data #(
   wire [1:0] head_banks;
   wire [1:0] reissue_banks;
 
-  assign reissue = init_done_reg && !tp_dop_valid && wq_head_valid && wq_head_defer;
+  assign reissue = init_done_reg && !d0_busy && wq_head_valid && wq_head_defer;
   assign head_write = (wq_head_kind == `AKG_DOP_WRITE);
   assign head_rmw = wq_head_half & ~wq_head_half_full;
   assign head_banks = head_write ? head_rmw : 2'b11;
@@ -240,9 +253,11 @@ module akg_data #(
   ) u_scrub (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(init_done_reg),
+      .enable(init_done_reg && dt_rt_room),
+      .ctrl_enable(rg_scrub_enable),
+      .ctrl_interval(rg_scrub_interval),
       .idle(scrub_idle),
-      .op_valid(tp_dop_valid),
+      .op_valid(d0_busy),
       .sel(scrub_sel),
       .go(scrub_go),
       .row(scrub_row),
@@ -263,7 +278,8 @@ module akg_data #(
   wire [ROW_BITS-1:0] bank_wdata[0:1];
   wire [ROW_BITS-1:0] bank_rdata[0:1];
 
-  assign d0_banks = !init_done_reg ? 2'b00 : (tp_dop_valid ? ext_banks : reissue_banks);
+  assign d0_banks = !init_done_reg ? 2'b00 :
+      (tp_dop_sys ? 2'b11 : (tp_dop_cmt_valid ? ext_banks : reissue_banks));
   assign land_go  = init_done_reg && wq_head_ready && ((wq_head_halves & d0_banks) == 2'b00);
   assign idle_row = scrub_sel ? scrub_row : wq_head_row;
 
@@ -274,7 +290,7 @@ module akg_data #(
           scrub_go;
       assign bank_we[g] = !init_done_reg || (land_go && wq_head_halves[g]);
       assign bank_addr[g] = !init_done_reg ? init_row_reg :
-          ((tp_dop_valid && ext_banks[g]) ? ext_row : idle_row);
+          ((tp_dop_sys || (tp_dop_cmt_valid && ext_banks[g])) ? ext_row : idle_row);
       assign bank_wdata[g] = init_done_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b0}};
     end
   endgenerate
@@ -306,11 +322,11 @@ module akg_data #(
   // Read the write data and write-back buffers
   wire d0_wdb;
 
-  assign d0_wdb = (ext_valid && (ext_write || (tp_dop_kind == `AKG_DOP_WTHRU))) ||
+  assign d0_wdb = (ext_cmt_valid && (ext_write || (tp_dop_kind == `AKG_DOP_WTHRU))) ||
       (reissue && head_write);
   assign dt_wdb_rd_valid = d0_wdb || fill_wdb_req;
   assign dt_wdb_rd_slot = d0_wdb ? iss_slot : fill_wdb_slot;
-  assign dt_wb_rd_valid = ext_valid && (tp_dop_kind == `AKG_DOP_FWD);
+  assign dt_wb_rd_valid = ext_cmt_valid && (tp_dop_kind == `AKG_DOP_FWD);
   assign dt_wb_rd_idx = tp_dop_wbuf;
 
   // Stage ops through D1 to D3
@@ -333,6 +349,7 @@ module akg_data #(
   wire [1:0] merge_halves;
   wire [575:0] merge_row_code;
   wire apply_valid;
+  wire [7:0] apply_words;
   wire rt_throttle;
 
   // Treat every word of a line filled without a fetch as bad
@@ -394,20 +411,20 @@ module akg_data #(
       .fill_rt_req(fill_rt_req),
       .fill_rt_row(fill_rt_row),
       .fill_rt_tag(fill_rt_tag),
-      .fill_rt_clean(fill_rt_clean),
+      .fill_rt_words(fill_rt_words),
       .fill_rt_entry(fill_rt_entry),
       .fill_find_hit(fill_find_hit),
       .fill_find_entry(fill_find_entry),
       .fill_settle(fill_settle),
       .fill_settle_entry(fill_settle_entry),
-      .ext_valid(ext_valid),
+      .ext_valid(ext_cmt_valid),
       .ext_fill(ext_fill),
-      .ext_write(ext_write),
       .ext_evict(ext_evict),
+      .rt_take_op(ext_cmt_valid && (ext_read || (ext_write && (ext_rmw != 2'b00)))),
+      .rt_take_fill(fill_cap && d2_land && ms_dt_fill_nofetch),
       .ext_defer(ext_defer),
       .ext_row(ext_row),
       .wq_check_rows(wq_check_rows),
-      .wq_pend_hit(wq_pend_hit),
       .wq_tail_idx(wq_tail_idx),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
@@ -415,6 +432,8 @@ module akg_data #(
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_wb(tp_rt_done_wb),
+      .fill_credit_free(fill_credit_free),
       .d1_fill(d1_fill),
       .d2_fill(d2_fill),
       .d2_land(d2_land),
@@ -434,6 +453,7 @@ module akg_data #(
       .merge_halves(merge_halves),
       .merge_row_code(merge_row_code),
       .apply_valid(apply_valid),
+      .apply_words(apply_words),
       .rt_row(rt_row),
       .fill_find_row(fill_find_row),
       .fill_find_tag(fill_find_tag),
@@ -450,13 +470,14 @@ module akg_data #(
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
       .dt_wb_drop(dt_wb_drop),
+      .dt_wb_words(dt_wb_words),
       .dt_err_valid(dt_err_valid),
       .dt_err_code(dt_err_code),
       .dt_err_addr(dt_err_addr),
       .dt_rt_valid(dt_rt_valid),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean)
+      .dt_rt_room(dt_rt_room)
   );
 
   assign wq_upd_valid = merge_valid && !merge_rewrite;
@@ -475,7 +496,8 @@ module akg_data #(
       (wq_count < WQ_THROTTLE[WQ_W:0]);
 
   assign wq_push_valid = d0_push || rewrite_ok;
-  assign wq_push_op = ext_valid && (ext_reads_row || ext_write || ext_fill);
+  assign wq_push_op = (ext_cmt_valid && (ext_reads_row || ext_write || ext_fill)) ||
+      (init_done_reg && tp_dop_sys);
   assign wq_push_defer = d0_push && ext_defer;
   assign wq_push_rewrite = !d0_push;
   assign wq_push_row = d0_push ? ext_row : merge_row;
@@ -508,8 +530,6 @@ module akg_data #(
       .check_row(merge_row),
       .check_hit(wq_check_hit),
       .check_rows(wq_check_rows),
-      .pend_row(rt_row),
-      .pend_hit(wq_pend_hit),
       .upd_valid(wq_upd_valid),
       .upd_idx(merge_idx),
       .upd_cancel(merge_cancel),
@@ -560,6 +580,7 @@ module akg_data #(
       .cap_tag(d2_tag),
       .write_valid(apply_valid),
       .write_row(merge_row),
+      .write_words(apply_words),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),
       .wdb_grant(!d0_wdb),
@@ -578,7 +599,7 @@ module akg_data #(
       .rt_req(fill_rt_req),
       .rt_row(fill_rt_row),
       .rt_tag(fill_rt_tag),
-      .rt_clean(fill_rt_clean),
+      .rt_words(fill_rt_words),
       .rt_entry(fill_rt_entry),
       .rt_grant(fill_rt_grant),
       .find_row(fill_find_row),
@@ -587,6 +608,7 @@ module akg_data #(
       .find_entry(fill_find_entry),
       .settle_valid(fill_settle),
       .settle_entry(fill_settle_entry),
+      .credit_free(fill_credit_free),
       .count(fill_count)
   );
 
@@ -600,11 +622,11 @@ module akg_data #(
   wire [FILL_W:0] fills_pending;
   wire throttle;
 
-  assign free_d0 = init_done_reg && !tp_dop_valid;
+  assign free_d0 = init_done_reg && !d0_busy;
   assign blocked = (wq_head_ready && !land_go) || (fill_wdb_req && d0_wdb) ||
       (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready) ||
       (fill_rt_req && !fill_rt_grant);
-  assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_valid && ext_fill} +
+  assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_cmt_valid && ext_fill} +
       {{FILL_W{1'b0}}, d1_fill} + {{FILL_W{1'b0}}, d2_fill};
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);
 

@@ -63,7 +63,9 @@ module akg_regs #(
     input wire tp_flt_ovf,
     input wire [`AKG_LINE_W-1:0] tp_flt_drop_line,
     output wire [FLT_ROWS-1:0] rg_flt_clear,
-    output wire rg_flt_ovf_clear
+    output wire rg_flt_ovf_clear,
+    output wire rg_scrub_enable,
+    output wire [`AKG_SCRUB_INTERVAL_W-1:0] rg_scrub_interval
 );
 
   // Word offsets
@@ -80,6 +82,7 @@ module akg_regs #(
   localparam [9:0] WORD_MAINT_BASE_HI = 10'h00B;
   localparam [9:0] WORD_MAINT_LINES = 10'h00C;
   localparam [9:0] WORD_MAINT_SETWAY = 10'h00D;
+  localparam [9:0] WORD_SCRUB_CTRL = 10'h00E;
   localparam [9:0] WORD_ERR_STATUS = 10'h010;
   localparam [9:0] WORD_ERR_ADDR_LO = 10'h011;
   localparam [9:0] WORD_ERR_ADDR_HI = 10'h012;
@@ -95,7 +98,7 @@ module akg_regs #(
   // Fixed values
   localparam [31:0] ID_VALUE = 32'h414B_4753;
   localparam [7:0] VERSION_MAJOR = 8'd0;
-  localparam [7:0] VERSION_MINOR = 8'd2;
+  localparam [7:0] VERSION_MINOR = 8'd3;
   localparam [7:0] WAYS_VALUE = WAYS[7:0];
   localparam [7:0] SET_BITS_VALUE = SET_W[7:0];
   localparam [7:0] PARTS_VALUE = PARTS[7:0];
@@ -104,6 +107,8 @@ module akg_regs #(
   localparam [2:0] PART_LIMIT = PARTS[2:0];
   localparam [GROUPS-1:0] ALL_GROUPS = {GROUPS{1'b1}};
   localparam integer COUNT_WORDS = 8;
+  localparam integer SCRUB_W = `AKG_SCRUB_INTERVAL_W;
+  localparam [SCRUB_W-1:0] SCRUB_INTERVAL_RESET = `AKG_SCRUB_INTERVAL_MIN;
 
   // Interrupt causes
   localparam integer IRQ_ERROR = 0;
@@ -118,6 +123,14 @@ module akg_regs #(
   localparam [15:0] SET_LIMIT = SETS[15:0];
   localparam [7:0] WAY_LIMIT = WAYS[7:0];
 
+  // Copy the reset
+  // The register file, the error log, the counters and the engine take their reset from this
+  // register, because the port's input delay and fan-out left too little of the cycle for the
+  // read data. irq is held low while the copy is low, so it falls at the first reset edge.
+  reg reset_n_reg;
+
+  always @(posedge clk) reset_n_reg <= rst_n;
+
   wire [9:0] word = s_apb_paddr[11:2];
   wire setup = s_apb_psel && !s_apb_penable;
   wire access = s_apb_psel && s_apb_penable;
@@ -127,12 +140,13 @@ module akg_regs #(
   wire fixed_word = word <= WORD_STATUS;
   wire irq_word = word == WORD_IRQ_STATUS || word == WORD_IRQ_ENABLE;
   wire maint_word = word >= WORD_MAINT_CMD && word <= WORD_MAINT_SETWAY;
+  wire scrub_word = word == WORD_SCRUB_CTRL;
   wire err_word = word >= WORD_ERR_STATUS && word <= WORD_ERR_ADDR_HI;
   wire err_count_word = word[9:3] == WORD_ERR_COUNT[9:3];
   wire gmask_word = word[9:2] == WORD_GMASK[9:2] && {1'b0, word[1:0]} < PART_LIMIT;
   wire flt_word = word[9:4] == WORD_FLT_STATUS[9:4] && word[3:0] < 4'd12;
   wire counter_word = word[9:6] == WORD_COUNTER[9:6] && {1'b0, word[5:2]} < {2'b0, PART_LIMIT};
-  wire mapped = fixed_word || irq_word || maint_word || err_word || err_count_word ||
+  wire mapped = fixed_word || irq_word || maint_word || scrub_word || err_word || err_count_word ||
       gmask_word || flt_word || counter_word;
 
   reg [GROUPS-1:0] gmask_reg[0:PARTS-1];
@@ -145,6 +159,9 @@ module akg_regs #(
   reg [31:0] maint_lines_reg;
   reg [23:0] maint_setway_reg;
   reg maint_accept_reg;
+  reg err_clear_reg;
+  reg scrub_enable_reg;
+  reg [SCRUB_W-1:0] scrub_interval_reg;
   reg [FLT_ROWS-1:0] flt_clear_reg;
   reg flt_ovf_clear_reg;
   reg flt_event_reg;
@@ -196,6 +213,7 @@ module akg_regs #(
       WORD_MAINT_BASE_HI: read_data = {24'd0, maint_base_reg[33:26]};
       WORD_MAINT_LINES: read_data = maint_lines_reg;
       WORD_MAINT_SETWAY: read_data = {8'd0, maint_setway_reg};
+      WORD_SCRUB_CTRL: read_data = {scrub_interval_reg, 7'd0, scrub_enable_reg};
       WORD_ERR_STATUS: read_data = {22'd0, err_overflow, err_valid_bit, 4'd0, err_class};
       WORD_ERR_ADDR_LO: read_data = err_addr_first[31:0];
       WORD_ERR_ADDR_HI: read_data = {24'd0, err_addr_first[39:32]};
@@ -227,24 +245,32 @@ module akg_regs #(
   wire cmd_write = setup && s_apb_pwrite && word == WORD_MAINT_CMD && s_apb_pstrb[0];
 
   // Register the response in the setup phase
+  // These registers and the access-phase pulses below keep the port's own reset, so a setup phase
+  // in the first cycle after reset is taken. The read data needs no reset, since PRDATA counts only
+  // in an access phase.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      prdata_reg  <= 32'd0;
-      pslverr_reg <= 1'b0;
-    end else if (setup) begin
-      prdata_reg  <= s_apb_pwrite ? 32'd0 : read_data;
-      pslverr_reg <= !mapped || (cmd_write && cmd_reject);
-    end
+    if (!rst_n) pslverr_reg <= 1'b0;
+    else if (setup) pslverr_reg <= !mapped || (cmd_write && cmd_reject);
   end
 
-  // Time the accepted command and the table clears to the access phase
+  always @(posedge clk) begin
+    if (setup) prdata_reg <= s_apb_pwrite ? 32'd0 : read_data;
+  end
+
+  // Time the accepted command and the table and log clears to the access phase
+  // The log clear and the command start act in the cycle after the setup phase without looking
+  // at PENABLE, because the access phase always follows and the registers they load are too wide
+  // to wait for a port.
   always @(posedge clk) begin
     if (!rst_n) begin
       maint_accept_reg <= 1'b0;
+      err_clear_reg <= 1'b0;
       flt_clear_reg <= {FLT_ROWS{1'b0}};
       flt_ovf_clear_reg <= 1'b0;
     end else begin
       maint_accept_reg <= cmd_write && !cmd_reject;
+      err_clear_reg <= setup && s_apb_pwrite && word == WORD_ERR_STATUS && s_apb_pstrb[1] &&
+          s_apb_pwdata[8];
       flt_clear_reg <= setup && s_apb_pwrite && word == WORD_FLT_CLEAR && s_apb_pstrb[0] ?
           s_apb_pwdata[FLT_ROWS-1:0] : {FLT_ROWS{1'b0}};
       flt_ovf_clear_reg <= setup && s_apb_pwrite && word == WORD_FLT_CLEAR && s_apb_pstrb[1] &&
@@ -252,7 +278,7 @@ module akg_regs #(
     end
   end
 
-  wire maint_start = write_access && maint_accept_reg;
+  wire maint_start = maint_accept_reg;
 
   // Write the group masks
   genvar gp;
@@ -261,7 +287,7 @@ module akg_regs #(
       wire write_mask = write_access && s_apb_pstrb[0] && gmask_word && word[1:0] == gp;
 
       always @(posedge clk) begin
-        if (!rst_n) gmask_reg[gp] <= ALL_GROUPS;
+        if (!reset_n_reg) gmask_reg[gp] <= ALL_GROUPS;
         else if (write_mask) gmask_reg[gp] <= s_apb_pwdata[GROUPS-1:0];
       end
 
@@ -274,7 +300,7 @@ module akg_regs #(
   wire [31:0] setway_next = merge_lanes({8'd0, maint_setway_reg}, s_apb_pwdata, s_apb_pstrb);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       maint_cmd_reg <= {CMD_W{1'b0}};
       maint_base_reg <= {`AKG_LINE_W{1'b0}};
       maint_lines_reg <= 32'd0;
@@ -289,12 +315,29 @@ module akg_regs #(
     end
   end
 
+  // Write the scrubber control
+  wire [31:0] scrub_next = merge_lanes({scrub_interval_reg, 7'd0, scrub_enable_reg}, s_apb_pwdata,
+                                       s_apb_pstrb);
+
+  always @(posedge clk) begin
+    if (!reset_n_reg) begin
+      scrub_enable_reg   <= 1'b1;
+      scrub_interval_reg <= SCRUB_INTERVAL_RESET;
+    end else if (write_access && scrub_word) begin
+      scrub_enable_reg   <= scrub_next[0];
+      scrub_interval_reg <= scrub_next[31:32-SCRUB_W];
+    end
+  end
+
+  assign rg_scrub_enable   = scrub_enable_reg;
+  assign rg_scrub_interval = scrub_interval_reg;
+
   // Set DONE on completion, ahead of a clear in the same cycle
   wire done_clear = write_access && word == WORD_MAINT_STATUS && s_apb_pstrb[0] &&
       s_apb_pwdata[1];
 
   always @(posedge clk) begin
-    if (!rst_n) maint_done_reg <= 1'b0;
+    if (!reset_n_reg) maint_done_reg <= 1'b0;
     else if (maint_done) maint_done_reg <= 1'b1;
     else if (done_clear) maint_done_reg <= 1'b0;
   end
@@ -308,7 +351,7 @@ module akg_regs #(
   assign irq_set[IRQ_FLT] = flt_event_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n_reg) begin
       flt_event_reg <= 1'b0;
       irq_status_reg <= {IRQ_W{1'b0}};
       irq_enable_reg <= {IRQ_W{1'b0}};
@@ -337,11 +380,11 @@ module akg_regs #(
       .COUNT_WORDS(COUNT_WORDS)
   ) u_errlog (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .err_valid(err_valid),
       .err_code(err_code),
       .err_addr(err_addr),
-      .status_clear(write_access && word == WORD_ERR_STATUS && s_apb_pstrb[1] && s_apb_pwdata[8]),
+      .status_clear(err_clear_reg),
       .count_clear(err_count_clear),
       .event_seen(err_event),
       .status_valid(err_valid_bit),
@@ -363,7 +406,7 @@ module akg_regs #(
       .PARTS(PARTS)
   ) u_counters (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .tp_evt_valid(tp_evt_valid),
       .tp_evt_part(tp_evt_part),
       .tp_evt_hit(tp_evt_hit),
@@ -384,7 +427,7 @@ module akg_regs #(
       .PARTS(PARTS)
   ) u_maint (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n_reg),
       .init_done(init_done),
       .start(maint_start),
       .start_op(cmd_value[1:0]),
@@ -430,13 +473,15 @@ module akg_regs #(
   assign s_apb_pready = ready_reg;
   assign s_apb_prdata = prdata_reg;
   assign s_apb_pslverr = access && ready_reg && pslverr_reg;
-  assign irq = irq_reg;
+  assign irq = irq_reg && reset_n_reg;
   assign rg_flt_clear = flt_clear_reg;
   assign rg_flt_ovf_clear = flt_ovf_clear_reg;
 
   // Protection attributes, the two low address bits and the lanes beyond each field are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{s_apb_pprot, s_apb_paddr[1:0], base_low_next[5:0], setway_next[31:24]};
+  wire unused_inputs = ^{
+    s_apb_pprot, s_apb_paddr[1:0], base_low_next[5:0], setway_next[31:24], scrub_next[7:1]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

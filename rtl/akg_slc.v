@@ -214,6 +214,8 @@ module akg_slc #(
   wire tp_wb_alloc_wthru;
   wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot;
   wire tp_dop_valid;
+  wire tp_dop_cmt_valid;
+  wire tp_dop_sys;
   wire [`AKG_DOP_W-1:0] tp_dop_kind;
   wire [SET_W-1:0] tp_dop_set;
   wire [WAY_W-1:0] tp_dop_way;
@@ -233,9 +235,6 @@ module akg_slc #(
   wire [63:0] dt_wb_strb;
   wire dt_wb_poison;
   wire [7:0] dt_wb_words;
-
-  // Write every word of an eviction until the data unit sends its word mask
-  assign dt_wb_words = 8'hff;
   wire dt_wb_rd_valid;
   wire [WBUF_W-1:0] dt_wb_rd_idx;
   wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data;
@@ -268,10 +267,11 @@ module akg_slc #(
   wire [WAY_W-1:0] dt_rt_way;
   wire [`AKG_LINE_W-SET_W-1:0] dt_rt_tag;
   wire dt_rt_any;
-  wire dt_rt_clean;
+  wire dt_rt_room;
   wire tp_rt_ready;
   wire tp_rt_done_valid;
   wire tp_rt_done_retry;
+  wire tp_rt_done_wb;
   // Only the commit monitor reads these
   /* verilator lint_off UNUSEDSIGNAL */
   wire tp_rt_done_acted;
@@ -302,6 +302,8 @@ module akg_slc #(
   wire [4*`AKG_LINE_W-1:0] tp_flt_line;
   wire tp_flt_ovf;
   wire [`AKG_LINE_W-1:0] tp_flt_drop_line;
+  wire rg_scrub_enable;
+  wire [`AKG_SCRUB_INTERVAL_W-1:0] rg_scrub_interval;
 
   // Buffer RAM errors
   wire [1:0] fe_wdb_rd_ue;
@@ -555,6 +557,8 @@ module akg_slc #(
       .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
       .tp_wb_alloc_slot(tp_wb_alloc_slot),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
+      .tp_dop_sys(tp_dop_sys),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),
@@ -592,11 +596,12 @@ module akg_slc #(
       .dt_rt_way(dt_rt_way),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean),
+      .dt_rt_room(dt_rt_room),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
       .tp_rt_done_acted(tp_rt_done_acted),
+      .tp_rt_done_wb(tp_rt_done_wb),
       .tp_tag_lost_valid(tp_tag_lost_valid),
       .tp_tag_lost_way(tp_tag_lost_way),
       .wb_fail_valid(wb_fail_valid),
@@ -839,6 +844,8 @@ module akg_slc #(
       .ms_dt_fill_ue(ms_dt_fill_ue),
       .ms_dt_fill_nofetch(ms_dt_fill_nofetch),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
+      .tp_dop_sys(tp_dop_sys),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),
@@ -860,6 +867,7 @@ module akg_slc #(
       .dt_wb_strb(dt_wb_strb),
       .dt_wb_poison(dt_wb_poison),
       .dt_wb_drop(dt_wb_drop),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
@@ -876,10 +884,13 @@ module akg_slc #(
       .dt_rt_way(dt_rt_way),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean),
+      .dt_rt_room(dt_rt_room),
       .tp_rt_ready(tp_rt_ready),
       .tp_rt_done_valid(tp_rt_done_valid),
-      .tp_rt_done_retry(tp_rt_done_retry)
+      .tp_rt_done_retry(tp_rt_done_retry),
+      .tp_rt_done_wb(tp_rt_done_wb),
+      .rg_scrub_enable(rg_scrub_enable),
+      .rg_scrub_interval(rg_scrub_interval)
   );
 
   // Serve the registers and maintenance
@@ -940,7 +951,9 @@ module akg_slc #(
       .tp_flt_ovf(tp_flt_ovf),
       .tp_flt_drop_line(tp_flt_drop_line),
       .rg_flt_clear(rg_flt_clear),
-      .rg_flt_ovf_clear(rg_flt_ovf_clear)
+      .rg_flt_ovf_clear(rg_flt_ovf_clear),
+      .rg_scrub_enable(rg_scrub_enable),
+      .rg_scrub_interval(rg_scrub_interval)
   );
 
 

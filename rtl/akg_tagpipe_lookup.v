@@ -66,7 +66,7 @@ module akg_tagpipe_lookup #(
     input wire [WAY_W-1:0] dt_rt_way,
     input wire [TAG_W-1:0] dt_rt_tag,
     input wire dt_rt_any,
-    input wire dt_rt_clean,
+    input wire dt_rt_room,
     input wire fill_soon,
     input wire ms_free_valid,
     input wire [MSHR_W-1:0] ms_free_idx,
@@ -104,6 +104,7 @@ module akg_tagpipe_lookup #(
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
     output wire tp_rt_done_acted,
+    output wire tp_rt_done_wb,
     output wire tp_cmt_valid,
     output wire [`AKG_QID_W-1:0] tp_cmt_qid,
     output wire tp_cmt_replay,
@@ -126,6 +127,7 @@ module akg_tagpipe_lookup #(
     output wire tp_wb_alloc_wthru,
     output wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
     output wire tp_dop_valid,
+    output wire tp_dop_cmt_valid,
     output wire [`AKG_DOP_W-1:0] tp_dop_kind,
     output wire [SET_W-1:0] tp_dop_set,
     output wire [WAY_W-1:0] tp_dop_way,
@@ -240,6 +242,7 @@ module akg_tagpipe_lookup #(
   wire d_wthru;
   wire [WAY_W-1:0] d_hit_way;
   wire d_dirty_set;
+  wire d_hit_dirty;
   wire d_fix_valid;
   wire d_fix_inval;
   wire [WAY_W-1:0] d_fix_way;
@@ -406,6 +409,7 @@ module akg_tagpipe_lookup #(
       .way_valid        (t3_way_valid),
       .way_dirty        (t3_way_dirty),
       .dirty_set        (d_dirty_set),
+      .hit_dirty        (d_hit_dirty),
       .fix_valid        (d_fix_valid),
       .fix_inval        (d_fix_inval),
       .fix_way          (d_fix_way),
@@ -442,7 +446,6 @@ module akg_tagpipe_lookup #(
       .dt_rt_way         (dt_rt_way),
       .dt_rt_tag         (dt_rt_tag),
       .dt_rt_any         (dt_rt_any),
-      .dt_rt_clean       (dt_rt_clean),
       .t3_valid          (t3_sys),
       .t3_copy0          (t3_copy0),
       .t3_copy1          (t3_copy1),
@@ -471,6 +474,7 @@ module akg_tagpipe_lookup #(
       .tp_rt_done_valid  (tp_rt_done_valid),
       .tp_rt_done_retry  (tp_rt_done_retry),
       .tp_rt_done_acted  (tp_rt_done_acted),
+      .tp_rt_done_wb     (tp_rt_done_wb),
       .retire_claim      (retire_claim)
   );
 
@@ -537,6 +541,7 @@ module akg_tagpipe_lookup #(
       .d_wthru(d_wthru),
       .d_hit_way(d_hit_way),
       .d_dirty_set(d_dirty_set),
+      .d_hit_dirty(d_hit_dirty),
       .d_fix_valid(d_fix_valid),
       .d_fix_inval(d_fix_inval),
       .d_fix_way(d_fix_way),
@@ -562,6 +567,7 @@ module akg_tagpipe_lookup #(
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_claim(wb_claim),
+      .dt_rt_room(dt_rt_room),
       .ms_cmt_promote(ms_cmt_promote),
       .flt_drop_valid(flt_drop_valid),
       .flt_drop_addr(flt_drop_addr),
@@ -618,6 +624,7 @@ module akg_tagpipe_lookup #(
       .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
       .tp_wb_alloc_slot(tp_wb_alloc_slot),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),

@@ -130,6 +130,7 @@ module akg_wbuf #(
   // Registered B response
   reg                       b_valid_reg;
   reg     [     WBUF_W-1:0] b_idx_reg;
+  reg     [     LINE_W-1:0] b_line_reg;
   reg     [            1:0] b_resp_reg;
 
   // Free entry
@@ -278,9 +279,12 @@ module akg_wbuf #(
     else b_valid_reg <= m_axi_bvalid && run_reg;
   end
 
+  // The entry's line is taken beside its index, because a line stays fixed while its entry is
+  // busy, and the failed-line table would otherwise wait for a select by the registered index.
   always @(posedge clk) begin
     b_idx_reg  <= m_axi_bid[WBUF_W-1:0];
     b_resp_reg <= m_axi_bresp;
+    b_line_reg <= line_reg[m_axi_bid[WBUF_W-1:0]];
   end
 
   // Decode the registered response
@@ -399,8 +403,23 @@ module akg_wbuf #(
   end
 
   // Precompute the next free entry
+  // The entries left busy are formed for each outcome of this cycle's late completion take and
+  // allocation, and those two valids pick among them at the end. Both indexes come early.
+  wire [WBUFS-1:0] base_busy = valid_reg & ~(({WBUFS{b_free}} & b_sel) | (drop_sel & ~wthru_reg));
+  wire [WBUFS-1:0] taken_one = {{(WBUFS - 1) {1'b0}}, 1'b1} << cmp_idx_reg;
+  wire [WBUFS-1:0] alloc_one = {{(WBUFS - 1) {1'b0}}, 1'b1} << tp_wb_alloc_idx;
+  wire [WBUFS-1:0] busy_taken = base_busy & ~taken_one;
+  wire [WBUFS-1:0] busy_alloc = base_busy | alloc_one;
+  wire [WBUFS-1:0] busy_taken_alloc = busy_taken | alloc_one;
+  wire free_kept = !(&base_busy);
+  wire free_taken = !(&busy_taken);
+  wire free_kept_alloc = !(&busy_alloc);
+  wire free_taken_alloc = !(&busy_taken_alloc);
+
   always @(*) begin
-    free_idx_next = lowest(~valid_next);
+    if (tp_wb_alloc_valid)
+      free_idx_next = cmp_taken ? lowest(~busy_taken_alloc) : lowest(~busy_alloc);
+    else free_idx_next = cmp_taken ? lowest(~busy_taken) : lowest(~base_busy);
   end
 
   always @(posedge clk) begin
@@ -408,7 +427,8 @@ module akg_wbuf #(
       free_valid_reg <= 1'b0;
       free_idx_reg   <= {WBUF_W{1'b0}};
     end else begin
-      free_valid_reg <= !(&valid_next);
+      free_valid_reg <= tp_wb_alloc_valid ? (cmp_taken ? free_taken_alloc : free_kept_alloc) :
+          (cmp_taken ? free_taken : free_kept);
       free_idx_reg   <= free_idx_next;
     end
   end
@@ -647,11 +667,14 @@ module akg_wbuf #(
     end
   end
 
+  // The slot and response are selected from registers and loaded on the late ready alone. With
+  // nothing to offer they load unused values under a clear valid.
+  wire [`AKG_SLOT_W-1:0] pick_slot = slot_reg[cmp_pick];
+  wire [1:0] pick_resp = bresp_reg[cmp_pick];
+
   always @(posedge clk) begin
-    if (cmp_start) begin
-      cmp_slot_reg <= slot_reg[cmp_pick];
-      cmp_resp_reg <= bresp_reg[cmp_pick];
-    end
+    cmp_slot_reg <= cmp_load ? pick_slot : cmp_slot_reg;
+    cmp_resp_reg <= cmp_load ? pick_resp : cmp_resp_reg;
   end
 
 
@@ -701,7 +724,7 @@ module akg_wbuf #(
   always @(posedge clk) begin
     if (b_log) begin
       wr_err_code_reg <= b_log_code;
-      wr_err_line_reg <= line_reg[b_idx];
+      wr_err_line_reg <= b_line_reg;
     end
   end
 
@@ -746,7 +769,7 @@ module akg_wbuf #(
 
   // Report failed write-backs
   assign wb_fail_valid = b_free && b_error;
-  assign wb_fail_line = line_reg[b_idx];
+  assign wb_fail_line = b_line_reg;
 
   // Drive the error sources
   assign wb_wr_err_valid = wr_err_valid_reg;
