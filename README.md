@@ -93,7 +93,7 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
-| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80 pass, 40 runs (known issues) | seeds 41 to 80 pass, 40 runs | `make soak` |
+| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80 pass, 40 runs, before the latest MSHR change (known issues) | seeds 41 to 80 pass, 40 runs, before the latest MSHR change | `make soak` |
 
 Figures reported without a target: in the same `make soak` run the working set of `hostile_mix` hit
 in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 % to 95.4 % (small,
@@ -228,9 +228,13 @@ review, with its reason.
   invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
-- **The soak of `hostile_mix` on the current RTL covers 40 seeds per build, not 100.** `make soak`
-  with seeds 41 to 80 passed all 80 runs. A run of seeds 1 to 100 in each build, made on the RTL
-  before the latest write-back buffer and front changes, passed 199 of 200.
+- **The soak of `hostile_mix` covers 40 seeds per build on recent RTL, not 100.** `make soak` with
+  seeds 41 to 80 passed all 80 runs on the RTL before the latest MSHR change. On the current RTL
+  the same seeds were still running at the deadline, and seed 44 of the large build fails: a read
+  of line 0x180023a (partition 2, cycle 164189) returns data that no allowed image holds, behind a
+  stash write and a write answered SLVERR. The case is not yet reduced and is listed in
+  `dv/tests/known_failures.txt`. A run of seeds 1 to 100 in each build, made on the RTL before the
+  latest write-back buffer and front changes, passed 199 of 200.
 - **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
   write as a write's own write-through when every byte it carries matches that write, so a refused
   one-byte write-through of another write whose byte happens to hold the same value makes it expect
