@@ -230,10 +230,11 @@ review, with its reason.
   fill's grant, but the test sees the fetch beats, not the grant.
 - **The soak of `hostile_mix` covers 40 seeds per build on recent RTL, not 100.** `make soak` with
   seeds 41 to 80 passed all 80 runs on the RTL before the latest MSHR change. On the current RTL
-  the same seeds were still running at the deadline, and seed 44 of the large build fails: a read
-  of line 0x180023a (partition 2, cycle 164189) returns data that no allowed image holds, behind a
-  stash write and a write answered SLVERR. The case is not yet reduced and is listed in
-  `dv/tests/known_failures.txt`. A run of seeds 1 to 100 in each build, made on the RTL before the
+  the same seeds were still running at the deadline, and seed 44 of the large build fails. A write
+  of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) reads back at cycle 164189 with its
+  bytes in the second half of line 0x180023a and not in the first, although a line operation takes
+  effect wholly or not at all. The run is listed in `dv/tests/known_failures.txt`, and the cause
+  (a failed read-modify-write of one half is the likely one) is not yet confirmed. A run of seeds 1 to 100 in each build, made on the RTL before the
   latest write-back buffer and front changes, passed 199 of 200.
 - **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
   write as a write's own write-through when every byte it carries matches that write, so a refused
