@@ -93,7 +93,7 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
-| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80 pass, 40 runs, before the latest MSHR change (known issues) | seeds 41 to 80 pass, 40 runs, before the latest MSHR change | `make soak` |
+| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80, 39 of 40 pass, seed 44 fails (known issues) | seeds 41 to 80, 40 of 40 pass | `make soak` |
 
 Figures reported without a target: in the same `make soak` run the working set of `hostile_mix` hit
 in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 % to 95.4 % (small,
@@ -228,9 +228,9 @@ review, with its reason.
   invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
-- **The soak of `hostile_mix` covers 40 seeds per build on recent RTL, not 100.** `make soak` with
-  seeds 41 to 80 passed all 80 runs on the RTL before the latest MSHR change. On the current RTL
-  the same seeds were still running at the deadline, and seed 44 of the large build fails. A write
+- **The soak of `hostile_mix` covers 40 seeds per build on the current RTL, not 100.** `make soak`
+  with seeds 41 to 80 passed 79 of 80 runs (all 80 on the RTL before the latest MSHR change), and
+  seed 44 of the large build fails. A write
   of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) reads back at cycle 164189 with its
   bytes in the second half of line 0x180023a and not in the first, although a line operation takes
   effect wholly or not at all. The run is listed in `dv/tests/known_failures.txt`, and the cause
