@@ -31,5 +31,8 @@ package akg_test_pkg;
   `include "directed/akg_meet2_tests.svh"
   `include "errors/akg_log_latency_tests.svh"
 
+  // Many sources at once
+  `include "hostile/akg_hostile_tests.svh"
+
   `include "akg_tests.svh"
 endpackage
