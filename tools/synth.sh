@@ -42,6 +42,7 @@ export SYNTH_TOP_PARAMS="${params[*]}"
 # Start from an empty output folder
 rm -rf "$SYNTH_DIR"
 mkdir -p "$SYNTH_DIR"
+echo "$SYNTH_TOP_PARAMS" >"$SYNTH_DIR/params.txt"
 log="$SYNTH_DIR/synth.log"
 record="$SYNTH_DIR/run.json"
 export TMPDIR=/tmp

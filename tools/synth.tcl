@@ -82,7 +82,12 @@ read_rtl {*}$rtl_options {*}$sources
 progress "linking and synthesizing $top ([llength $sources] sources)"
 read_sdc [setting SYNTH_SDC]
 set_max_fanout 16 [current_design]
-synthesize
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  progress "writing the inner stages for equivalence checking to $env(SYNTH_STAGES)"
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 progress "netlist written to $out_dir/$top.v"
 

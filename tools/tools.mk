@@ -18,3 +18,4 @@ check-tools:
 	@command -v $(SYNTH_TOOL) >/dev/null || { echo "missing tool: $(SYNTH_TOOL)"; exit 1; }
 
 include tools/synth.mk
+include tools/pnr.mk
