@@ -8,7 +8,8 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Sources and build parameters
 # AKG_PARAMS takes the build's NAME=VALUE list, and the RTL defaults are the
-# large build.
+# large build. The layout reads the gate netlist of SYNTH_NETLIST_FILES, and
+# the sources below only name what that netlist was built from.
 AKG_PARAMS ?=
 export VERILOG_FILES = $(addprefix $(AKG_HOME)/,$(shell sed -e 's/\#.*//' $(AKG_HOME)/rtl/akg_slc.f))
 export VERILOG_INCLUDE_DIRS = $(AKG_HOME)/rtl
@@ -30,4 +31,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export CORE_UTILIZATION ?= 40
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 10
+
+# Timing repair
+# Hold is repaired to a small margin, because the fast corner's hold checks
+# after routing come out a few ps below those the repair step estimated.
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 10
