@@ -1,0 +1,28 @@
+// Simulation model of the 64 x 64 register file macro
+module fakeregfile_64x64 (
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 5:0] raddr_in,
+    output reg  [63:0] rdata_out,
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+
+  reg [63:0] mem[0:63];
+
+  // Write the bits under the mask
+  always @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  // Read one cycle after the address
+  // A read of the row being written returns the old row. The RTL model returns a
+  // random row there, so the design never depends on it.
+  always @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem[raddr_in];
+  end
+
+endmodule
