@@ -30,11 +30,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# The macros get 10 um halos. With 2 um the router left several hundred
+# spacing faults and shorts at the macro pins of the replacement unit.
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 10 10
 
 # Timing repair
-# Hold is repaired to a small margin, because the fast corner's hold checks
-# after routing come out a few ps below those the repair step estimated.
+# Hold is repaired to 10 ps, so that the extracted layout keeps a margin over
+# the repair step's own estimate of the wires.
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10
