@@ -5,7 +5,7 @@ PNR_BUILD ?= small
 PNR_UNITS ?= akg_front akg_tagpipe akg_repl akg_mshr akg_wbuf akg_data akg_regs
 PNR_DIR = $(OUT)/pnr
 PNR_CORES ?= 3
-EQUIV_DIR = $(OUT)/equiv
+PNR_EQUIV_DIR = $(OUT)/pnr-equiv
 GLS_DIR = $(OUT)/gls
 GLS_BUILD ?= small
 GLS_TEST ?= smoke
@@ -18,7 +18,7 @@ pnr_synth_dir = $(OUT)/synth/$(1)_$(PNR_BUILD)
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))
 
-.PHONY: pnr pnr-check equiv gls gls-netlist gls-test gls-reset
+.PHONY: pnr pnr-check pnr-equiv gls gls-netlist gls-test gls-reset
 
 # Lay out every unit, then read the reports
 # A unit whose flow fails does not stop the others, and the target fails at the end.
@@ -75,18 +75,19 @@ pnr-signoff-%:
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
 	  RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run >$(PNR_DIR)/$*/signoff.log 2>&1
 
-# Prove each routed netlist against its RTL
-equiv:
+# Prove each routed netlist equal to its RTL
+pnr-equiv:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  tools/equiv.sh $$unit $(call pnr_synth_dir,$$unit) \
-	    $(PNR_DIR)/$$unit/results/asap7/$$unit/base/6_final.v $(EQUIV_DIR)/$$unit || failed="$$failed $$unit"; \
+	  tools/equiv_layout.sh $$unit $(call pnr_synth_dir,$$unit) \
+	    $(PNR_DIR)/$$unit/results/asap7/$$unit/base/6_final.v $(PNR_EQUIV_DIR)/$$unit || failed="$$failed $$unit"; \
 	done; \
-	if [ -n "$$failed" ]; then echo "equiv: FAIL:$$failed"; exit 1; fi; \
-	echo "equiv: every routed unit is equivalent to its RTL"
+	if [ -n "$$failed" ]; then echo "pnr-equiv: FAIL:$$failed"; exit 1; fi; \
+	echo "pnr-equiv: every routed unit is equivalent to its RTL"
 
-equiv-unit-%:
-	@tools/equiv.sh $* $(call pnr_synth_dir,$*) $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(EQUIV_DIR)/$*
+pnr-equiv-unit-%:
+	@tools/equiv_layout.sh $* $(call pnr_synth_dir,$*) $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
+	  $(PNR_EQUIV_DIR)/$*
 
 # Simulate the synthesized slice: one top-level test, then the reset check from X
 gls:

@@ -18,4 +18,5 @@ check-tools:
 	@command -v $(SYNTH_TOOL) >/dev/null || { echo "missing tool: $(SYNTH_TOOL)"; exit 1; }
 
 include tools/synth.mk
+include tools/equiv.mk
 include tools/pnr.mk
