@@ -53,7 +53,7 @@ pnr-unit-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $*: layout with $(LAYOUT_TOOL), $(PNR_CORES) threads, log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); \
-	MAKEFLAGS= MAKELEVEL= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	MAKEFLAGS= MAKELEVEL= PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* \
 	  AKG_PARAMS="$$(cat $(call pnr_synth_dir,$*)/params.txt)" \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
@@ -69,11 +69,12 @@ pnr-unit-%:
 # Time the final layout at both corners and check its routing rules again
 pnr-signoff-%:
 	@echo "pnr $*: sign-off figures, log in $(PNR_DIR)/$*/signoff.log"
-	@MAKEFLAGS= MAKELEVEL= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	@MAKEFLAGS= MAKELEVEL= PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run >$(PNR_DIR)/$*/signoff.log 2>&1
+	  RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
+	  >$(PNR_DIR)/$*/signoff.log 2>&1
 
 # Prove each routed netlist equal to its RTL
 pnr-equiv:
