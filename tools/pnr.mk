@@ -11,6 +11,15 @@ GLS_BUILD ?= small
 GLS_TEST ?= smoke
 GLS_SEED ?= 1
 
+# Hooks of the stock flow
+PNR_ALIGN_HOOK = $(abspath tools/pnr_align.tcl)
+PNR_HOOKS = POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) PRE_GLOBAL_PLACE_SKIP_IO_TCL=$(PNR_ALIGN_HOOK) \
+  PRE_GLOBAL_PLACE_TCL=$(PNR_ALIGN_HOOK) PRE_RESIZE_TCL=$(PNR_ALIGN_HOOK) \
+  PRE_DETAIL_PLACE_TCL=$(PNR_ALIGN_HOOK) PRE_REPAIR_TIMING_POST_PLACE_TCL=$(PNR_ALIGN_HOOK) \
+  PRE_CTS_TCL=$(PNR_ALIGN_HOOK) PRE_GLOBAL_ROUTE_TCL=$(PNR_ALIGN_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_ALIGN_HOOK) \
+  PRE_FILLCELL_TCL=$(PNR_ALIGN_HOOK) PRE_DENSITY_FILL_TCL=$(PNR_ALIGN_HOOK) \
+  PRE_FINAL_REPORT_TCL=$(abspath tools/pnr_final_report.tcl)
+
 # Synthesis folder of a unit in the layout build
 pnr_synth_dir = $(OUT)/synth/$(1)_$(PNR_BUILD)
 
@@ -53,13 +62,12 @@ pnr-unit-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $*: layout with $(LAYOUT_TOOL), $(PNR_CORES) threads, log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); \
-	MAKEFLAGS= MAKELEVEL= PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	MAKEFLAGS= MAKELEVEL= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* \
 	  AKG_PARAMS="$$(cat $(call pnr_synth_dir,$*)/params.txt)" \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  PRE_FINAL_REPORT_TCL=$(abspath tools/pnr_final_report.tcl) \
-	  finish >$(PNR_DIR)/$*/flow.log 2>&1; \
+	  $(PNR_HOOKS) finish >$(PNR_DIR)/$*/flow.log 2>&1; \
 	status=$$?; \
 	echo "pnr $*: flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr $*: FAIL: the flow did not finish"; exit 1; fi
@@ -69,11 +77,11 @@ pnr-unit-%:
 # Time the final layout at both corners and check its routing rules again
 pnr-signoff-%:
 	@echo "pnr $*: sign-off figures, log in $(PNR_DIR)/$*/signoff.log"
-	@MAKEFLAGS= MAKELEVEL= PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	@MAKEFLAGS= MAKELEVEL= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
+	  PRE_SIGNOFF_TCL=$(PNR_ALIGN_HOOK) RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
 	  >$(PNR_DIR)/$*/signoff.log 2>&1
 
 # Prove each routed netlist equal to its RTL
