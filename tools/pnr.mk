@@ -88,7 +88,7 @@ pnr-signoff-%:
 pnr-equiv:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  tools/equiv_layout.sh $$unit $(call pnr_synth_dir,$$unit) \
+	  tools/equiv_layout.sh $$unit $(OUT)/synth/$${unit}_$(PNR_BUILD) \
 	    $(PNR_DIR)/$$unit/results/asap7/$$unit/base/6_final.v $(PNR_EQUIV_DIR)/$$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr-equiv: FAIL:$$failed"; exit 1; fi; \
