@@ -72,6 +72,22 @@ SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutan
 against their tests. `make model` (the Murphi models, which need the Debian package `rumur`) and `make synth` run
 outside CI.
 
+The layout and its checks also run outside CI, from a clean clone, with `FLOW_HOME` pointing at
+OpenROAD-flow-scripts and the platform's files under it:
+
+```
+make pnr pnr-equiv gls
+```
+
+`make pnr` synthesizes each unit at the small build's parameters, places and routes it at the slow
+(WC) and fast (BC) corners and fails unless every unit is fully routed, free of rule violations and
+without negative setup or hold slack at both corners. `make pnr-check` reads the reports of the
+last run again. `make pnr-equiv` proves each routed netlist equal to its RTL, and `make gls` runs
+`smoke` on the synthesized slice (small build) with the testbench, then a run from an unknown
+state that fails if any control output of `akg_slc` is unknown after reset. `syn/README.rst`
+explains why the layout goes unit by unit, and `tools/README.rst` names the tools behind each
+target.
+
 The test runners start as many tests or Verilator builds at once as `nproc` reports, and you can
 set `TEST_JOBS` to use fewer on a shared machine. Each test prints its line when it finishes, so
 the lines come in finishing order, and the totals cover the whole list. The Verilator runs of
@@ -91,6 +107,11 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
+| layout of each unit: nets without wire | none | | 0 in each of the 7 units | `make pnr` |
+| layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units | `make pnr` |
+| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +98.06 ps (`akg_tagpipe`, WC), worst hold +12.15 ps (`akg_front`, BC) | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | | 7 of 7 units | `make pnr-equiv` |
+| synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles | `make gls` |
 
 Figures reported without a target: the scan pattern runs 48 passes and the first 24 are the
 warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
@@ -128,6 +149,26 @@ offered from a register copy. The same paths moved by 100 to 250 ps between runs
 logic (the arbiter's fill hold was +185.2 ps in the run before, on RTL that differed only in the
 register unit), so one run is an estimate, not sign-off, and stages within about 150 ps of the
 clock may miss in another run.
+
+Layout of each unit at the small build's parameters (`make pnr`, one run of each unit on the RTL
+of this release, see `syn/README.rst` for why the slice is laid out unit by unit). Cells include
+the buffers, clock tree and tie cells that the layout adds, and area includes the macros. Slacks
+are in ps.
+
+| unit | cells | macros | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| akg_front | 92,373 | 20 | 17,314.6 | +306.97 | +31.47 | +691.95 | +12.15 | 0 | 0 |
+| akg_tagpipe | 22,649 | 64 | 26,013.2 | +98.06 | +56.21 | +582.65 | +25.30 | 0 | 0 |
+| akg_repl | 2,068 | 8 | 2,441.0 | +441.65 | +57.72 | +709.86 | +31.79 | 0 | 0 |
+| akg_mshr | 15,807 | 14 | 3,478.7 | +435.91 | +39.67 | +674.13 | +19.21 | 0 | 0 |
+| akg_wbuf | 21,990 | 13 | 4,215.5 | +384.15 | +42.25 | +659.72 | +25.91 | 0 | 0 |
+| akg_data | 137,257 | 64 | 234,229.3 | +173.88 | +45.11 | +478.83 | +18.29 | 0 | 0 |
+| akg_regs | 7,412 | 0 | 1,006.9 | +544.54 | +14.47 | +883.36 | +32.15 | 0 | 0 |
+
+Each routed netlist is proved equal to its RTL (`make pnr-equiv`, 2 to 55 s per unit). On the
+synthesized slice of the small build, `smoke` passes with the testbench, and the reset check from
+an unknown state finds every control output known in each of the 12,288 cycles after reset
+(`make gls`).
 
 ## Known issues
 
@@ -191,4 +232,26 @@ review, with its reason.
   invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
-- **Not run yet.** `make pnr` and equivalence checking.
+- **The slice is laid out one unit at a time.** Each unit is its own top at the small build's
+  parameters, with its ports timed against a virtual clock that follows its own clock tree. The
+  wires between the units, one clock tree for the whole slice and the large build are not laid
+  out. The virtual clock takes one insertion delay for both corners, from the earliest arrival at
+  BC to the latest at WC, so port paths are timed more pessimistically than either corner's tree.
+- **The synthesis figures above predate the port clock.** Since the ports are timed against
+  `clk_ports`, synthesis counts their budgets from the registers' clock edge, so input paths no
+  longer gain the estimated depth of the clock tree and output paths no longer lose it.
+  `akg_front`, whose RTL did not change, went from +67.6 to +141.0 ps in `make synth
+  SYNTH_TOP=akg_front BUILD=small`, and `akg_data` misses the clock by 2.9 ps there on the RTL of
+  this release (`make pnr` lays it out anyway, and the layout meets the clock).
+- **Equivalence lets the reference's unknown values pass.** Where the RTL reference holds x (reads
+  past the end of a vector, the read data of the RAM models), the check takes any value as equal
+  (`golden_x: dont_care`), and registers are matched freely after power-up (`mode: replace`). A
+  changed gate in a copy of the `akg_mshr` netlist was reported not equivalent.
+- **Macro pins need clear M5 tracks.** The router leaves spacing faults and shorts at macro pins
+  that an M5 track crosses, because the pins lie 24 nm from the ends of the macros' M4 supply
+  straps. `akg_repl` had 54 to 904 such violations in five runs until its macros were moved by up
+  to 9 nm off these tracks (`syn/pnr_macro_shift.tcl`). The other units route without faults as
+  placed, and the same move is not applied to them.
+- **Gate-level runs reach the ports only.** The checkers and probes that bind into the RTL cannot
+  bind to the netlist, so only tests that need nothing below the slice's ports can run on it, and
+  the macro models return the old row when a row is read while it is written.
