@@ -35,11 +35,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 10 10
 
-# Keep M5 tracks off the replacement unit's macro pins
-# The other units route without faults at their macro pins as placed.
-ifeq ($(DESIGN_NAME),akg_repl)
+# Keep M5 tracks off the macro pins
 export POST_MACRO_PLACE_TCL = $(AKG_HOME)/syn/pnr_macro_shift.tcl
-endif
 
 # Timing repair
 # Hold is repaired to 10 ps, so that the extracted layout keeps a margin over
