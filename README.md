@@ -109,7 +109,7 @@ build with the same seed.
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 | layout of each unit: nets without wire | none | | 0 in each of the 7 units | `make pnr` |
 | layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units | `make pnr` |
-| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +98.06 ps (`akg_tagpipe`, WC), worst hold +12.15 ps (`akg_front`, BC) | `make pnr` |
+| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +78.34 ps (`akg_data`, WC), worst hold +12.90 ps (`akg_front`, BC) | `make pnr` |
 | routed netlist of each unit equal to its RTL | proved | | 7 of 7 units | `make pnr-equiv` |
 | synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles | `make gls` |
 
@@ -157,15 +157,15 @@ are in ps.
 
 | unit | cells | macros | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| akg_front | 92,373 | 20 | 17,314.6 | +306.97 | +31.47 | +691.95 | +12.15 | 0 | 0 |
-| akg_tagpipe | 22,649 | 64 | 26,013.2 | +98.06 | +56.21 | +582.65 | +25.30 | 0 | 0 |
+| akg_front | 89,688 | 20 | 17,139.8 | +302.96 | +34.57 | +704.15 | +12.90 | 0 | 0 |
+| akg_tagpipe | 21,951 | 64 | 25,966.2 | +249.98 | +52.08 | +616.30 | +22.90 | 0 | 0 |
 | akg_repl | 2,068 | 8 | 2,441.0 | +441.65 | +57.72 | +709.86 | +31.79 | 0 | 0 |
-| akg_mshr | 15,807 | 14 | 3,478.7 | +435.91 | +39.67 | +674.13 | +19.21 | 0 | 0 |
-| akg_wbuf | 21,990 | 13 | 4,215.5 | +384.15 | +42.25 | +659.72 | +25.91 | 0 | 0 |
-| akg_data | 137,257 | 64 | 234,229.3 | +173.88 | +45.11 | +478.83 | +18.29 | 0 | 0 |
+| akg_mshr | 15,841 | 14 | 3,481.0 | +433.13 | +40.06 | +666.61 | +18.41 | 0 | 0 |
+| akg_wbuf | 21,861 | 13 | 4,210.0 | +394.27 | +39.89 | +666.66 | +23.76 | 0 | 0 |
+| akg_data | 141,319 | 64 | 234,265.8 | +78.34 | +31.64 | +421.33 | +22.44 | 0 | 0 |
 | akg_regs | 7,412 | 0 | 1,006.9 | +544.54 | +14.47 | +883.36 | +32.15 | 0 | 0 |
 
-Each routed netlist is proved equal to its RTL (`make pnr-equiv`, 2 to 55 s per unit). On the
+Each routed netlist is proved equal to its RTL (`make pnr-equiv`, 2 to 75 s per unit). On the
 synthesized slice of the small build, `smoke` passes with the testbench, and the reset check from
 an unknown state finds every control output known in each of the 12,288 cycles after reset
 (`make gls`).
@@ -249,9 +249,9 @@ review, with its reason.
   changed gate in a copy of the `akg_mshr` netlist was reported not equivalent.
 - **Macro pins need clear M5 tracks.** The router leaves spacing faults and shorts at macro pins
   that an M5 track crosses, because the pins lie 24 nm from the ends of the macros' M4 supply
-  straps. `akg_repl` had 54 to 904 such violations in five runs until its macros were moved by up
-  to 9 nm off these tracks (`syn/pnr_macro_shift.tcl`). The other units route without faults as
-  placed, and the same move is not applied to them.
+  straps. `akg_repl` had 54 to 904 such violations in five runs. After macro placement, every
+  macro is now moved by less than one M5 pitch so that no track crosses its pins
+  (`syn/pnr_macro_shift.tcl`), and no unit has a violation since.
 - **Gate-level runs reach the ports only.** The checkers and probes that bind into the RTL cannot
   bind to the netlist, so only tests that need nothing below the slice's ports can run on it, and
   the macro models return the old row when a row is read while it is written.
