@@ -83,7 +83,9 @@ A tag entry holds ``{dirty, valid, tag}`` and is protected by an extended Hammin
 and 32 in the small one. Each tag RAM row holds two such copies, copy 0 in the low bits. A data
 row holds four 64-bit words, each followed by its 8 check bits, word 0 in the low bits. The code
 places data bit i at the i-th codeword position that is not a power of two, starting at 3, and
-the last check bit is the parity of the whole word.
+the last check bit is the parity of the whole word. The decoder takes that parity over the
+received data and check bits directly, beside the syndrome, so the correction waits for the
+syndrome alone.
 
 Tag pipeline timing
 -------------------
@@ -148,38 +150,75 @@ round robin starts from flops, and a checker asserts that it equals them. The el
 part under the round-robin mask are each searched by a tree that gives the index of the lowest set
 bit, and the masked set's index is taken when it has one. That index is the RAM address, and the
 one-hot pick and the next mask are decoded from it. Synthesis maps a prefix over the 64 slots as a
-ripple chain, so none is used. The line queue keeps its empty flag in a register
-beside its count, and the queue head and the arriving line are stepped by separate adders, so every
-queue write is chosen by that flag alone. The read splitter forms the beat count of a first op from
-the AR fields and that of a later op from the held burst, and picks between them last. A returning
-line bypasses the RDB only with no buffer read in flight, so its credit check reads the queue count
-alone. None of these changes adds a cycle, and the read-hit latency stays at 9 cycles.
+ripple chain, so none is used.
 
-On the write side the tracker at the release pointer, in binary and one-hot form, and the oldest
-staged line op are kept in registers and loaded ahead of the release decision. The zero flag of
-each tracker's pending count is derived from the previous flag and the count's increment and
-decrement, not from the new count. These registers hold the same values as the lookups they
-replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the released write
-ops keep their oldest entry in a register of its own, so the line of a write op reaches the issue
-queue and the tag pipeline without a read mux.
+The slots of one ID form a list in request order. Each slot keeps the index of its successor and of
+its predecessor, both written when the slot is linked behind the ID's tail. When the RDB reads a
+slot, every waiting slot compares its predecessor index with the RAM address, and the one that
+matches enters the eligible set as the new head of its ID, so it can be picked in the next cycle.
+One ID can therefore drain a line every cycle, as many IDs can. The compare sits beside the
+decoder of the pick and adds no cycle to the hit path. The registered pick still looks up its
+successor one cycle later, which is needed in two cases: after a bypass, and when the successor is
+linked in the same cycle as its predecessor is picked. In those cases the successor drains two
+cycles after its predecessor. The front checker asserts that the compare promotes exactly the
+successor that the table holds for the picked slot (``a_rdb_follow``), and that the successor of a
+buffer read is already a head when the registered pick looks it up (``a_rdb_head_kept``).
+
+A returning line bypasses the RDB only in a cycle without a buffer read. The read takes
+precedence, so the pick does not depend on ``dt_ret_slot``, and each slot's own flags are updated
+from its own decode of the return slot with no OR over all slots behind it. A head line that
+arrives beside a buffer read is written into the RDB and read later. A returning line is always
+bound for a valid slot, so the bypass decision needs only the head flag of that slot, and it is
+selected by a tree of two-way choices on ``dt_ret_slot``. Each slot also
+keeps a flag for a descriptor of one beat, and the buffer read carries that flag beside the
+descriptor. The line queue decides the push of a buffer read and that of a bypass apart from these
+flags, forms both outcomes of its count, and lets the push choose last. The line queue keeps its
+empty flag in a register beside its count, and the queue head and the arriving line are stepped by
+separate adders, so every queue write is chosen by that flag alone. The read splitter forms the
+beat count of a first op from the AR fields and that of a later op from the held burst, and picks
+between them last. A returning line bypasses the RDB only with no buffer read in flight, so its
+credit check reads the queue count alone. None of these changes adds a cycle, and the read-hit
+latency stays at 9 cycles.
+
+On the write side the tracker at the release pointer, in binary and one-hot form, the tracker at the
+W pointer and the oldest staged line op are kept in registers and loaded ahead of the decisions that
+use them. The zero flag of each tracker's pending count is derived from the previous flag and the
+count's increment and decrement, not from the new count. These registers hold the same values as the
+lookups they replace, and no write takes an extra cycle. The skid buffers on AR, AW, W and the
+released write ops keep their oldest entry in a register of its own, so the line of a write op
+reaches the issue queue and the tag pipeline without a read mux. The issue queue likewise offers a
+waiting op from a register that holds the entry at its issue pointer. The register is loaded from
+the entry at the head on a replay, from the next entry when the tag pipe takes the op, and from the
+enqueue port when that entry is written in the same cycle, so the tag pipe's set index starts at a
+flop. An op that arrives while nothing waits is still offered straight from the enqueue port. The
+tail entry is written in every cycle in which the queue has room, whether or not an op is enqueued,
+so the enqueue grant does not reach the enables of the entries.
 
 Data ops
 --------
 
-The tag pipe sends at most one data op per cycle at T4, and akg_data must accept it.
+The tag pipe sends at most one data op per cycle at T4, and akg_data must accept it. A system op
+decides its EVICT late in T4, so akg_data treats the D0 cycle of every system op
+(``tp_dop_sys``) as used: both banks are read, and no pending write lands, no deferred op is
+reissued, no scrub read starts and no bubble credit is spent in it. The decisions that an EVICT
+never reaches (write data and write-back buffer reads, fill counts) take ``tp_dop_cmt_valid``. The
+cycle is not lost, because T0 is left empty while the system op is at T4 and the matching D0 cycle
+four cycles later is free.
 
 ===========  =========================================================================================
 kind         action in akg_data
 ===========  =========================================================================================
 READ         Read both half-lines of (set, way); return the line on ``dt_ret_*`` to the RDB slot,
-             SLVERR on a half with an uncorrectable word, and raise a retire for ``tp_dop_tag``.
+             SLVERR on a half with an uncorrectable word, and raise a retire for ``tp_dop_tag``
+             (with an empty word mask when ``tp_dop_dirty`` is clear).
 WRITE        Read the WDB slot; write its strobed bytes into the touched half-lines, by
              read-modify-write for a half that is not fully strobed; return a write completion.
-             SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised with
-             the clean flag ``!tp_dop_dirty``) or if ``fe_wdb_rd_ue`` is set.
-EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with all
-             strobes set, and ``dt_wb_poison`` if a word is uncorrectable. ``dt_wb_drop`` is set
-             if the line failed a read-modify-write while clean and its flag still holds.
+             SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised, with
+             an empty word mask when ``tp_dop_dirty`` is clear) or if ``fe_wdb_rd_ue`` is set.
+EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with the
+             word mask of its retire on ``dt_wb_words`` (all ones without a retire) and the
+             strobes of those words. ``dt_wb_poison`` is set if a masked word is uncorrectable,
+             and ``dt_wb_drop`` if the mask is empty.
 WTHRU        Read the WDB slot and pass data and strobes to the write-back entry, with
              ``dt_wb_drop`` if ``fe_wdb_rd_ue`` is set.
 FWD          Read write-back entry ``tp_dop_wbuf`` through ``dt_wb_rd_*`` and return the line,
@@ -192,7 +231,7 @@ FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, appl
              as a double error, and a read target gets SLVERR on its half. A write target whose
              WDB read has ``fe_wdb_rd_ue`` is not applied, and neither is one that writes part of
              a flagged word. Both are answered SLVERR and leave the line, its flagged words and
-             the clean flag unchanged. A target that covers a flagged word whole makes it good.
+             the word mask unchanged. A target that covers a flagged word whole makes it good.
              With ``ms_dt_fill_nofetch`` every word is flagged, because the line buffer holds
              nothing of the line, and a landing fill that keeps a flagged word after its merges
              raises a retire.
@@ -221,36 +260,91 @@ Retires and the scrubber
 ------------------------
 
 An uncorrectable READ, WRITE or scrub read raises a retire at D3. A landing FILL with
-``ms_dt_fill_nofetch`` that keeps a flagged word raises one a cycle after it finishes merging,
-with the clean flag set unless a merge was applied or a WRITE or FILL to the row committed after
-it. It takes the raise port in a cycle whose D2 holds no READ, WRITE or scrub read, and the fill
-leaves its queue only after the raise. An EVICT deferred while such a fill of its row and tag has
-not raised waits for that fill's flag, which arrives by the EVICT's reissue. The retire queue holds 16
-entries, one per row, and a raise for a row that already waits merges into its entry (never into
-the head, which is offered or in flight). A raise in the cycle that the head of a full queue leaves takes the head's slot as the
+``ms_dt_fill_nofetch`` that keeps a flagged word raises one a cycle after it finishes merging. It
+takes the raise port in a cycle whose D2 holds no READ, WRITE or scrub read, and the fill leaves
+its queue only after the raise. The retire queue holds 16 entries, one per row, and a raise for a
+row that already waits merges into its entry (never into the head, which is offered or in
+flight). A raise in the cycle that the head of a full queue leaves takes the head's slot as the
 new tail. The head is offered on ``dt_rt_*`` from a registered copy of its entry and held until
-``tp_rt_ready``. Only one retire is in the tag pipe at a time, so ``dt_rt_clean`` always belongs
-to it, and the head leaves the queue at ``tp_rt_done_valid`` without ``tp_rt_done_retry``. With
-four entries or more, ``dt_hold_req`` is raised in every other cycle, which leaves T0 cycles for
-the tag pipe to grant the retires.
+``tp_rt_ready``. With four entries or more, ``dt_hold_req`` is raised in every other cycle, which
+leaves T0 cycles for the tag pipe to grant the retires.
 
-The clean flag of a failed RMW starts as ``!tp_dop_dirty``. A FILL to the row clears it at D0,
-and a WRITE to the row clears it in the cycle after its D2 once it is known to land (merge stage,
-not cancelled). A WRITE that fails clears nothing, and a failed RMW that merges into a waiting
-entry for the same tag keeps that entry's flag, or sets it when its own flag is set. A deferred
-RMW raises its retire with the flag clear. The head is not offered in its first cycle as head, nor
-while the work queue holds a write to its row that is neither ready nor cancelled, or one was
-pushed in the last two cycles, unless it has waited 15 cycles. ``dt_rt_clean`` is clear while such
-a write exists. An EVICT is dropped when a queued or just-raised retire for its row and tag holds
-the flag at the EVICT's D2, or when such a retire left the queue at ``tp_rt_done_valid`` in the
-cycle before. An EVICT that is deferred behind a pending write takes that decision in the cycle it
-would have reached D2, and a write that lands on its row before it reissues clears the decision.
-No EVICT is dropped in a cycle in which a write lands on its row. A FILL to a row voids a waiting retire for it (not the head), which then
-leaves the queue without an offer.
+Word masks
+~~~~~~~~~~
+
+Every entry holds an 8-bit mask, one bit per 64-bit word of the line, of the words that an applied
+write changed since memory's copy was last good. The mask is set as follows.
+
+=======================================================  ======================================
+event on the entry's row (and tag where one is named)     mask afterwards
+=======================================================  ======================================
+failed READ or RMW of a clean line                        empty, and the same for every entry
+                                                          of that row and tag, the head included
+FILL raise                                                the words its applied targets and the
+                                                          writes landing on the row before the
+                                                          raise touched, for every entry of
+                                                          that row and tag
+other raise creating an entry                             the head's mask when the head holds
+                                                          the same row and tag, else all ones
+other raise merging into an entry of the same tag         unchanged (a scrub raise never widens)
+other raise merging into an entry of another tag          as for a new entry
+WRITE landing (merge stage, not cancelled)                OR of the words with a strobe set
+WRITE that fails                                          unchanged
+FILL of the row at D0                                     the entry is voided and set to all
+                                                          ones, the head is set to all ones
+=======================================================  ======================================
+
+A line is clean when ``tp_dop_dirty`` (the hit way's dirty bit at T4) is clear. A deferred READ or
+RMW raises its retire with a full mask, because its dirty flag is not kept. The lookup for an
+EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
+FILL raising in the same cycle, the head that left at ``tp_rt_done_valid`` in the cycle before,
+the head, the other entry of the row and tag, and a raise creating an entry in the same cycle.
+Without a match the mask is all ones. A write landing on the row in the same cycle adds its words.
+An EVICT deferred behind a pending write takes its mask in the cycle it would have reached D2,
+and the words of writes that land on its row before it reissues are added. An EVICT deferred
+while a FILL without a fetch of its row and tag has not raised waits for that fill's mask, which
+arrives by the EVICT's reissue.
+
+Retire write-back
+~~~~~~~~~~~~~~~~~
+
+The tag pipe ignores the mask. A retire that finds its line dirty at T4 claims a write-back entry,
+issues an EVICT as the data op of that cycle and reports ``tp_rt_done_wb``. The EVICT reaches D2
+two cycles later, and akg_data takes its write-back decision there. Ops reach D2 in commit order,
+so every write committed before the retire is decided by then or is still pending on the row, and
+the EVICT then defers as any other EVICT does. A write that fails changes no mask, so a line that
+no applied write changed is dropped whatever the order of the decisions. A retire without a
+write-back leaves the queue at ``tp_rt_done_valid`` and one with a write-back two cycles later, in
+the EVICT's D2 cycle. A FILL into the invalidated way is younger than the EVICT and lands after it,
+and it does not touch the mask of a head that waits for its EVICT.
+
+Retire credit
+~~~~~~~~~~~~~
+
+akg_data counts the raises still owed. A READ, or a WRITE that reads a half, takes a credit at D0
+(deferred or not), a scrub read at its start, and a FILL without a fetch that allocates at its
+capture two cycles after D0. The credit is given back in the cycle its raise reaches the queue,
+merged or not, or in the cycle after the op is decided without a raise (the decision at D2 and the
+fill queue's pop come too late for the room flag). ``dt_rt_room`` is registered from the next-state
+count of entries and credits, and is set while their sum plus 8 is at most 16. The margin of 8
+covers the six fills granted before the cycle that reads the flag and not yet captured, a fill
+grant and a hit or a scrub read in that cycle (a scrub read never starts beside a data op). The
+proof ``make formal-retire_credit`` shows that the sum of queued entries, credits and fills on
+their way to a capture never exceeds 16 under these rules, so a raise never finds the queue full.
+
+While ``dt_rt_room`` is clear, the tag pipe replays at T4 every front op that hits, without
+setting its dirty bit, the arbiter grants no fill, and the scrubber starts no read. Misses,
+merges, forwards, write-throughs and system ops go on, so the queue keeps draining. The credit
+is bounded by 29: four ops in D0 to D3, 16 deferred ops in the work queue, 8 fills in the fill
+queue and one fill that left it in the cycle before. With no retire queued, hits replay only
+while more than 8 credits are owed, which needs deferred reads or read-modify-writes, or fills
+without a fetch, in that number.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
-no deferred head and no ready head, then waits three cycles, so one scrub read is decided at D3
-before the next starts. A write that lands on the row in between drops both the rewrite and the
+no deferred head and no ready head, then waits until SCRUB_CTRL.INTERVAL cycles have passed since
+the read, and at least three cycles, so one scrub read is decided at D3 before the next starts.
+The enable and the wait that follows a read are taken from registered copies of the control
+fields, and a down counter with a registered zero flag times the wait. A write that lands on the row in between drops both the rewrite and the
 retire of that read, and a write to the row still queued at D3 drops the rewrite.
 
 MSHR entries
@@ -268,16 +362,40 @@ without a fetch) the entry raises ``ms_fill_valid``. It takes merges until its f
 the entry; the descriptor and the line reach akg_data on ``ms_dt_fill_*`` exactly two cycles later.
 The line buffer row is not rewritten before it has been read for that fill.
 
+The unit follows each granted fill through its own four-stage copy of the grant index, so a
+committing fill's entry, target count and promote flag come from registers rather than from the
+tag pipe's T4 index. The target count and promote flag are read at the fill's T3 with a merge
+that commits in that cycle added. A checker asserts that the copy equals ``tp_fill_cmt_idx``.
+
+The unit's flops take their reset from a registered copy of ``rst_n``, so the unit enters and
+leaves reset a cycle after the other units. ``ms_fill_valid``, ``ms_fetch_valid``,
+``ms_dt_fill_valid``, ``ms_free_valid`` and ``ms_err_valid`` are held low while the copy is low,
+which keeps the neighbours from acting on entries that are not yet reset in the first cycle of a
+reset. No op reaches the unit in the extra cycle at the end, because the initialization walk
+holds every port closed for thousands of cycles.
+
+akg_regs takes the same kind of copy for its register files, error log, counters and maintenance
+engine, and holds ``irq`` low while the copy is low. PREADY, PSLVERR and the setup-phase decodes
+of a MAINT_CMD write and of the FLT_CLEAR and ERR_STATUS clears keep the port's reset, so a
+transfer whose setup phase falls in the first cycle after reset is served. The command start and
+the log clear act in the cycle after the setup phase from those registered decodes alone.
+
 Write-back entries
 ------------------
 
-An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. It then
-writes the line to memory (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison bit)
-and frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
+An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. The entry
+is then read round robin with the others that wait, once the hold ahead of the W channel has room
+for four lines counting reads still in the RAM. The row is decoded two cycles after its read and
+placed in the hold with its line and its poison bit, which is the entry's poison OR an
+uncorrectable word inside ``dt_wb_words``. Addresses go out in hold order, so the W beats of the
+hold's head follow the AW order (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison
+bit). Data arriving in cycle a gives AWVALID in a+5 at the earliest and the first W beat in the
+same cycle. A strobed eviction (``dt_wb_words`` not all ones) writes byte strobes only on its
+words. An eviction frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
 its B response it offers a completion with memory's code on ``wb_dt_cmp_*`` and frees when akg_data
 takes it. A fetch whose line matches an outstanding AW waits for that write's B response.
-``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived and
-is not poisoned, because the forward path carries no error code. A read of a poisoned line
+``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived,
+that writes every word and is not poisoned, because the forward path carries no error code. A read of a poisoned line
 therefore replays until the write-back is answered and then misses. A freed entry's data stays
 readable until the entry is allocated again, and the tag pipe replays a forward whose entry was
 reallocated by one of the three commits ahead of it.
@@ -342,6 +460,14 @@ from its own allocations and fill commits. Every entry is compared with the held
 registered stage, and the result is updated with each cycle's allocation and fill, so
 ``tp_mt_done_ms`` includes an allocation made one cycle before the step's T4 and leaves out an
 entry whose fill has just committed.
+
+The T4 pick of a step carries the lowest qualifying way's tag through the same tree of pairs as
+its index and dirty flag, so the tag write and the EVICT's tag wait for one mux per level. The
+retire's way and one-hot select are registered at T3 and held at zero for a step, and the step's
+pick is zero for a retire, so the outputs of the two kinds are ORed. After its last step a
+command waits for the write-back entries that were busy at that moment. The engine applies
+``wb_free_pulse`` a cycle after the buffer raises it, so the command completes a cycle after the
+last of those entries frees.
 
 Modules
 -------
@@ -618,6 +744,10 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_valid         | 1            | tagpipe | data        | Data op at T4 (D0), no backpressure                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_cmt_valid     | 1            | tagpipe | data        | The data op is a fill's or a front commit's (tp_dop_valid without a system op's EVICT)   |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_dop_sys           | 1            | tagpipe | data        | A system op is at T4; its EVICT, if any, comes on tp_dop_valid                           |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_kind          | DOP_W        | tagpipe | data        | Kind                                                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_set           | SET_W        | tagpipe | data        | Set                                                                                      |
@@ -642,7 +772,7 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_dop_tag           | TAG_W        | tagpipe | data        | Tag of the line a READ, WRITE or EVICT hit                                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_dop_dirty         | 1            | tagpipe | data        | The line was dirty before this op (WRITE)                                                |
+| tp_dop_dirty         | 1            | tagpipe | data        | The hit line was dirty before this op (READ, WRITE)                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_hold_req          | 1            | data    | tagpipe     | Request one T0 bubble (pulse per bubble)                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -654,11 +784,13 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_data           | LINE_BITS    | data    | wbuf        | Data                                                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_wb_strb           | 64           | data    | wbuf        | Byte strobes (all set for an eviction)                                                   |
+| dt_wb_strb           | 64           | data    | wbuf        | Byte strobes (those of the masked words for an eviction)                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_wb_poison         | 1            | data    | wbuf        | Uncorrectable data, written back with AWUSER poison                                      |
+| dt_wb_poison         | 1            | data    | wbuf        | A masked word is uncorrectable: written back with AWUSER poison                          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_drop           | 1            | data    | wbuf        | Write nothing: an eviction frees without AW, a write-through completes with SLVERR       |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| dt_wb_words          | 8            | data    | wbuf        | Words to write (bit i: bytes 8i to 8i+7), all set except for a strobed eviction          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (priority over the W channel)                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -724,13 +856,15 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_rt_any            | 1            | data    | tagpipe     | Raised by the scrubber: act on whatever line the way holds                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_clean          | 1            | data    | tagpipe     | Live clean flag of the retire in flight, sampled at its T4                               |
+| dt_rt_room           | 1            | data    | tagpipe     | The retire queue has room for every raise a hit or fill granted now may add              |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_ready          | 1            | tagpipe | data        | Retire granted at T0                                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4                                                                      |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free: nothing done, offer it again                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_wb        | 1            | tagpipe | data        | The retire issued an EVICT of its dirty line in this cycle                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | wb_busy              | WBUFS        | wbuf    | regs        | Entry occupied                                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -800,13 +934,15 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_rt_any            | 1            | data    | tagpipe     | Act on whatever line the way holds (scrubber)                                            |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_clean          | 1            | data    | tagpipe     | Live, sampled at T4: the line may be dropped without a write-back                        |
+| dt_rt_room           | 1            | data    | tagpipe     | Room for the retires of hits, fills and scrub reads that start now                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_ready          | 1            | tagpipe | data        | The retire enters T0 this cycle                                                          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4, four cycles after tp_rt_ready                                       |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free; nothing done, offer it again                               |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| tp_rt_done_wb        | 1            | tagpipe | data        | The retire wrote its dirty line back: its EVICT is the data op of this cycle             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_acted     | 1            | tagpipe | testbench   | The retire invalidated its way                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -93,6 +93,8 @@ module akg_tagpipe #(
     output wire tp_wb_alloc_wthru,
     output wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
     output wire tp_dop_valid,
+    output wire tp_dop_cmt_valid,
+    output wire tp_dop_sys,
     output wire [`AKG_DOP_W-1:0] tp_dop_kind,
     output wire [SET_W-1:0] tp_dop_set,
     output wire [WAY_W-1:0] tp_dop_way,
@@ -130,11 +132,12 @@ module akg_tagpipe #(
     input wire [WAY_W-1:0] dt_rt_way,
     input wire [`AKG_LINE_W-SET_W-1:0] dt_rt_tag,
     input wire dt_rt_any,
-    input wire dt_rt_clean,
+    input wire dt_rt_room,
     output wire tp_rt_ready,
     output wire tp_rt_done_valid,
     output wire tp_rt_done_retry,
     output wire tp_rt_done_acted,
+    output wire tp_rt_done_wb,
     output wire tp_tag_lost_valid,
     output wire [WAY_W-1:0] tp_tag_lost_way,
     input wire wb_fail_valid,
@@ -236,6 +239,7 @@ module akg_tagpipe #(
   wire t4_hit;
   wire [WAY_W-1:0] t4_hit_way;
   wire t4_dirty_set;
+  wire t4_dirty_write;
   wire t4_fix_valid;
   wire [WAY_W-1:0] t4_fix_way;
   wire [ENTRY_W-1:0] t4_fix_entry;
@@ -278,6 +282,11 @@ module akg_tagpipe #(
   // Arbitrate T0
   assign t4_tag_write = t4_dirty_set || t4_fix_valid || sys_may_write;
 
+  // Set the dirty bit only for a write hit that commits
+  // A hit replays without room for its retire, and the replayed write must still find the line
+  // clean. The T0 hold above keeps the early term.
+  assign t4_dirty_write = t4_dirty_set && dt_rt_room;
+
   akg_tagpipe_arb #(
       .HOLD_W   (HOLD_W),
       .DT_HOLD_W(DT_HOLD_W)
@@ -288,6 +297,7 @@ module akg_tagpipe #(
       .t4_tag_write    (t4_tag_write),
       .fe_op_valid     (fe_op_valid),
       .ms_fill_valid   (ms_fill_valid),
+      .fill_room       (dt_rt_room),
       .rg_mt_valid     (rg_mt_valid),
       .dt_rt_valid     (dt_rt_valid),
       .sys_in_flight   (t1_sys || t2_sys || t3_sys),
@@ -305,12 +315,13 @@ module akg_tagpipe #(
   );
 
   assign tp_op_ready = grant_front;
+  assign tp_dop_sys = t4_sys;
   assign tp_mt_ready = grant_step;
   assign tp_rt_ready = grant_retire;
   assign tp_fill_grant = grant_fill;
   assign tp_unpark = grant_fill;
   assign tp_rp_rd_valid = grant_fill || grant_front;
-  assign tp_rp_rd_set = grant_fill ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
+  assign tp_rp_rd_set = ms_fill_valid ? ms_fill_line[SET_W-1:0] : fe_op_line[SET_W-1:0];
 
   // Compare the granted fill with older front ops
   assign t1_line = t1_op[P_LINE+:LINE_W];
@@ -332,6 +343,8 @@ module akg_tagpipe #(
   assign fill_entry = fill_ok ? {fill_dirty, 1'b1, ms_fill_line[LINE_W-1:SET_W]} : {ENTRY_W{1'b0}};
 
   // Drive the tag RAM ports
+  // A waiting fill sets the write address and entry whether or not it is granted, so the late
+  // grant reaches only the enables. No read is made while a fill waits.
   always @* begin
     array_wr_en   = {WAYS{1'b0}};
     array_wr_sel  = {WAYS{1'b0}};
@@ -347,16 +360,17 @@ module akg_tagpipe #(
       if (sys_tag_write && (sys_tag_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
     end else if (t4_tag_write) begin
       for (w = 0; w < WAYS; w = w + 1) begin
-        if (t4_dirty_set && (t4_hit_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
-        if (t4_fix_valid && (t4_fix_way == w[WAY_W-1:0]) && !(t4_dirty_set && (t4_hit_way == w[WAY_W-1:0]))) begin
+        if (t4_dirty_write && (t4_hit_way == w[WAY_W-1:0])) array_wr_en[w] = 1'b1;
+        if (t4_fix_valid && (t4_fix_way == w[WAY_W-1:0]) && !(t4_dirty_write && (t4_hit_way == w[WAY_W-1:0]))) begin
           array_wr_en[w]  = 1'b1;
           array_wr_sel[w] = 1'b1;
         end
       end
-    end else if (grant_fill && !ms_fill_noalloc) begin
+    end else if (ms_fill_valid) begin
       array_wr_set  = ms_fill_line[SET_W-1:0];
       array_entry_a = fill_entry;
-      for (w = 0; w < WAYS; w = w + 1) if (ms_fill_way == w[WAY_W-1:0]) array_wr_en[w] = 1'b1;
+      if (grant_fill && !ms_fill_noalloc)
+        for (w = 0; w < WAYS; w = w + 1) if (ms_fill_way == w[WAY_W-1:0]) array_wr_en[w] = 1'b1;
     end
   end
 
@@ -384,11 +398,12 @@ module akg_tagpipe #(
 
   // Pack the op entering T0
   // The choice follows the requests rather than the grants, which come late,
-  // and the stage flags say whether anything entered. A system op carries
+  // and the stage flags say whether anything entered. A fill is held, as in
+  // the arbiter, while akg_data has no retire room. A system op carries
   // only its line, and its set is all that the lookup and the bypass compares
   // use. Its operands stay in akg_tagpipe_sysop.
   assign t0_read_set = sys_first ? (dt_rt_valid ? dt_rt_set : rg_mt_set) : fe_op_line[SET_W-1:0];
-  assign t0_op = ms_fill_valid ?
+  assign t0_op = (ms_fill_valid && dt_rt_room) ?
       {ms_fill_line, ms_fill_noalloc, ms_fill_resp, ms_fill_way, ms_fill_idx, 2'b00, 2'b00,
        {`AKG_SLOT_W{1'b0}}, 1'b0, {`AKG_PART_W{1'b0}}, {`AKG_PART_W{1'b0}}, 1'b0,
        {`AKG_QID_W{1'b0}}} :
@@ -528,7 +543,7 @@ module akg_tagpipe #(
       .dt_rt_way(dt_rt_way),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_clean(dt_rt_clean),
+      .dt_rt_room(dt_rt_room),
       .fill_soon(fill_soon),
       .ms_free_valid(ms_free_valid),
       .ms_free_idx(ms_free_idx),
@@ -566,6 +581,7 @@ module akg_tagpipe #(
       .tp_rt_done_valid(tp_rt_done_valid),
       .tp_rt_done_retry(tp_rt_done_retry),
       .tp_rt_done_acted(tp_rt_done_acted),
+      .tp_rt_done_wb(tp_rt_done_wb),
       .tp_cmt_valid(tp_cmt_valid),
       .tp_cmt_qid(tp_cmt_qid),
       .tp_cmt_replay(tp_cmt_replay),
@@ -588,6 +604,7 @@ module akg_tagpipe #(
       .tp_wb_alloc_wthru(tp_wb_alloc_wthru),
       .tp_wb_alloc_slot(tp_wb_alloc_slot),
       .tp_dop_valid(tp_dop_valid),
+      .tp_dop_cmt_valid(tp_dop_cmt_valid),
       .tp_dop_kind(tp_dop_kind),
       .tp_dop_set(tp_dop_set),
       .tp_dop_way(tp_dop_way),

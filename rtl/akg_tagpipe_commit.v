@@ -32,6 +32,7 @@ module akg_tagpipe_commit #(
     input wire d_wthru,
     input wire [WAY_W-1:0] d_hit_way,
     input wire d_dirty_set,
+    input wire d_hit_dirty,
     input wire d_fix_valid,
     input wire d_fix_inval,
     input wire [WAY_W-1:0] d_fix_way,
@@ -57,6 +58,7 @@ module akg_tagpipe_commit #(
     input wire wb_free_valid,
     input wire [WBUF_W-1:0] wb_free_idx,
     input wire wb_claim,
+    input wire dt_rt_room,
     input wire ms_cmt_promote,
     input wire flt_drop_valid,
     input wire [`AKG_ADDR_W-1:0] flt_drop_addr,
@@ -113,6 +115,7 @@ module akg_tagpipe_commit #(
     output wire tp_wb_alloc_wthru,
     output wire [`AKG_SLOT_W-1:0] tp_wb_alloc_slot,
     output wire tp_dop_valid,
+    output wire tp_dop_cmt_valid,
     output wire [`AKG_DOP_W-1:0] tp_dop_kind,
     output wire [SET_W-1:0] tp_dop_set,
     output wire [WAY_W-1:0] tp_dop_way,
@@ -184,6 +187,9 @@ module akg_tagpipe_commit #(
   wire need_wbuf;
   wire no_mshr;
   wire no_wbuf;
+  reg t4_hit_dirty;
+  wire no_room;
+  wire t4_dirty_write;
   wire t4_done;
   wire t4_fill_promote;
 
@@ -262,6 +268,7 @@ module akg_tagpipe_commit #(
   always @(posedge clk) begin
     t4_op                <= t3_op;
     t4_hit_way           <= d_hit_way;
+    t4_hit_dirty         <= d_hit_dirty;
     t4_victim_way        <= rp_t3_victim_way;
     t4_victim_sel        <= {{(WAYS - 1) {1'b0}}, 1'b1} << rp_t3_victim_way;
     t4_way_valid         <= t3_way_valid;
@@ -299,14 +306,18 @@ module akg_tagpipe_commit #(
   assign need_wbuf = (t4_alloc && t4_victim_dirty) || t4_wthru;
   assign no_mshr = need_mshr && !ms_free_valid;
   assign no_wbuf = need_wbuf && (!wb_free_valid || wb_claim);
+  assign no_room = t4_hit && !dt_rt_room;
+  assign t4_dirty_write = t4_dirty_set && dt_rt_room;
 
-  assign t4_replay_any = t4_front && !t4_kill && (t4_replay || t4_fill_hazard || no_mshr || no_wbuf);
+  assign t4_replay_any = t4_front && !t4_kill &&
+      (t4_replay || t4_fill_hazard || no_mshr || no_wbuf || no_room);
 
-  // Commit on the T3 outcome and the two resource checks
+  // Commit on the T3 outcome and the resource checks
   // The commit reaches the MSHR and the replacement unit's T3 forward, so
-  // everything but the free MSHR and write-back checks is folded into
-  // t4_clear at T3.
-  assign t4_commit = t4_clear && !no_mshr && !no_wbuf;
+  // everything but the free MSHR, write-back and retire room checks is
+  // folded into t4_clear at T3. A hit replays while akg_data has no room
+  // for the retire it may raise.
+  assign t4_commit = t4_clear && !no_mshr && !no_wbuf && !no_room;
   assign t4_done = t4_commit || t4_fill;
 
   // Report the commit to the front
@@ -336,16 +347,26 @@ module akg_tagpipe_commit #(
   assign tp_wb_alloc_wthru = t4_wthru;
   assign tp_wb_alloc_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
 
+  // Copy the fill flag for the data op's kind and way
+  // The flag fans out widely, and the kind and way reach akg_data's queue match, so they select by
+  // a copy of their own. It has no reset, because both count only beside a valid data op.
+  reg t4_fill_copy;
+
+  always @(posedge clk) t4_fill_copy <= t3_fill;
+
   // Issue the data op
-  assign tp_dop_valid = t4_fill || sys_wback ||
+  // The op of a fill or a front commit is also offered without the system op's late write-back
+  // decision, which only a system op at T4 can add.
+  assign tp_dop_cmt_valid = t4_fill ||
       (t4_commit && (t4_hit || t4_fwd || t4_resp || t4_wthru || (t4_alloc && t4_victim_dirty)));
-  assign tp_dop_kind = t4_fill ? `AKG_DOP_FILL :
+  assign tp_dop_valid = tp_dop_cmt_valid || sys_wback;
+  assign tp_dop_kind = t4_fill_copy ? `AKG_DOP_FILL :
       t4_hit ? (t4_write ? `AKG_DOP_WRITE : `AKG_DOP_READ) :
       t4_fwd ? `AKG_DOP_FWD :
       t4_resp ? `AKG_DOP_RESP :
       t4_wthru ? `AKG_DOP_WTHRU : `AKG_DOP_EVICT;
   assign tp_dop_set = t4_set;
-  assign tp_dop_way = t4_fill ? t4_op[P_FWAY+:WAY_W] : t4_sys ? sys_tag_way :
+  assign tp_dop_way = t4_fill_copy ? t4_op[P_FWAY+:WAY_W] : t4_sys ? sys_tag_way :
       t4_hit ? t4_hit_way : t4_victim_way;
   assign tp_dop_slot = t4_op[P_SLOT+:`AKG_SLOT_W];
   assign tp_dop_write = t4_write;
@@ -356,7 +377,7 @@ module akg_tagpipe_commit #(
   assign tp_dop_wbuf = t4_fwd ? t4_wb_idx : wb_free_idx;
   assign tp_dop_noalloc = t4_op[P_FNOAL];
   assign tp_dop_tag = t4_sys ? sys_wback_tag : (t4_alloc ? t4_victim_tag : t4_line[LINE_W-1:SET_W]);
-  assign tp_dop_dirty = !t4_dirty_set;
+  assign tp_dop_dirty = t4_hit_dirty;
 
   // Flag a way invalidated for losing both tag copies
   // The write goes to the array whether or not the op then commits.
@@ -393,7 +414,7 @@ module akg_tagpipe_commit #(
     end else begin
       h1_line_hazard <= t4_commit && (t4_alloc || t4_noalloc || t4_merge || t4_wthru);
       h1_rsv_valid   <= t4_commit && t4_alloc;
-      h1_dirty_valid <= t4_dirty_set;
+      h1_dirty_valid <= t4_dirty_write;
       h1_fix_valid   <= t4_fix_valid;
       h2_line_hazard <= h1_line_hazard;
       h2_dirty_valid <= h1_dirty_valid;
@@ -424,7 +445,7 @@ module akg_tagpipe_commit #(
   assign rec_line_hazard = {
     h2_line_hazard, h1_line_hazard, t4_front && (t4_alloc || t4_noalloc || t4_merge || t4_wthru)
   };
-  assign rec_dirty_valid = {h2_dirty_valid, h1_dirty_valid, t4_dirty_set};
+  assign rec_dirty_valid = {h2_dirty_valid, h1_dirty_valid, t4_dirty_write};
   assign rec_dirty_way = {h2_dirty_way, h1_dirty_way, t4_hit_way};
   assign rec_fix_valid = {h2_fix_valid, h1_fix_valid, t4_fix_valid};
   assign rec_fix_inval = {h2_fix_inval, h1_fix_inval, t4_fix_inval};

@@ -32,6 +32,7 @@ module akg_miss_formal #(
     input wire dt_wb_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_idx,
     input wire dt_wb_poison,
+    input wire [7:0] dt_wb_words,
     input wire dt_wb_rd_valid,
     input wire [$clog2(WBUFS)-1:0] dt_wb_rd_idx,
     input wire dt_wb_cmp_ready
@@ -56,6 +57,9 @@ module akg_miss_formal #(
   wire rst_n = !init_reg;
 
   always @(posedge clk) init_reg <= 1'b0;
+
+  // Start the MSHR unit's own reset copy low with the port
+  always @* if (init_reg) assume (!u_mshr.reset_n_reg);
 
   // Unit ports
   wire ms_t2_hit;
@@ -365,6 +369,7 @@ module akg_miss_formal #(
                 m_axi_rlast == (beats_left_reg[r_idx] == 2'd1));
       if (m_axi_bvalid) assume (m_axi_bid < WBUFS && aw_open_reg[b_idx] && w_done_reg[b_idx]);
       if (dt_wb_valid) assume (u_wbuf.valid_reg[dt_wb_idx] && !u_wbuf.arrived_reg[dt_wb_idx]);
+      if (dt_wb_valid) assume (dt_wb_words != 8'h00);
     end
   end
 
@@ -506,6 +511,7 @@ module akg_miss_formal #(
       .dt_wb_data({`AKG_LINE_BITS{1'b0}}),
       .dt_wb_strb({64{1'b1}}),
       .dt_wb_poison(dt_wb_poison),
+      .dt_wb_words(dt_wb_words),
       .dt_wb_rd_valid(dt_wb_rd_valid),
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(),
@@ -529,6 +535,16 @@ module akg_miss_formal #(
       .wb_ram_err_code(),
       .wb_ram_err_addr()
   );
+
+  // Keep the MSHR unit's own fill pipe equal to the tag pipe's
+  always @* begin
+    if (rst_n) begin
+      if (s1_fill_reg) assert (u_mshr.grant1_idx_reg == s1_fill_idx_reg);
+      if (s2_fill_reg) assert (u_mshr.grant2_idx_reg == s2_fill_idx_reg);
+      if (s3_fill_reg) assert (u_mshr.grant3_idx_reg == s3_fill_idx_reg);
+      if (s4_fill_reg) assert (u_mshr.cmt_idx_reg == s4_fill_idx_reg);
+    end
+  end
 
   // One holder per line, one MSHR per reserved way
   integer a;

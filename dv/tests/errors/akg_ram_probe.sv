@@ -12,6 +12,7 @@ module akg_ram_probe_sp #(
   import akg_test_pkg::*;
 
   akg_ram_access handle;
+  longint unsigned cycle = 0;
 
   initial begin
     handle = new($sformatf("%m"), DEPTH, WIDTH);
@@ -22,6 +23,13 @@ module akg_ram_probe_sp #(
       else handle.data = AKG_RAM_MAX_W'(akg_ram_sp.mem[handle.row]);
       handle.served = 1;
     end
+  end
+
+  // Count the reads presented on the wrapper's enable, for the scrubber tests
+  always @(posedge akg_ram_sp.clk) begin
+    cycle <= cycle + 1;
+    if (handle != null && akg_ram_sp.en === 1'b1 && akg_ram_sp.we === 1'b0)
+      handle.note_read(cycle, int'(akg_ram_sp.addr));
   end
 endmodule
 
@@ -82,6 +90,8 @@ module akg_commit_probe (
     end
     if (rst_n && tp_cmt_valid && !tp_cmt_replay && entry_write[tp_cmt_qid] === 1'b1)
       akg_commit_log::add(entry_line[tp_cmt_qid], cycle);
+    if (rst_n && tp_cmt_valid && tp_cmt_replay && entry_write[tp_cmt_qid] === 1'b1)
+      akg_commit_log::add_replay(entry_line[tp_cmt_qid], cycle);
   end
 endmodule
 

@@ -39,8 +39,8 @@ replacement policy. The RTL is Verilog-2005; the testbench is class-based System
   stash writes allocating into the named partition.
 - 16-entry write-back buffer that forwards whole lines to later reads and holds the AXI4 manager.
 - Two data banks of 256-bit half-lines with (72,64) SECDED and read-modify-write under byte
-  strobes, a patrol scrubber in idle bank cycles, and retire operations that evict lines with
-  uncorrectable data.
+  strobes, a patrol scrubber in idle bank cycles that software can slow down or stop, and retire
+  operations that evict lines with uncorrectable data.
 - (72,64) SECDED in the read data, write data, write-back and MSHR line buffers, so a flipped bit
   anywhere in the slice is corrected, answered SLVERR or written to memory with poison.
 - A four-entry failed-line table for write-backs that fail twice, with an overflow flag that
@@ -101,6 +101,7 @@ build with the same seed.
 | --- | --- | --- | --- | --- |
 | read-hit latency, AR handshake to first R beat | at most 10 cycles | 9 cycles | 9 cycles | `make test` (`read_hit_latency`) |
 | read-hit bandwidth, random IDs | at least 28 bytes per cycle | 31.86 | 31.86 | `make test` (`read_hit_bandwidth`) |
+| read-hit bandwidth, one ID, 32-byte reads | at least 28 bytes per cycle | 32.00 | 32.00 | `make test` (`read_hit_one_id`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
 | scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
@@ -119,36 +120,60 @@ outstanding, and pass 23 and 17 with many, because a working-set line that misse
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
-(`narrow_stream`, both builds), and 32-byte read hits from one ID reach 16.00 bytes per cycle
-(`read_hit_one_id`, both builds). The progress bound of the specification (2,528 cycles large,
+(`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
 2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
 
-Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
-RTL): 260,319 cells, 351 SRAM macros, about 1.0 mm2 of cell and macro area. Every one of the 374
-stages meets the 1,667 ps clock, and the synthesis tool's layout estimate meets it with 8 ps to
-spare. Worst setup slack per unit:
+Synthesis of the large build at the slow corner (`make synth BUILD=large`, two runs on the final
+RTL, which gave the same netlist and the same figures): 258,238 cells, 351 SRAM macros, about
+1.0 mm2 of cell and macro area. Every one of the 384 stages meets the 1,667 ps clock, and the
+synthesis tool's layout estimate meets it with 5 ps to spare. The target of 167 ps (10 % of the
+clock) in every stage is not met (see the known issues). Worst setup slack per unit:
 
 | unit | worst slack | worst stage |
 | --- | --- | --- |
-| akg_tagpipe | +7.6 ps | arbiter's fill hold (from the T4 op) |
-| akg_regs | +66.5 ps | maintenance engine state (from the write-back buffer's B index) |
-| akg_data | +74.1 ps | write queue head (from the maintenance step's qualifying ways) |
-| akg_mshr | +98.5 ps | dirty flags (from the reset port) |
-| akg_front | +111.3 ps | read line queue count (from the RDB read) |
-| akg_repl | +115.2 ps | state RAM read address (from the issue queue) |
-| akg_wbuf | +149.4 ps | data RAM check-bit decode (from the buffer RAM) |
+| akg_wbuf | +18.0 ps | write-through completion slot and response (from the data unit's fill head) |
+| akg_regs | +61.6 ps | APB read data (from the address port; +921.4 ps from registers) |
+| akg_tagpipe | +82.1 ps | tag RAM address (from a maintenance step's T4 pick) |
+| akg_data | +92.5 ps | write queue push row (from a maintenance step's T4 pick) |
+| akg_front | +138.2 ps | write address register (from the write order) |
+| akg_mshr | +179.2 ps | fill way (from the write-back buffer's read-beat gate) |
+| akg_repl | +288.3 ps | T4 group (from the T4 allocation flag) |
 
-The stages that missed in the runs of this release were pipelined or cut without adding a cycle:
-the MSHR fetch queue (-81.4 ps before, now +431.4 ps or more), which compared a selected fetch line
-with every write-back entry and now compares both candidates and selects the result; the fill
-queue head from the read ID port; the tag pipe's T4 victim-dirty bit, now carried through the
-victim search; the maintenance step's way pick, now a tree; and the retire queue's head, now
-offered from a register copy. The same paths moved by 100 to 250 ps between runs on unchanged
-logic (the arbiter's fill hold was +185.2 ps in the run before, on RTL that differed only in the
-register unit), so one run is an estimate, not sign-off, and stages within about 150 ps of the
-clock may miss in another run.
+Stages below 167 ps in both runs:
+
+| stage | slack | start of the worst path |
+| --- | --- | --- |
+| write-back completion slot and response | +18.0 ps | data unit's fill head |
+| APB read data | +61.6 ps | APB address port |
+| tag RAM address | +82.1 ps | maintenance step's T4 pick |
+| write queue push registers | +92.5 ps | maintenance step's T4 pick |
+| retire queue EVICT drop flags | +111.2 ps | a row register shared with the error log |
+| maintenance engine line | +115.5 ps | maintenance step's T4 pick |
+| data bubble credit | +119.5 ps | data unit's fill head |
+| fill queue live flags, line and head selects | +121.4 to +134.5 ps | data unit's fill head |
+| front write address | +138.2 ps | front write order |
+| tag RAM read register | +151.4 ps | maintenance step's T4 pick |
+| retire queue late flags | +160.4 ps | data unit's fill head |
+| maintenance engine ways | +161.9 ps | maintenance step's T4 pick |
+| write queue pushed entry | +165.8 ps | maintenance step's T4 pick |
+
+The stages that this release named as within about 150 ps of the clock now have room: the
+arbiter's fill hold (+7.6 ps before, +1,009.4 ps now), whose target count is read from the fill's
+own MSHR pipe a cycle early; the maintenance engine state (+66.5 ps, now +455.3 ps), which applies
+the write-back free pulses a cycle late; the write queue head (+74.1 ps, now +415.9 ps), whose next
+state is formed for a pop and for none; and the MSHR flags (+98.5 ps, now +416.6 ps), which take a
+registered copy of the reset. The error log capture (+151.4 ps, now +366.1 ps), the buffer RAM
+decodes and the replacement state RAM address gained as well. The slack of a stage still moves by
+100 to 250 ps when unrelated logic changes, because the synthesis tool's buffering and sizing
+follow the whole design, while two runs of the same RTL give the same result.
+
+The retire word masks, the retire's write-back decision and the retire credit came after that
+run. They were synthesized only unit by unit in the large build (`make synth SYNTH_TOP=akg_data`
+and `SYNTH_TOP=akg_tagpipe`), where every stage meets the clock: akg_data by 8.7 ps at worst (the
+poison flag of a write-back, from the write merge's cancel flag) and akg_tagpipe by 10.3 ps (a tag
+RAM's write data, from the retire room input port). The table above is from the earlier full run.
 
 Layout of each unit at the small build's parameters (`make pnr`, one run of each unit on the RTL
 of this release, see `syn/README.rst` for why the slice is laid out unit by unit). Cells include
@@ -175,10 +200,13 @@ an unknown state finds every control output known in each of the 12,288 cycles a
 Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
 review, with its reason.
 
-- **Timing margin is thin.** `make synth BUILD=large` meets 600 MHz at the slow corner in every
-  stage in the last run, by 7.6 ps at worst, and the layout estimate by 8 ps. In this release a
-  stage whose logic had not changed moved from +90 ps in one run to -134 ps in another, so a run
-  can still miss.
+- **Timing margin target missed.** `make synth BUILD=large` meets 600 MHz at the slow corner in
+  every stage, by 18.0 ps at worst, and the layout estimate by 5 ps, but 15 stages (listed with
+  the synthesis results) have less than the 167 ps that the target asks for. Most of them start at
+  a maintenance step's T4 pick, whose write-back decision reaches the data unit's D0 logic, or at
+  the data unit's fill head, whose return request reaches the write-back buffer's completion port.
+  A small change elsewhere moves these stages by 100 to 250 ps, so a later run can also miss the
+  clock.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
   against the plan's 68. The streaming targets are met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
@@ -187,41 +215,45 @@ review, with its reason.
   cycle with 1,024 replays for 2,048 reads, in both builds, with one ID or random IDs.
 - **Poisoned evictions are not forwarded.** A read of such a line waits for its write-back and then
   misses, because the forward path carries no error code.
-- **An uncorrectable word in the write-back data RAM costs an extra write.** The address goes out
-  before the row is read, so the line is first written with every strobe clear (memory keeps its
-  copy) and then written again with poison. The first AW of such a line carries no poison.
 - **Flops between a buffer RAM and its consumer hold data without check bits** (the write data
   hold rows, the line queue, the assembly and beat registers).
-- **A bad buffer row is logged on every read of it,** so a poisoned eviction or a forward logs it
-  more than once, and `error_log` checks those counts as ranges.
+- **A bad buffer row is logged on every read of it** in the read data, write data and MSHR line
+  buffers, so a line read twice logs it twice, and `error_log` checks those counts as ranges. The
+  write-back buffer logs an entry's uncorrectable row once.
 - **A clean line whose maintenance write-back failed twice can later read stale data** once
   software clears its failed-line entry (review row 33). The specification defines the line's
   contents as undefined after the clear.
-- **The retire queue relies on merging and bubbles.** Retires of one row share an entry and four
-  waiting retires raise bubbles every other cycle. A stream of reads to more than 16 distinct
-  failing rows could still fill the queue, and a raise into the full queue is then lost unless
-  the head leaves in the same cycle; an assertion reports the loss. A retire that retried for a
-  write-back entry keeps its claim until akg_data offers it again.
-- **The scrubber cannot be slowed or turned off,** so an idle slice reads a row every four
-  cycles.
+- **Hits replay when the retire credit runs out.** akg_data holds a credit for every accepted
+  read, read-modify-write, scrub read and fill without a fetch until its retire decision, and the
+  tag pipe replays hits while queued retires and credits leave fewer than 8 entries. With no
+  retire queued this needs more than 8 such operations undecided (reads or read-modify-writes
+  deferred behind pending writes, or full-line writes without a fetch). The progress bound of the
+  specification has not been derived for that case. A retire that retried for a write-back entry
+  keeps its claim until akg_data offers it again.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
-- **Formal proofs are unit-level.** The three invariants are proved on akg_repl, akg_mshr and
-  akg_wbuf, and the write landing order and bound on akg_data, with the tag pipe's rules as
-  assumptions. The maintenance engine, the data unit's returns and its retire queue are not
-  proved.
-- **A retire's clean flag is cleared by a write it cannot see decided.** A write to a line whose
-  retire waits and that is still undecided when the retire commits (in the tag pipe already, or
-  after a 15-cycle wait) counts as applied, so the line is written back with poison even if the
-  write then fails. No test reaches this window, and every retire now starts at least one cycle
-  later.
-- **A write of whole words merged into a full-line write whose buffered data is uncorrectable**
-  is answered OKAY, and the line is then written back with poison, so that write's data and
-  memory's good copy of the rest of the line read SLVERR afterwards (review row 44). A merged write
-  of part of a word is refused with SLVERR and changes nothing (row 43).
-  `full_write_partial_merge` checks such a whole-word merge against the poisoned write-back that
-  the specification states.
+- **Line uniqueness with the ways is proved only to a bounded depth.** On the tag pipe composed
+  with akg_repl, akg_mshr and akg_wbuf, `make formal-pipe_unique` shows that a line lives in at
+  most one way, MSHR or write-back entry for 15 cycles after reset, which reaches the first fills
+  but not the reuse of a way. An unbounded proof did not finish within the 480-second limit of
+  `make formal` after two attempts at reducing it (two sets instead of four with tags drawn from
+  32 values, and a property-directed reachability engine), so the simulator checks the ways at
+  every lookup instead. The report and fill-bound proofs of the same composition are unbounded.
+  The composition proofs leave out maintenance steps, retires and tag bit errors, and the
+  maintenance engine and the data unit's returns are not proved. The retire credit is proved on
+  akg_data_retire alone (`make formal-retire_credit`).
+- **`make formal` can time out on a loaded machine.** With a load average near 70 on the 8 cores,
+  `miss_unique` and `pipe_unique` both reached the 480-second limit (19 of 32 and 12 of 15 steps),
+  which counts as a failure. The run times in Formal verification (Results) were measured with
+  less load.
+- **A refused write leaves a clean line dirty.** A write hit whose write data buffer row is
+  uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
+  own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
+  for this, because the specification lets such a write send nothing to memory.
+- **A fetched fill with an uncorrectable line buffer word raises no retire.** Such a line keeps the
+  word flagged, and a later read retires it with a full mask, so if the line is dirty by then it
+  is written back whole with poison over memory's good copy of that word.
 - **One ID gets half the read rate.** The slice accepts one AR every other cycle from a single ID,
   so 32-byte read hits from one ID reach 16 bytes per cycle (`read_hit_one_id`), against 31.86
   with random IDs.
