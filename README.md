@@ -175,8 +175,9 @@ and `SYNTH_TOP=akg_tagpipe`), where every stage meets the clock: akg_data by 8.7
 poison flag of a write-back, from the write merge's cancel flag) and akg_tagpipe by 10.3 ps (a tag
 RAM's write data, from the retire room input port). The table above is from the earlier full run.
 
-Layout of each unit at the small build's parameters (`make pnr`, one run of each unit on the RTL
-of this release, see `syn/README.rst` for why the slice is laid out unit by unit). Cells include
+Layout of each unit at the small build's parameters (`make pnr`, one run of each unit, made before
+the last timing changes to the RTL of this release, see `syn/README.rst` for why the slice is laid
+out unit by unit). Cells include
 the buffers, clock tree and tie cells that the layout adds, and area includes the macros. Slacks
 are in ps.
 
