@@ -274,8 +274,10 @@ review, with its reason.
   `clk_ports`, synthesis counts their budgets from the registers' clock edge, so input paths no
   longer gain the estimated depth of the clock tree and output paths no longer lose it.
   `akg_front`, whose RTL did not change, went from +67.6 to +141.0 ps in `make synth
-  SYNTH_TOP=akg_front BUILD=small`, and `akg_data` misses the clock by 2.9 ps there on the RTL of
-  this release (`make pnr` lays it out anyway, and the layout meets the clock).
+  SYNTH_TOP=akg_front BUILD=small`. On the RTL of this release, `make synth BUILD=small` misses
+  the clock by 6.4 ps from the `s_axi_arsize` port into the AR skid buffer's head (its internal
+  paths have +356.6 ps), and `akg_data` alone misses by 1.6 ps. `make pnr` and `make gls` go on
+  with such a netlist and say so.
 - **Equivalence lets the reference's unknown values pass.** Where the RTL reference holds x (reads
   past the end of a vector, the read data of the RAM models), the check takes any value as equal
   (`golden_x: dont_care`), and registers are matched freely after power-up (`mode: replace`). A
