@@ -282,6 +282,11 @@ review, with its reason.
   past the end of a vector, the read data of the RAM models), the check takes any value as equal
   (`golden_x: dont_care`), and registers are matched freely after power-up (`mode: replace`). A
   changed gate in a copy of the `akg_mshr` netlist was reported not equivalent.
+- **`akg_data` misses hold at BC on the latest RTL.** A `make pnr` run on the RTL after the last
+  timing changes met every rule in `akg_front`, `akg_tagpipe`, `akg_repl`, `akg_mshr` and
+  `akg_regs`, but left `akg_data` with a worst hold slack of -5.52 ps at BC (setup +114.42 ps at
+  WC, no rule violation, no unrouted net), although hold is repaired to a 10 ps margin. The table
+  above is from the run before those changes. `akg_wbuf` had not finished in that run.
 - **Macro pins need clear M5 tracks.** The router leaves spacing faults and shorts at macro pins
   that an M5 track crosses, because the pins lie 24 nm from the ends of the macros' M4 supply
   straps. `akg_repl` had 54 to 904 such violations in five runs. After macro placement, every
