@@ -19,3 +19,4 @@ check-tools:
 
 include tools/synth.mk
 include tools/equiv.mk
+include tools/pnr.mk
