@@ -1394,11 +1394,25 @@ package data_tb_pkg;
           flush_retires();
         end
       end
+
+      // A deferred read-modify-write behind a fill's row write
+      // The fill installs the line clean with word 1 bad, and the write to word 0 reissues
+      // behind the row write and fails. It must raise as an undeferred write would, with an
+      // empty mask, so the retire drops the line.
+      row = 11;
+      ops.delete();
+      s = make_spec(FILL, row);
+      s.fill_ue = 8'h02;
+      ops.push_back(s);
+      ops.push_back(make_spec(WRITE, row, 1, 0));
+      run_ops("fill with a bad word, then a deferred partial write", ops);
+      expect_retire("deferred failed write retires the line clean", row, 1);
+      flush_retires();
       if (vif.dt_rt_valid) fail("retire queue not empty");
 
       // Rewrite the failed rows
       ops.delete();
-      for (int r = 2; r < 11; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
+      for (int r = 2; r < 12; r++) ops.push_back(make_spec(WRITE, r, 3, 3));
       run_ops("rewrite the rows of the mask tests", ops);
       flush_retires();
       exact_masks = 0;
