@@ -246,6 +246,7 @@ module akg_data #(
   wire scrub_go;
   wire [ROW_W-1:0] scrub_row;
   wire scrub_written;
+  wire scrub_room;
 
   assign scrub_idle = !wq_head_ready && !(wq_head_valid && wq_head_defer);
 
@@ -254,7 +255,7 @@ module akg_data #(
   ) u_scrub (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(init_done_reg && dt_rt_room),
+      .enable(init_done_reg && scrub_room),
       .ctrl_enable(rg_scrub_enable),
       .ctrl_interval(rg_scrub_interval),
       .idle(scrub_idle),
@@ -478,7 +479,8 @@ module akg_data #(
       .dt_rt_valid(dt_rt_valid),
       .dt_rt_tag(dt_rt_tag),
       .dt_rt_any(dt_rt_any),
-      .dt_rt_room(dt_rt_room)
+      .dt_rt_room(dt_rt_room),
+      .scrub_room(scrub_room)
   );
 
   assign wq_upd_valid = merge_valid && !merge_rewrite;

@@ -7,6 +7,7 @@ module akg_data_retire #(
     parameter TAG_W    = 23,
     parameter FILL_W   = 3,
     parameter MARGIN   = 8,
+    parameter SCRUB_MARGIN = 9,
     parameter OWED_W   = 6,
     parameter DEPTH_W  = $clog2(DEPTH),
     parameter WQ_W     = $clog2(WQ_DEPTH)
@@ -57,6 +58,7 @@ module akg_data_retire #(
     input  wire free_op,
     input  wire free_fill,
     output wire room,
+    output wire scrub_room,
 
     output wire             rt_valid,
     output wire [ROW_W-1:0] rt_row,
@@ -508,6 +510,7 @@ module akg_data_retire #(
   // and a fill grant and a hit or a scrub read in that cycle.
   reg [OWED_W-1:0] owed_reg;
   reg room_reg;
+  reg scrub_room_reg;
   wire [OWED_W-1:0] owed_next;
   wire [DEPTH_W:0] count_next;
   wire [OWED_W:0] claimed_next;
@@ -523,13 +526,19 @@ module akg_data_retire #(
     if (!rst_n) begin
       owed_reg <= {OWED_W{1'b0}};
       room_reg <= 1'b0;
+      scrub_room_reg <= 1'b0;
     end else begin
       owed_reg <= owed_next;
       room_reg <= (claimed_next + MARGIN) <= DEPTH;
+      scrub_room_reg <= (claimed_next + SCRUB_MARGIN) <= DEPTH;
     end
   end
 
+  // Leave the scrubber one credit short of the room flag
+  // A scrub read that took the last credit of the margin would clear the room and replay a hit in
+  // the next cycle, so the scrubber starts only while one more credit than the margin is free.
   assign room = room_reg;
+  assign scrub_room = scrub_room_reg;
 
   // Offer the head
   assign rt_valid = head_valid_reg && !head_void && !inflight_reg;

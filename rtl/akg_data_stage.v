@@ -121,7 +121,8 @@ module akg_data_stage #(
     output wire dt_rt_valid,
     output wire [TAG_W-1:0] dt_rt_tag,
     output wire dt_rt_any,
-    output wire dt_rt_room
+    output wire dt_rt_room,
+    output wire scrub_room
 );
 
   localparam HALF_BITS = 256;
@@ -504,6 +505,7 @@ module akg_data_stage #(
       .free_op(free_op_reg),
       .free_fill(free_fill_reg),
       .room(dt_rt_room),
+      .scrub_room(scrub_room),
       .rt_valid(dt_rt_valid),
       .rt_row(rt_row),
       .rt_tag(dt_rt_tag),

@@ -85,6 +85,7 @@ bind akg_data akg_data_chk #(
     .rt_owed(u_stage.u_retire.owed_reg),
     .rt_owed_next(u_stage.u_retire.owed_next),
     .rt_room(dt_rt_room),
+    .scrub_room(scrub_room),
     .rt_push(u_stage.u_retire.push),
     .rt_pop(u_stage.u_retire.pop),
     .rt_count(u_stage.u_retire.count_reg),

@@ -87,6 +87,7 @@ module akg_data_chk #(
     input wire [5:0] rt_owed,
     input wire [5:0] rt_owed_next,
     input wire rt_room,
+    input wire scrub_room,
     input wire rt_push,
     input wire rt_pop,
     input wire [$clog2(RT_DEPTH):0] rt_count,
@@ -250,6 +251,14 @@ module akg_data_chk #(
   assert property (rt_owed <= OWED_BOUND && !(rt_owed == 6'd0 && rt_owed_next == 6'h3f));
   a_rt_room_owed :
   assert property (rt_room |-> rt_count + rt_owed <= RT_DEPTH);
+
+  // Check that a scrub read leaves the room flag set
+  a_scrub_room :
+  assert property (scrub_go |-> scrub_room);
+  a_scrub_room_inside :
+  assert property (scrub_room |-> rt_room);
+  a_scrub_keeps_room :
+  assert property (scrub_room |-> rt_count + rt_owed + 9 <= RT_DEPTH);
 
   // Check that a reissued eviction finds its fill's retire decision
   // A decision still waiting must be settled by the fill's raise in the reissue's D2 cycle.

@@ -63,6 +63,7 @@ module akg_retire_formal #(
   reg [FILL_DELAY-1:0] fill_pipe_reg;
   reg [2:0] rt_pipe_reg;
   wire room;
+  wire scrub_room;
   wire rt_valid;
   wire take_fill;
   wire fail_valid;
@@ -91,7 +92,8 @@ module akg_retire_formal #(
   always @* begin
     if (rst_n) begin
       assume (!(take_op && take_scrub));
-      if (take_op || take_scrub || grant_fill) assume (room);
+      if (take_op || grant_fill) assume (room);
+      if (take_scrub) assume (scrub_room);
       assume (!(resolve_raise && resolve_free));
       assume (resolve_raise + resolve_free + free_fill <= pending_reg);
       if (rt_ready) assume (rt_valid);
@@ -158,6 +160,7 @@ module akg_retire_formal #(
       .free_op(free_op),
       .free_fill(free_fill),
       .room(room),
+      .scrub_room(scrub_room),
       .rt_valid(rt_valid),
       .rt_row(rt_row),
       .rt_tag(rt_tag),
@@ -183,6 +186,9 @@ module akg_retire_formal #(
       a_claimed : assert (u_retire.count_reg + u_retire.owed_reg + flight <= DEPTH);
       a_count : assert (u_retire.count_reg == $countones(u_retire.valid_reg));
       a_room : assert (!u_retire.room_reg || (u_retire.count_reg + u_retire.owed_reg + MARGIN <= DEPTH));
+      a_scrub_room : assert (!u_retire.scrub_room_reg ||
+          (u_retire.count_reg + u_retire.owed_reg + MARGIN + 1 <= DEPTH));
+      a_scrub_inside : assert (!u_retire.scrub_room_reg || u_retire.room_reg);
       a_tail : assert (u_retire.tail_reg == 4'(u_retire.head_reg + u_retire.count_reg));
       a_head : assert (u_retire.head_valid_reg == (u_retire.count_reg != 0));
       a_in_flight : assert ((rt_pipe_reg == 3'b000) || (u_retire.inflight_reg && !u_retire.head_waiting));
