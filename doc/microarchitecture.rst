@@ -295,7 +295,8 @@ FILL of the row at D0                                     the entry is voided an
 =======================================================  ======================================
 
 A line is clean when ``tp_dop_dirty`` (the hit way's dirty bit at T4) is clear. A deferred READ or
-RMW raises its retire with a full mask, because its dirty flag is not kept. The lookup for an
+RMW keeps that flag in its work queue entry and raises at its reissue as it would have raised
+undeferred. The lookup for an
 EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
 FILL raising in the same cycle, the head that left at ``tp_rt_done_valid`` in the cycle before,
 the head, the other entry of the row and tag, and a raise creating an entry in the same cycle.
@@ -332,8 +333,12 @@ grant and a hit or a scrub read in that cycle (a scrub read never starts beside 
 proof ``make formal-retire_credit`` shows that the sum of queued entries, credits and fills on
 their way to a capture never exceeds 16 under these rules, so a raise never finds the queue full.
 
+The scrubber has its own flag, registered from the same sum and set while the sum plus 9 is at
+most 16. A scrub read adds at most one credit, so it cannot clear ``dt_rt_room`` for a hit at T4
+in the next cycle. The proof also shows that this flag implies ``dt_rt_room``.
+
 While ``dt_rt_room`` is clear, the tag pipe replays at T4 every front op that hits, without
-setting its dirty bit, the arbiter grants no fill, and the scrubber starts no read. Misses,
+setting its dirty bit and the arbiter grants no fill. Misses,
 merges, forwards, write-throughs and system ops go on, so the queue keeps draining. The credit
 is bounded by 29: four ops in D0 to D3, 16 deferred ops in the work queue, 8 fills in the fill
 queue and one fill that left it in the cycle before. With no retire queued, hits replay only
@@ -341,8 +346,9 @@ while more than 8 credits are owed, which needs deferred reads or read-modify-wr
 without a fetch, in that number.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
-no deferred head and no ready head, then waits until SCRUB_CTRL.INTERVAL cycles have passed since
-the read, and at least three cycles, so one scrub read is decided at D3 before the next starts.
+no deferred head and no ready head. The next read starts SCRUB_CTRL.INTERVAL cycles after the
+previous start at the earliest, and never less than four cycles after it, so one scrub read is
+decided at D3 before the next starts.
 The enable and the wait that follows a read are taken from registered copies of the control
 fields, and a down counter with a registered zero flag times the wait. A write that lands on the row in between drops both the rewrite and the
 retire of that read, and a write to the row still queued at D3 drops the rewrite.
@@ -384,8 +390,8 @@ Write-back entries
 ------------------
 
 An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. The entry
-is then read round robin with the others that wait, once the hold ahead of the W channel has room
-for four lines counting reads still in the RAM. The row is decoded two cycles after its read and
+is then read round robin with the others that wait, once the hold ahead of the W channel (four
+lines) has room for one more line, counting reads still in the RAM. The row is decoded two cycles after its read and
 placed in the hold with its line and its poison bit, which is the entry's poison OR an
 uncorrectable word inside ``dt_wb_words``. Addresses go out in hold order, so the W beats of the
 hold's head follow the AW order (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison
@@ -394,7 +400,8 @@ same cycle. A strobed eviction (``dt_wb_words`` not all ones) writes byte strobe
 words. An eviction frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
 its B response it offers a completion with memory's code on ``wb_dt_cmp_*`` and frees when akg_data
 takes it. A fetch whose line matches an outstanding AW waits for that write's B response.
-``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived,
+An entry logs WBUF_UE at most once, and its logged flag is cleared when the entry is allocated,
+so every line that the entry holds can log its own bad row. ``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived,
 that writes every word and is not poisoned, because the forward path carries no error code. A read of a poisoned line
 therefore replays until the write-back is answered and then misses. A freed entry's data stays
 readable until the entry is allocated again, and the tag pipe replays a forward whose entry was
@@ -467,7 +474,11 @@ retire's way and one-hot select are registered at T3 and held at zero for a step
 pick is zero for a retire, so the outputs of the two kinds are ORed. After its last step a
 command waits for the write-back entries that were busy at that moment. The engine applies
 ``wb_free_pulse`` a cycle after the buffer raises it, so the command completes a cycle after the
-last of those entries frees.
+last of those entries frees. The snapshot takes ``wb_busy`` alone, without the delayed pulse,
+because that pulse can belong to an entry just taken again by the last step's eviction. An entry
+that frees and is taken again by other traffic in the cycle before the snapshot is therefore
+waited for until its new line is answered. A command with no steps (OP 0, or a range with
+MAINT_LINES 0) goes from its plan straight to completion and waits for no entry.
 
 Modules
 -------
@@ -792,7 +803,7 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_words          | 8            | data    | wbuf        | Words to write (bit i: bytes 8i to 8i+7), all set except for a strobed eviction          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (priority over the W channel)                                       |
+| dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (takes the RAM port ahead of the check read before the address)     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_idx         | WBUF_W       | data    | wbuf        | Entry                                                                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -856,7 +867,7 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_rt_any            | 1            | data    | tagpipe     | Raised by the scrubber: act on whatever line the way holds                               |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_room           | 1            | data    | tagpipe     | The retire queue has room for every raise a hit or fill granted now may add              |
+| dt_rt_room           | 1            | data    | tagpipe     | The retire queue has room for every raise a hit or a fill granted now may add            |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_ready          | 1            | tagpipe | data        | Retire granted at T0                                                                     |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
@@ -924,35 +935,11 @@ Unit interface
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_mt_done_ms        | MSHRS        | tagpipe | regs        | MSHR entries the step covers that are active after every older commit, at T4             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_valid          | 1            | data    | tagpipe     | A retire is offered, held until tp_rt_ready                                              |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_set            | SET_W        | data    | tagpipe     | Set                                                                                      |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_way            | WAY_W        | data    | tagpipe     | Way                                                                                      |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_tag            | TAG_W        | data    | tagpipe     | Tag the retire was raised for                                                            |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_any            | 1            | data    | tagpipe     | Act on whatever line the way holds (scrubber)                                            |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| dt_rt_room           | 1            | data    | tagpipe     | Room for the retires of hits, fills and scrub reads that start now                       |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_rt_ready          | 1            | tagpipe | data        | The retire enters T0 this cycle                                                          |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_rt_done_valid     | 1            | tagpipe | data        | The retire is at T4, four cycles after tp_rt_ready                                       |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_rt_done_retry     | 1            | tagpipe | data        | No write-back entry was free; nothing done, offer it again                               |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| tp_rt_done_wb        | 1            | tagpipe | data        | The retire wrote its dirty line back: its EVICT is the data op of this cycle             |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_rt_done_acted     | 1            | tagpipe | testbench   | The retire invalidated its way                                                           |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_tag_lost_valid    | 1            | tagpipe | testbench   | A way of the T4 set is invalidated because both tag copies are uncorrectable             |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | tp_tag_lost_way      | WAY_W        | tagpipe | testbench   | That way                                                                                 |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_fail_valid        | 1            | wbuf    | tagpipe     | An eviction's second write-back failed; its entry frees now                              |
-+----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
-| wb_fail_line         | LINE_W       | wbuf    | tagpipe     | Its line                                                                                 |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | rg_flt_clear         | 4            | regs    | tagpipe     | Clear failed-line entry i (pulse per bit)                                                |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

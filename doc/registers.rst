@@ -215,8 +215,10 @@ A command that completes in the cycle of a write of 1 to DONE leaves DONE set, s
 is lost.
 Every accepted command completes. Starting a command leaves DONE as it is, so clear DONE before a
 command whose end you poll for. A command with OP 0, or a range command with MAINT_LINES 0,
-touches nothing and completes within eight cycles of the write, or of the end of initialization
-if you wrote it before STATUS.INIT_DONE was set.
+sends no steps and touches nothing. It does not wait for write-back entries that are busy, as a
+command with steps does, and it completes within eight cycles of the write, or of the end of
+initialization if you wrote it before STATUS.INIT_DONE was set. The maint_commands test
+(``make test``) checks the eight cycles on a slice without outstanding write-backs.
 
 MAINT_BASE_LO and MAINT_BASE_HI
 -------------------------------

@@ -343,7 +343,8 @@ Errors
        (see Retired lines)
    * - uncorrectable word in the write-back buffer, eviction
      - none
-     - written back with ``m_axi_awuser[0]`` set; logged
+     - written back with ``m_axi_awuser[0]`` set and logged if the eviction writes that word.
+       A word outside a strobed eviction's words neither poisons it nor is logged
    * - uncorrectable word in the write-back buffer, write-through
      - SLVERR on B
      - nothing written to memory; logged
@@ -358,8 +359,9 @@ Errors
 Every buffer RAM (the read data buffer, the write data buffer, the write-back data and strobe
 RAMs and the MSHR line buffer) stores each 64-bit word with the same (72,64) code as the data
 array. The 64 strobes of a write data buffer row or a write-back strobe row form one more word,
-and a bad strobe word spoils both halves of its row. An eviction's strobes are all ones whatever
-its strobe row holds, so a strobe error on an eviction has no effect and is not logged. One read
+and a bad strobe word spoils both halves of its row. An eviction's strobes come from the word
+mask held in its write-back entry and never from the strobe RAM, so a strobe row error on an
+eviction has no effect and is not logged. One read
 of a buffer row is one logged event, and a read that finds both kinds of error logs only the
 uncorrectable one.
 
@@ -413,7 +415,8 @@ retire operation carries the tag it was raised for and does nothing if the way n
 line. A retire raised by the scrubber acts on whatever line the way holds.
 
 A retire raised by a read or a failed read-modify-write also says whether the line was clean at
-that access. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
+that access. An operation deferred behind a pending write to its row keeps the clean flag that it
+had when the tag pipe committed it, so it raises as it would have raised undeferred. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
 64-bit words that applied writes changed since then. A write is applied when it lands in the array. A
 write that fails (another read-modify-write of a poisoned half, or a write whose buffered data is
 uncorrectable) is not applied and changes nothing, and a failed read-modify-write of a line whose
@@ -459,8 +462,9 @@ A retire never gets lost. When four or more are waiting, akg_data asks the tag p
 in every other cycle until the queue drains below four. akg_data also counts the retires that
 operations already accepted may still raise (reads, read-modify-writes, scrub reads and fills
 without a fetch), and keeps the queue entries and these credits together within the queue with a
-margin of 8. While the margin is used up, a read or write that hits is replayed, no fill enters
-the tag pipe and the scrubber starts no read. A replayed operation is answered later with the
+margin of 8. While the margin is used up, a read or write that hits is replayed and no fill enters
+the tag pipe. The scrubber starts a read only while the margin and one more entry are free, so a
+scrub read never uses up the margin. A replayed operation is answered later with the
 same response, and the counters count it once. With no retire waiting, this happens only while
 more than 8 such operations are accepted and not yet decided, which needs reads or
 read-modify-writes deferred behind pending writes to their rows, or several full-line writes
@@ -472,7 +476,8 @@ Patrol scrubber
 
 The scrubber walks every row of the data array in the order ``set * WAYS + way``, reading both
 banks of a row together. It reads only in a cycle that no data operation, deferred operation or
-ready pending write uses, so it never delays an operation. Its reads start at least
+ready pending write uses, and only while the retire queue and credits leave one entry more than
+the margin of 8 free (see Retired lines), so it never delays an operation. Its reads start at least
 SCRUB_CTRL.INTERVAL cycles apart, and never closer than four cycles, so that each read is decided
 before the next starts. With the reset value of 4 an idle slice reads every row once in
 ``4 * SETS * WAYS`` cycles (131072 in the large build, 32768 in the small one), a larger interval
@@ -624,8 +629,9 @@ in the cycle after that commit has had its B response, so memory then holds ever
 command cleaned. The engine waits for each such entry to free, and an entry that frees and takes
 another line in the same cycle counts as freed, so later traffic cannot hold the command back.
 Completion clears MAINT_STATUS.BUSY and sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE. Every
-accepted command completes this way, including a command with OP 0 and a range command with
-MAINT_LINES 0, which send no steps. A command written during initialization starts when
+accepted command that sends steps completes this way. A command with OP 0 and a range command
+with MAINT_LINES 0 send no steps, and they complete without waiting for any write-back entry
+(see MAINT_STATUS in Registers). A command written during initialization starts when
 initialization ends, and MAINT_STATUS.BUSY reads 1 from the write. A command that steps through the sets sends one
 step per set (2048 in the large build, 1024 in the small one) besides the steps it sends again,
 and a step takes at least five cycles.
@@ -665,7 +671,9 @@ and a maintenance step can each add to the same WBACK counter in one cycle, and 
 A counter shows an operation at most four cycles after its commit at T4. EVICT and WBACK are
 taken from the victim's tag at commit, so an eviction that akg_data later drops without a
 write-back (a line that failed a read-modify-write while clean) still counts WBACK, and a victim
-way whose tag has both copies bad holds no valid line and counts neither.
+way whose tag has both copies bad holds no valid line and counts neither. In the same way a
+maintenance step that writes a dirty line back counts WBACK at T4 even when akg_data drops its
+write-back.
 
 System operations
 ~~~~~~~~~~~~~~~~~
@@ -715,11 +723,14 @@ case at T4                             retire action
 =====================================  =========================================================
 way reserved, invalid or other tag     nothing (a retire from the scrubber ignores the tag)
 clean line                             tag written invalid
-dirty line, flagged clean by akg_data  tag written invalid, no write-back
-other dirty line, entry free           written back (poisoned if the read is uncorrectable),
-                                       tag written invalid
-other dirty line, no entry free        nothing, akg_data offers the retire again
+dirty line, entry free                 EVICT issued and tag written invalid. akg_data writes
+                                       the whole line, only the words in the retire's mask, or
+                                       nothing (see Retired lines)
+dirty line, no entry free              nothing, akg_data offers the retire again
 =====================================  =========================================================
+
+A dirty line that akg_data knows to be clean in memory still takes a write-back entry, which
+frees without a write address when akg_data drops the line.
 
 Reset and initialization
 ------------------------
