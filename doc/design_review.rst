@@ -10,7 +10,8 @@ fix for row 30 added rows 40 to 45. Row 46 was found while the retire queue was 
 timing, by reading its RTL, and row 47 by a top-level test of requests that meet. Rows 48 to 51
 come from the change of the write-back buffer that reads a row before its address. Rows 52 and 53
 are the changes made for the retire's undecided writes and the retire queue's overflow, a review
-of those changes added rows 54 to 57, and a top-level test of those windows added row 58. The
+of those changes added rows 54 to 57, and a top-level test of those windows added row 58. A
+review of the retire, credit, write-back hold, timing and scrub changes added rows 59 to 67. The
 table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
@@ -479,3 +480,85 @@ exist yet says so.
        raises its retire with an empty mask, as a failed read-modify-write of a clean line does.
      - the data unit testbench model; ``retire_bad_writes``, which still fails because a refused
        write leaves a clean line dirty (README known issues)
+   * - 59
+     - A fill installs a clean line with an uncorrectable word from the MSHR line buffer, and a
+       partial write to another word of the half hits while the fill's row write is pending. The
+       write is deferred, fails at its reissue and raised a full mask because a deferred op kept
+       no dirty flag, so the retire wrote the line back whole with poison although no write was
+       applied.
+     - data corruption
+     - Each work queue entry keeps the op's ``tp_dop_dirty``, and a reissued op raises with the
+       mask it would have raised undeferred.
+     - the data unit testbench (a fill with a bad word, then a deferred partial write), which
+       fails with the fix taken out
+   * - 60
+     - The write-back buffer held WVALID low until its AW handshake, and a memory controller that
+       waits for WVALID before AWREADY then never completes either, so every write-back stops.
+     - hang
+     - The W beats of the hold's head are offered once their address is presented, without
+       waiting for AWREADY, and stay in AW order.
+     - no test yet, because the memory model has no mode that holds AWREADY until WVALID; the
+       write-back buffer proof orders data beats by address presentation
+   * - 61
+     - The specification said an eviction's strobes are all ones whatever its strobe row holds. A
+       design built from it writes an uncorrectable word of a strobed eviction over memory's good
+       copy without poison.
+     - document gap
+     - The specification states that an eviction's strobes come from the word mask held in its
+       entry, and that only a word the eviction writes poisons it and is logged. The forward read
+       is described as taking the RAM port ahead of the check read before the address.
+     - ``full_write_partial_merge`` (row 49)
+   * - 62
+     - The retire table of the specification still invalidated a dirty line flagged clean without
+       a write-back. With every write-back entry busy the design asks for the retire again and
+       later frees an entry without a write address, which a model built from the table does not
+       expect.
+     - document gap
+     - The table gives one row for a dirty line with a free entry, whose EVICT akg_data writes
+       whole, masked or not at all. The counters section says that a maintenance write-back counts
+       WBACK at T4 even when akg_data drops it.
+     - ``retire_lines``, ``retire_overflow`` and the data unit testbench
+   * - 63
+     - The microarchitecture gave the scrub spacing as three cycles after a read, while the
+       specification and SCRUB_CTRL give four, so an idle pass took 98,304 or 131,072 cycles
+       depending on the chapter.
+     - document gap
+     - The microarchitecture says that a read starts INTERVAL cycles after the previous start, and
+       at least four, which is what the scrubber counts.
+     - ``scrub`` and ``scrub_control``
+   * - 64
+     - A command with OP 0 or MAINT_LINES 0 completes within eight cycles by the Registers chapter,
+       but after every busy write-back entry frees by the specification.
+     - document gap
+     - The RTL completes a command without steps from its plan and waits for no entry, so the
+       specification now exempts it. The microarchitecture states that the snapshot after the
+       last step takes the busy flags alone, so an entry freed and taken again in the cycle
+       before it is waited for until its new line is answered.
+     - ``maint_commands`` checks the eight cycles with no write-back outstanding. No test writes
+       such a command while write-backs are outstanding.
+   * - 65
+     - No progress bound is derived while the retire credit has no room or four or more retires
+       are queued, although completion within a bound is an acceptance invariant.
+     - document gap
+     - None yet. The case is a known issue in the README, and the bound is not derived or
+       measured.
+     - none
+   * - 66
+     - A scrub read could take the last credit of the margin, clearing the room flag so that a read
+       hit at T4 in the next cycle replayed, although the specification says the scrubber never
+       delays an operation.
+     - performance
+     - The scrubber starts a read only while the queue and credits plus 9 are at most 16, from a
+       flag of its own registered beside ``dt_rt_room``.
+     - ``make formal-retire_credit`` (``a_scrub_room``, ``a_scrub_inside``); ``a_scrub_room``,
+       ``a_scrub_room_inside`` and ``a_scrub_keeps_room`` in the data checker. No test measures
+       a hit replayed by a scrub read.
+   * - 67
+     - The unit interface table listed the retire signals twice with two meanings of
+       ``dt_rt_room``, the WBUF_UE rule did not say when an entry may log again, and the hold was
+       said to need room for four lines.
+     - document gap
+     - The duplicate rows (and the duplicate ``wb_fail_*`` rows) are removed, the logged flag is
+       said to clear at allocation, and the hold reads an entry when it has room for one more
+       line, counting reads still in the RAM.
+     - none needed (documents only)
