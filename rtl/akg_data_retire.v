@@ -1,16 +1,16 @@
 // Data retire queue
 module akg_data_retire #(
-    parameter DEPTH    = 16,
-    parameter THROTTLE = 4,
-    parameter WQ_DEPTH = 16,
-    parameter ROW_W    = 15,
-    parameter TAG_W    = 23,
-    parameter FILL_W   = 3,
-    parameter MARGIN   = 8,
+    parameter DEPTH        = 16,
+    parameter THROTTLE     = 4,
+    parameter WQ_DEPTH     = 16,
+    parameter ROW_W        = 15,
+    parameter TAG_W        = 23,
+    parameter FILL_W       = 3,
+    parameter MARGIN       = 8,
     parameter SCRUB_MARGIN = 9,
-    parameter OWED_W   = 6,
-    parameter DEPTH_W  = $clog2(DEPTH),
-    parameter WQ_W     = $clog2(WQ_DEPTH)
+    parameter OWED_W       = 6,
+    parameter DEPTH_W      = $clog2(DEPTH),
+    parameter WQ_W         = $clog2(WQ_DEPTH)
 ) (
     input wire clk,
     input wire rst_n,
