@@ -552,7 +552,9 @@ exist yet says so.
        flag of its own registered beside ``dt_rt_room``.
      - ``make formal-retire_credit`` (``a_scrub_room``, ``a_scrub_inside``); ``a_scrub_room``,
        ``a_scrub_room_inside`` and ``a_scrub_keeps_room`` in the data checker. No test measures
-       a hit replayed by a scrub read.
+       a hit replayed by a scrub read. Note that the scrub read holds its credit until its
+       decision, so a hit in the next few cycles can still replay when other ops bring the credits
+       to the margin in that window. This case is left open.
    * - 67
      - The unit interface table listed the retire signals twice with two meanings of
        ``dt_rt_room``, the WBUF_UE rule did not say when an entry may log again, and the hold was
