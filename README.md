@@ -70,7 +70,8 @@ front end refuse latches, combinational loops, and undriven or multiply driven n
 coverage` measures line, branch and cover-point coverage under Verilator, `make formal` runs the
 SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutants/mutants.tsv`
 against their tests. `make model` (the Murphi models, which need the Debian package `rumur`) and `make synth` run
-outside CI.
+outside CI. `make soak`, also outside CI, runs `hostile_mix` on `SOAK_SEEDS` seeds of each build (100
+by default) and ends with the count of passing and failing runs and the failing seeds.
 
 The test runners start as many tests or Verilator builds at once as `nproc` reports, and you can
 set `TEST_JOBS` to use fewer on a shared machine. Each test prints its line when it finishes, so
@@ -92,8 +93,12 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
+| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80, 39 of 40 pass, seed 44 fails (known issues) | seeds 41 to 80, 40 of 40 pass | `make soak` |
 
-Figures reported without a target: the scan pattern runs 48 passes and the first 24 are the
+Figures reported without a target: in the same `make soak` run the working set of `hostile_mix` hit
+in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 % to 95.4 % (small,
+89.1 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
+changes. The scan pattern runs 48 passes and the first 24 are the
 warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
 outstanding, and pass 23 and 17 with many, because a working-set line that misses while every
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
@@ -223,4 +228,17 @@ review, with its reason.
   invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
+- **The soak of `hostile_mix` covers 40 seeds per build on the current RTL, not 100.** `make soak`
+  with seeds 41 to 80 passed 79 of 80 runs (all 80 on the RTL before the latest MSHR change), and
+  seed 44 of the large build fails. A write
+  of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) reads back at cycle 164189 with its
+  bytes in the second half of line 0x180023a and not in the first, although a line operation takes
+  effect wholly or not at all. The run is listed in `dv/tests/known_failures.txt`, and the cause
+  (a failed read-modify-write of one half is the likely one) is not yet confirmed. A run of seeds 1 to 100 in each build, made on the RTL before the
+  latest write-back buffer and front changes, passed 199 of 200.
+- **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
+  write as a write's own write-through when every byte it carries matches that write, so a refused
+  one-byte write-through of another write whose byte happens to hold the same value makes it expect
+  that error on the B of a write that hit. This failed the one run of the 100-seed soak above
+  (large build, seed 61), which passes on the current RTL because the timing moved.
 - **Not run yet.** `make pnr` and equivalence checking.
