@@ -126,7 +126,9 @@ A strobed eviction writes back a retired line that memory held good before a rea
 failed on it, and carries the strobes of the 64-bit words that applied writes changed since. It
 is poisoned only when one of those words reads uncorrectable, and memory then treats the whole
 line as poisoned, as for a partial write-through. Words outside the strobes are not written and
-carry no poison, because memory holds their good copy. The slice never has
+carry no poison, because memory holds their good copy. The W beats of a write
+follow the AW order and may be presented before memory takes their address, because the slice
+never waits for AWREADY before asserting WVALID. The slice never has
 two reads, or two writes, outstanding with the same ID. A read of a line is not issued while a
 write of that line is outstanding.
 
