@@ -194,46 +194,68 @@ module akg_regs #(
   endfunction
 
   // Select read data
-  reg [31:0] read_data;
+  // Each region is read with its own index select and the regions are ORed under their decodes.
+  // A single case with priority loops put the counters behind a chain of compares on the port's
+  // address, which took the whole cycle left after the input delay.
+  localparam integer COUNTER_INDEX_W = $clog2(PARTS * 4);
+  localparam integer FLT_ROW_W = $clog2(FLT_ROWS);
+
   integer p;
+  reg [31:0] low_data;
+  reg [31:0] flt_data;
+  reg [GROUPS-1:0] gmask_data;
+  wire [2:0] flt_offset = word[3:1] - WORD_FLT_LINE[3:1];
+  wire [FLT_ROW_W-1:0] flt_row = flt_offset[FLT_ROW_W-1:0];
+  wire flt_line_word = flt_word && word[3:1] >= WORD_FLT_LINE[3:1] && flt_offset < FLT_ROWS;
+  wire [`AKG_LINE_W-1:0] flt_line = tp_flt_line[flt_row*`AKG_LINE_W+:`AKG_LINE_W];
+  wire [31:0] counter_data = counter_values[word[COUNTER_INDEX_W-1:0]*32+:32];
+  wire [31:0] err_count_data = err_counts[word[2:0]*32+:32];
 
   always @* begin
-    read_data = 32'd0;
-    case (word)
-      WORD_ID: read_data = ID_VALUE;
-      WORD_VERSION: read_data = {16'd0, VERSION_MAJOR, VERSION_MINOR};
-      WORD_BUILD0: read_data = {8'd0, PARTS_VALUE, SET_BITS_VALUE, WAYS_VALUE};
-      WORD_BUILD1: read_data = {16'd0, WBUFS_VALUE, MSHRS_VALUE};
-      WORD_STATUS: read_data = {31'd0, init_done};
-      WORD_IRQ_STATUS: read_data = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
-      WORD_IRQ_ENABLE: read_data = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
-      WORD_MAINT_CMD: read_data = {{(32 - CMD_W) {1'b0}}, maint_cmd_reg};
-      WORD_MAINT_STATUS: read_data = {30'd0, maint_done_reg, maint_busy};
-      WORD_MAINT_BASE_LO: read_data = {maint_base_reg[25:0], 6'd0};
-      WORD_MAINT_BASE_HI: read_data = {24'd0, maint_base_reg[33:26]};
-      WORD_MAINT_LINES: read_data = maint_lines_reg;
-      WORD_MAINT_SETWAY: read_data = {8'd0, maint_setway_reg};
-      WORD_SCRUB_CTRL: read_data = {scrub_interval_reg, 7'd0, scrub_enable_reg};
-      WORD_ERR_STATUS: read_data = {22'd0, err_overflow, err_valid_bit, 4'd0, err_class};
-      WORD_ERR_ADDR_LO: read_data = err_addr_first[31:0];
-      WORD_ERR_ADDR_HI: read_data = {24'd0, err_addr_first[39:32]};
-      WORD_FLT_STATUS:
-      read_data = {23'd0, tp_flt_ovf, {(8 - FLT_ROWS) {1'b0}}, tp_flt_valid};
-      WORD_FLT_DROP_LO: read_data = tp_flt_ovf ? {tp_flt_drop_line[25:0], 6'd0} : 32'd0;
-      WORD_FLT_DROP_HI: read_data = tp_flt_ovf ? {24'd0, tp_flt_drop_line[33:26]} : 32'd0;
-      default: begin
-        if (err_count_word) read_data = err_counts[word[2:0]*32+:32];
-        for (p = 0; p < PARTS; p = p + 1)
-        if (gmask_word && word[1:0] == p[1:0]) read_data[GROUPS-1:0] = gmask_reg[p];
-        for (p = 0; p < FLT_ROWS; p = p + 1)
-        if (flt_word && word[3:1] == WORD_FLT_LINE[3:1] + p[2:0] && tp_flt_valid[p])
-          read_data = word[0] ? {24'd0, tp_flt_line[p*`AKG_LINE_W+26+:8]} :
-              {tp_flt_line[p*`AKG_LINE_W+:26], 6'd0};
-        for (p = 0; p < PARTS * 4; p = p + 1)
-        if (counter_word && word[5:0] == p[5:0]) read_data = counter_values[p*32+:32];
-      end
+    low_data = 32'd0;
+    case (word[4:0])
+      WORD_ID[4:0]: low_data = ID_VALUE;
+      WORD_VERSION[4:0]: low_data = {16'd0, VERSION_MAJOR, VERSION_MINOR};
+      WORD_BUILD0[4:0]: low_data = {8'd0, PARTS_VALUE, SET_BITS_VALUE, WAYS_VALUE};
+      WORD_BUILD1[4:0]: low_data = {16'd0, WBUFS_VALUE, MSHRS_VALUE};
+      WORD_STATUS[4:0]: low_data = {31'd0, init_done};
+      WORD_IRQ_STATUS[4:0]: low_data = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
+      WORD_IRQ_ENABLE[4:0]: low_data = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
+      WORD_MAINT_CMD[4:0]: low_data = {{(32 - CMD_W) {1'b0}}, maint_cmd_reg};
+      WORD_MAINT_STATUS[4:0]: low_data = {30'd0, maint_done_reg, maint_busy};
+      WORD_MAINT_BASE_LO[4:0]: low_data = {maint_base_reg[25:0], 6'd0};
+      WORD_MAINT_BASE_HI[4:0]: low_data = {24'd0, maint_base_reg[33:26]};
+      WORD_MAINT_LINES[4:0]: low_data = maint_lines_reg;
+      WORD_MAINT_SETWAY[4:0]: low_data = {8'd0, maint_setway_reg};
+      WORD_SCRUB_CTRL[4:0]: low_data = {scrub_interval_reg, 7'd0, scrub_enable_reg};
+      WORD_ERR_STATUS[4:0]: low_data = {22'd0, err_overflow, err_valid_bit, 4'd0, err_class};
+      WORD_ERR_ADDR_LO[4:0]: low_data = err_addr_first[31:0];
+      WORD_ERR_ADDR_HI[4:0]: low_data = {24'd0, err_addr_first[39:32]};
+      default: if (word[4:3] == WORD_ERR_COUNT[4:3]) low_data = err_count_data;
     endcase
   end
+
+  always @* begin
+    flt_data = 32'd0;
+    case (word[3:0])
+      WORD_FLT_STATUS[3:0]:
+      flt_data = {23'd0, tp_flt_ovf, {(8 - FLT_ROWS) {1'b0}}, tp_flt_valid};
+      WORD_FLT_DROP_LO[3:0]: flt_data = tp_flt_ovf ? {tp_flt_drop_line[25:0], 6'd0} : 32'd0;
+      WORD_FLT_DROP_HI[3:0]: flt_data = tp_flt_ovf ? {24'd0, tp_flt_drop_line[33:26]} : 32'd0;
+      default:
+      if (flt_line_word && tp_flt_valid[flt_row])
+        flt_data = word[0] ? {24'd0, flt_line[26+:8]} : {flt_line[25:0], 6'd0};
+    endcase
+  end
+
+  always @* begin
+    gmask_data = gmask_reg[0];
+    for (p = 1; p < PARTS; p = p + 1) if (word[1:0] == p[1:0]) gmask_data = gmask_reg[p];
+  end
+
+  wire [31:0] read_data = ({32{word[9:5] == 5'd0}} & low_data) |
+      ({32{gmask_word}} & {{(32 - GROUPS) {1'b0}}, gmask_data}) |
+      ({32{word[9:4] == WORD_FLT_STATUS[9:4]}} & flt_data) | ({32{counter_word}} & counter_data);
 
   // Check a command in the setup phase
   wire [CMD_W-1:0] cmd_value = s_apb_pwdata[CMD_W-1:0];
