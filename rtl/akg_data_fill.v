@@ -355,9 +355,21 @@ module akg_data_fill #(
   assign done_data = done_data_reg;
 
   // Return one target per grant
+  // The request is registered, so the first target leaves a cycle after the finish. Decided in
+  // the finish cycle, it reached the write-back buffer's completion port through the return grant.
+  reg ret_req_reg;
+  wire [TGT_W-1:0] ret_index_next;
+
   assign returning = done_reg || finish;
   assign ret_index = ret_ptr_reg + {{(TGT_W - 1) {1'b0}}, head_ret_skip};
-  assign ret_req = returning && (ret_index < head_ntgt);
+  assign ret_index_next = ret_ptr_next + {{(TGT_W - 1) {1'b0}}, head_ret_skip};
+
+  always @(posedge clk) begin
+    if (!rst_n) ret_req_reg <= 1'b0;
+    else ret_req_reg <= done_next && (ret_index_next < head_ntgt);
+  end
+
+  assign ret_req = ret_req_reg;
   assign ret_write = head_tgt_write[ret_index[1:0]];
   assign ret_slot = head_tgt_slot[ret_index[1:0]*`AKG_SLOT_W+:`AKG_SLOT_W];
   wire [1:0] bad_half;

@@ -87,7 +87,6 @@ module akg_tagpipe_sysop #(
   reg t4_valid_reg;
   reg t4_retire;
   reg [WAYS-1:0] t4_qual;
-  reg [WAYS-1:0] t4_dirty;
   reg t4_hazard;
   reg t4_rt_ok;
   reg t4_rt_dirty;
@@ -97,7 +96,6 @@ module akg_tagpipe_sysop #(
   wire [WAYS-1:0] pick;
   reg [WAY_W-1:0] pick_way;
   wire pick_any;
-  wire pick_dirty;
   wire step_needs_wb;
   wire step_wait_wb;
   wire step_acts;
@@ -208,7 +206,6 @@ module akg_tagpipe_sysop #(
   end
 
   always @(posedge clk) begin
-    t4_dirty    <= t3_way_dirty;
     t4_rt_dirty <= t3_way_dirty[rt_way_reg];
   end
 
@@ -230,21 +227,42 @@ module akg_tagpipe_sysop #(
 
   assign t4_valid = t4_valid_reg;
 
-  // Mark the lowest qualifying way
-  // Each way looks at an OR of the qualifying ways below it, so the pick, its dirty flag and its
-  // index each wait for one OR tree and a gate or two, rather than for a chain of muxes.
+  // Mark the lowest qualifying way at T3
+  // The pick, its index and its write-back need are registered into T4. Taken from the T4
+  // qualification, they left the write-back decision too late for the data unit's D0 logic, the
+  // tag RAM address and the engine's progress registers.
   localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
 
-  reg [WAYS-1:0] lower_any;
-  reg [WAYS-1:0] pick_one;
-  reg [WAY_W-1:0] pick_index;
+  wire [WAYS-1:0] t3_step_qual = (t3_valid && !t3_retire) ? t3_qual : {WAYS{1'b0}};
+  reg [WAYS-1:0] t3_lower_any;
+  reg [WAYS-1:0] t3_pick;
+  reg [WAY_W-1:0] t3_pick_index;
 
   always @* begin
-    pick_index = {WAY_W{1'b0}};
+    t3_pick_index = {WAY_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      lower_any[w] = |(t4_qual & ((WAY_ONE << w) - WAY_ONE));
-      pick_one[w]  = t4_qual[w] && !lower_any[w];
-      if (pick_one[w]) pick_index = pick_index | w[WAY_W-1:0];
+      t3_lower_any[w] = |(t3_step_qual & ((WAY_ONE << w) - WAY_ONE));
+      t3_pick[w] = t3_step_qual[w] && !t3_lower_any[w];
+      if (t3_pick[w]) t3_pick_index = t3_pick_index | w[WAY_W-1:0];
+    end
+  end
+
+  reg [WAYS-1:0] pick_one;
+  reg [WAY_W-1:0] pick_index;
+  reg t4_pick_any;
+  reg t4_pick_wb;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_one    <= {WAYS{1'b0}};
+      pick_index  <= {WAY_W{1'b0}};
+      t4_pick_any <= 1'b0;
+      t4_pick_wb  <= 1'b0;
+    end else begin
+      pick_one    <= t3_pick;
+      pick_index  <= t3_pick_index;
+      t4_pick_any <= |t3_step_qual;
+      t4_pick_wb  <= |(t3_pick & t3_way_dirty) && (mt_op_reg != OP_INVAL);
     end
   end
 
@@ -275,8 +293,7 @@ module akg_tagpipe_sysop #(
   // Pick the lowest qualifying way of a step
   wire [TAG_W-1:0] step_tag = lowest_tag(t4_qual, t4_way_tag);
 
-  assign pick_any = |t4_qual;
-  assign pick_dirty = |(pick_one & t4_dirty);
+  assign pick_any = t4_pick_any;
   assign pick = pick_one;
 
   reg [TAG_W-1:0] retire_tag;
@@ -294,7 +311,7 @@ module akg_tagpipe_sysop #(
   // A fill that committed in this set while the step was in T1 to T3 may have
   // put a covered line into a way the step saw reserved, so the step does
   // nothing and asks to be issued again.
-  assign step_needs_wb = pick_dirty && (mt_op_reg != OP_INVAL);
+  assign step_needs_wb = t4_pick_wb;
   assign step_wait_wb = t4_hazard || (pick_any && step_needs_wb && !wb_free_valid);
   assign step_acts = pick_any && !step_wait_wb;
 
