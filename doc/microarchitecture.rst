@@ -251,7 +251,9 @@ The write data of a fill target is registered once before it is merged, because 
 flag arrives late and gates the enable of every line register. A fill with write targets
 therefore returns its first target one cycle later than before. The return port is never given
 to queued returns in a fill's own D2 cycle, even when the fill's first target does not take it,
-because that decision comes late from the fill descriptor. Whether a target writes part of a
+because that decision comes late from the fill descriptor. A landed fill requests the port from a
+register, so its first target leaves in the cycle after the fill finishes merging. A request
+formed in the finish cycle reached the write-back buffer's completion port through the grant. Whether a target writes part of a
 flagged word also gates those enables, so it is decided a cycle early from the WDB strobes as
 they arrive and registered beside them. A merge applied in that cycle passes its updated flags
 on to the check.
@@ -377,7 +379,10 @@ holds every port closed for thousands of cycles.
 akg_regs takes the same kind of copy for its register files, error log, counters and maintenance
 engine, and holds ``irq`` low while the copy is low. PREADY, PSLVERR and the setup-phase decodes
 of a MAINT_CMD write and of the FLT_CLEAR and ERR_STATUS clears keep the port's reset, so a
-transfer whose setup phase falls in the first cycle after reset is served. The command start and
+transfer whose setup phase falls in the first cycle after reset is served. The read data is
+selected in the setup phase from the address port. Each register region has its own indexed
+select, and the regions are ORed under their decodes, because a priority chain of address
+compares did not fit in the cycle left after the port's input delay. The command start and
 the log clear act in the cycle after the setup phase from those registered decodes alone.
 
 Write-back entries
@@ -440,9 +445,10 @@ them. At T3 the ways are qualified from the corrected entries with the same-set 
 commits applied. A range step compares the tag of both corrected copies of each way with its
 bounds there and picks the copy last, and the set part of each bound is settled when the
 operands are loaded. The reserved ways a system op sees count only victims of older ops that
-commit, because a front replay at T4 does not cancel the system op. At T4 the lowest qualifying
-way is picked, its tag is written, and a dirty line that leaves takes the free write-back entry
-with an EVICT data op. T0 is left empty whenever a system op is at T4, whether it writes or not.
+commit, because a front replay at T4 does not cancel the system op. The lowest qualifying way,
+its index and whether it needs a write-back are found at T3 and registered, so at T4 only the
+fill hazard and the free write-back entry are left to decide. At T4 the picked way's tag is
+written, and a dirty line that leaves takes the free write-back entry with an EVICT data op. T0 is left empty whenever a system op is at T4, whether it writes or not.
 
 A system op never replays. A front op at T3 replays when a system op in its set is at T4 or
 wrote a tag one or two cycles earlier, so system writes never enter the bypass of front
