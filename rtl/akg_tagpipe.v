@@ -279,6 +279,16 @@ module akg_tagpipe #(
 
   assign tp_init_done = walk_done_reg && rp_init_done;
 
+  // Copy the init flag for the arbiter
+  // The replacement unit's flag has a wide fan-out and began the fill grant's worst path, so T0
+  // opens from a local register a cycle after tp_init_done rises.
+  reg arb_init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) arb_init_done_reg <= 1'b0;
+    else arb_init_done_reg <= tp_init_done;
+  end
+
   // Arbitrate T0
   assign t4_tag_write = t4_dirty_set || t4_fix_valid || sys_may_write;
 
@@ -293,7 +303,7 @@ module akg_tagpipe #(
   ) u_arb (
       .clk             (clk),
       .rst_n           (rst_n),
-      .init_done       (tp_init_done),
+      .init_done       (arb_init_done_reg),
       .t4_tag_write    (t4_tag_write),
       .fe_op_valid     (fe_op_valid),
       .ms_fill_valid   (ms_fill_valid),
