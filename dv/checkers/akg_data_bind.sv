@@ -96,5 +96,7 @@ bind akg_data akg_data_chk #(
     .fill_merge(u_fill.merge),
     .fill_part_fail(u_fill.part_fail_reg),
     .fill_strobes(u_fill.wdb_strb_reg),
-    .fill_bad(u_fill.head_bad_sel)
+    .fill_bad(u_fill.head_bad_sel),
+    .fill_ret_req(u_fill.ret_req),
+    .fill_ret_due(u_fill.done_reg && (u_fill.ret_index < u_fill.head_ntgt))
 );

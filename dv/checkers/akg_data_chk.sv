@@ -97,7 +97,9 @@ module akg_data_chk #(
     input wire fill_merge,
     input wire fill_part_fail,
     input wire [63:0] fill_strobes,
-    input wire [7:0] fill_bad
+    input wire [7:0] fill_bad,
+    input wire fill_ret_req,
+    input wire fill_ret_due
 );
 
   default clocking cb @(posedge clk);
@@ -294,6 +296,10 @@ module akg_data_chk #(
 
   a_fill_part_fail :
   assert property (fill_merge |-> fill_part_fail == part_word(fill_strobes, fill_bad));
+
+  // Check the registered return request of the fill head
+  a_fill_ret_req :
+  assert property (fill_ret_req == fill_ret_due);
 
   // Check row write order
   longint unsigned cycle;

@@ -69,5 +69,8 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .array_wr_en      (array_wr_en),
     .walk_busy        (walk_busy_reg),
     .dt_hold_req      (dt_hold_req),
-    .dt_hold_reg      (u_arb.dt_hold_reg)
+    .dt_hold_reg      (u_arb.dt_hold_reg),
+    .step_qual        (u_lookup.u_sysop.t4_qual),
+    .step_pick        (u_lookup.u_sysop.pick_one),
+    .step_pick_any    (u_lookup.u_sysop.t4_pick_any)
 );

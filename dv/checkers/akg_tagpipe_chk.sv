@@ -69,7 +69,10 @@ module akg_tagpipe_chk #(
     input wire [WAYS-1:0] array_wr_en,
     input wire walk_busy,
     input wire dt_hold_req,
-    input wire [DT_HOLD_W-1:0] dt_hold_reg
+    input wire [DT_HOLD_W-1:0] dt_hold_reg,
+    input wire [WAYS-1:0] step_qual,
+    input wire [WAYS-1:0] step_pick,
+    input wire step_pick_any
 );
 
   default clocking cb @(posedge clk);
@@ -244,5 +247,9 @@ module akg_tagpipe_chk #(
   assert property (tp_cmt_valid |-> !$isunknown(
       {tp_cmt_replay, tp_cmt_park, tp_ms_alloc_valid, tp_ms_merge_valid, tp_wb_alloc_valid}
   ));
+
+  // Check the step pick registered at T3 against the T4 qualification
+  a_step_pick :
+  assert property (step_pick == (step_qual & (~step_qual + 1'b1)) && step_pick_any == |step_qual);
 
 endmodule
