@@ -227,42 +227,70 @@ module akg_tagpipe_sysop #(
 
   assign t4_valid = t4_valid_reg;
 
-  // Mark the lowest qualifying way at T3
-  // The pick, its index and its write-back need are registered into T4. Taken from the T4
-  // qualification, they left the write-back decision too late for the data unit's D0 logic, the
-  // tag RAM address and the engine's progress registers.
-  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
+  // Summarize each group of four ways at T3
+  // A group's flag and the dirty bit of its lowest qualifying way are registered, so the step's
+  // write-back need at T4 waits for one small priority select. Found from the T4 qualification,
+  // it reached the data unit's D0 logic, the tag RAM address and the engine's registers too late.
+  // A full pick at T3 did not fit behind the range compares either.
+  localparam integer GROUP_COUNT = WAYS / 4;
 
-  wire [WAYS-1:0] t3_step_qual = (t3_valid && !t3_retire) ? t3_qual : {WAYS{1'b0}};
-  reg [WAYS-1:0] t3_lower_any;
-  reg [WAYS-1:0] t3_pick;
-  reg [WAY_W-1:0] t3_pick_index;
+  reg [GROUP_COUNT-1:0] t3_group_any;
+  reg [GROUP_COUNT-1:0] t3_group_wb;
+  reg [3:0] group_qual;
+  reg [3:0] group_dirty;
+  integer g;
 
   always @* begin
-    t3_pick_index = {WAY_W{1'b0}};
-    for (w = 0; w < WAYS; w = w + 1) begin
-      t3_lower_any[w] = |(t3_step_qual & ((WAY_ONE << w) - WAY_ONE));
-      t3_pick[w] = t3_step_qual[w] && !t3_lower_any[w];
-      if (t3_pick[w]) t3_pick_index = t3_pick_index | w[WAY_W-1:0];
+    for (g = 0; g < GROUP_COUNT; g = g + 1) begin
+      group_qual = t3_qual[4*g+:4];
+      group_dirty = t3_way_dirty[4*g+:4];
+      t3_group_any[g] = |group_qual;
+      t3_group_wb[g] = group_qual[0] ? group_dirty[0] : group_qual[1] ? group_dirty[1] :
+          group_qual[2] ? group_dirty[2] : group_qual[3] && group_dirty[3];
     end
   end
 
-  reg [WAYS-1:0] pick_one;
-  reg [WAY_W-1:0] pick_index;
-  reg t4_pick_any;
-  reg t4_pick_wb;
+  // Register the group summaries
+  // They have no reset, because they count only beside the step flag.
+  reg t4_step;
+  reg [GROUP_COUNT-1:0] t4_group_any;
+  reg [GROUP_COUNT-1:0] t4_group_wb;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      pick_one    <= {WAYS{1'b0}};
-      pick_index  <= {WAY_W{1'b0}};
-      t4_pick_any <= 1'b0;
-      t4_pick_wb  <= 1'b0;
-    end else begin
-      pick_one    <= t3_pick;
-      pick_index  <= t3_pick_index;
-      t4_pick_any <= |t3_step_qual;
-      t4_pick_wb  <= |(t3_pick & t3_way_dirty) && (mt_op_reg != OP_INVAL);
+    if (!rst_n) t4_step <= 1'b0;
+    else t4_step <= t3_valid && !t3_retire;
+  end
+
+  always @(posedge clk) begin
+    t4_group_any <= t3_group_any;
+    t4_group_wb  <= t3_group_wb & {GROUP_COUNT{mt_op_reg != OP_INVAL}};
+  end
+
+  // Take the write-back need of the lowest group that qualifies
+  reg step_group_wb;
+
+  always @* begin
+    step_group_wb = 1'b0;
+    for (g = GROUP_COUNT - 1; g >= 0; g = g - 1) begin
+      if (t4_group_any[g]) step_group_wb = t4_group_wb[g];
+    end
+  end
+
+  // Mark the lowest qualifying way
+  // Each way looks at an OR of the qualifying ways below it, so the pick and its index each wait
+  // for one OR tree and a gate or two, rather than for a chain of muxes.
+  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
+
+  reg [WAYS-1:0] lower_any;
+  reg [WAYS-1:0] pick_one;
+  reg [WAY_W-1:0] pick_index;
+
+  always @* begin
+    pick_index = {WAY_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      lower_any[w] = |(t4_qual & ((WAY_ONE << w) - WAY_ONE));
+      pick_one[w]  = t4_qual[w] && !lower_any[w];
+      if (pick_one[w]) pick_index = pick_index | w[WAY_W-1:0];
     end
   end
 
@@ -293,7 +321,7 @@ module akg_tagpipe_sysop #(
   // Pick the lowest qualifying way of a step
   wire [TAG_W-1:0] step_tag = lowest_tag(t4_qual, t4_way_tag);
 
-  assign pick_any = t4_pick_any;
+  assign pick_any = t4_step && (|t4_group_any);
   assign pick = pick_one;
 
   reg [TAG_W-1:0] retire_tag;
@@ -311,7 +339,7 @@ module akg_tagpipe_sysop #(
   // A fill that committed in this set while the step was in T1 to T3 may have
   // put a covered line into a way the step saw reserved, so the step does
   // nothing and asks to be issued again.
-  assign step_needs_wb = t4_pick_wb;
+  assign step_needs_wb = t4_step && step_group_wb;
   assign step_wait_wb = t4_hazard || (pick_any && step_needs_wb && !wb_free_valid);
   assign step_acts = pick_any && !step_wait_wb;
 

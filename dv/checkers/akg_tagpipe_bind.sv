@@ -72,5 +72,8 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .dt_hold_reg      (u_arb.dt_hold_reg),
     .step_qual        (u_lookup.u_sysop.t4_qual),
     .step_pick        (u_lookup.u_sysop.pick_one),
-    .step_pick_any    (u_lookup.u_sysop.t4_pick_any)
+    .step_pick_any    (u_lookup.u_sysop.pick_any),
+    .step_t3_dirty    (u_lookup.u_sysop.t3_way_dirty),
+    .step_needs_wb    (u_lookup.u_sysop.step_needs_wb),
+    .step_inval       (u_lookup.u_sysop.mt_op_reg == 2'd2)
 );

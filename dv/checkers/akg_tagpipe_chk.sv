@@ -72,7 +72,10 @@ module akg_tagpipe_chk #(
     input wire [DT_HOLD_W-1:0] dt_hold_reg,
     input wire [WAYS-1:0] step_qual,
     input wire [WAYS-1:0] step_pick,
-    input wire step_pick_any
+    input wire step_pick_any,
+    input wire [WAYS-1:0] step_t3_dirty,
+    input wire step_needs_wb,
+    input wire step_inval
 );
 
   default clocking cb @(posedge clk);
@@ -248,8 +251,13 @@ module akg_tagpipe_chk #(
       {tp_cmt_replay, tp_cmt_park, tp_ms_alloc_valid, tp_ms_merge_valid, tp_wb_alloc_valid}
   ));
 
-  // Check the step pick registered at T3 against the T4 qualification
+  // Check the step's group summaries against its T4 pick
+  logic [WAYS-1:0] step_dirty;
+
+  always @(posedge clk) step_dirty <= step_t3_dirty;
+
   a_step_pick :
-  assert property (step_pick == (step_qual & (~step_qual + 1'b1)) && step_pick_any == |step_qual);
+  assert property (step_pick == (step_qual & (~step_qual + 1'b1)) && step_pick_any == |step_qual &&
+      step_needs_wb == (|(step_pick & step_dirty) && !step_inval));
 
 endmodule
