@@ -445,10 +445,11 @@ them. At T3 the ways are qualified from the corrected entries with the same-set 
 commits applied. A range step compares the tag of both corrected copies of each way with its
 bounds there and picks the copy last, and the set part of each bound is settled when the
 operands are loaded. The reserved ways a system op sees count only victims of older ops that
-commit, because a front replay at T4 does not cancel the system op. The lowest qualifying way,
-its index and whether it needs a write-back are found at T3 and registered, so at T4 only the
-fill hazard and the free write-back entry are left to decide. At T4 the picked way's tag is
-written, and a dirty line that leaves takes the free write-back entry with an EVICT data op. T0 is left empty whenever a system op is at T4, whether it writes or not.
+commit, because a front replay at T4 does not cancel the system op. For each group of four
+ways, T3 registers whether a way qualifies and whether the lowest qualifying way of the group
+needs a write-back, so at T4 the step's write-back need is a select over the groups rather than a
+full pick. At T4 the lowest qualifying way is picked, its tag is written, and a dirty line that
+leaves takes the free write-back entry with an EVICT data op. T0 is left empty whenever a system op is at T4, whether it writes or not.
 
 A system op never replays. A front op at T3 replays when a system op in its set is at T4 or
 wrote a tag one or two cycles earlier, so system writes never enter the bypass of front
