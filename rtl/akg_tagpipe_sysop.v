@@ -236,6 +236,7 @@ module akg_tagpipe_sysop #(
 
   reg [GROUP_COUNT-1:0] t3_group_any;
   reg [GROUP_COUNT-1:0] t3_group_wb;
+  reg [2*GROUP_COUNT-1:0] t3_group_low;
   reg [3:0] group_qual;
   reg [3:0] group_dirty;
   integer g;
@@ -247,6 +248,8 @@ module akg_tagpipe_sysop #(
       t3_group_any[g] = |group_qual;
       t3_group_wb[g] = group_qual[0] ? group_dirty[0] : group_qual[1] ? group_dirty[1] :
           group_qual[2] ? group_dirty[2] : group_qual[3] && group_dirty[3];
+      t3_group_low[2*g+:2] = group_qual[0] ? 2'd0 : group_qual[1] ? 2'd1 :
+          group_qual[2] ? 2'd2 : 2'd3;
     end
   end
 
@@ -255,6 +258,7 @@ module akg_tagpipe_sysop #(
   reg t4_step;
   reg [GROUP_COUNT-1:0] t4_group_any;
   reg [GROUP_COUNT-1:0] t4_group_wb;
+  reg [2*GROUP_COUNT-1:0] t4_group_low;
 
   always @(posedge clk) begin
     if (!rst_n) t4_step <= 1'b0;
@@ -263,34 +267,37 @@ module akg_tagpipe_sysop #(
 
   always @(posedge clk) begin
     t4_group_any <= t3_group_any;
+    t4_group_low <= t3_group_low;
     t4_group_wb  <= t3_group_wb & {GROUP_COUNT{mt_op_reg != OP_INVAL}};
   end
 
-  // Take the write-back need of the lowest group that qualifies
+  // Take the write-back need and the way index of the lowest group that qualifies
   reg step_group_wb;
+  reg [WAY_W-1:0] pick_index;
 
   always @* begin
     step_group_wb = 1'b0;
+    pick_index = {WAY_W{1'b0}};
     for (g = GROUP_COUNT - 1; g >= 0; g = g - 1) begin
-      if (t4_group_any[g]) step_group_wb = t4_group_wb[g];
+      if (t4_step && t4_group_any[g]) begin
+        step_group_wb = t4_group_wb[g];
+        pick_index = {g[WAY_W-3:0], t4_group_low[2*g+:2]};
+      end
     end
   end
 
   // Mark the lowest qualifying way
-  // Each way looks at an OR of the qualifying ways below it, so the pick and its index each wait
-  // for one OR tree and a gate or two, rather than for a chain of muxes.
+  // Each way looks at an OR of the qualifying ways below it, so the pick waits for one OR tree
+  // and a gate or two, rather than for a chain of muxes.
   localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
 
   reg [WAYS-1:0] lower_any;
   reg [WAYS-1:0] pick_one;
-  reg [WAY_W-1:0] pick_index;
 
   always @* begin
-    pick_index = {WAY_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
       lower_any[w] = |(t4_qual & ((WAY_ONE << w) - WAY_ONE));
       pick_one[w]  = t4_qual[w] && !lower_any[w];
-      if (pick_one[w]) pick_index = pick_index | w[WAY_W-1:0];
     end
   end
 

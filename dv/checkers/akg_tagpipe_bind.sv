@@ -73,6 +73,7 @@ bind akg_tagpipe akg_tagpipe_chk #(
     .step_qual        (u_lookup.u_sysop.t4_qual),
     .step_pick        (u_lookup.u_sysop.pick_one),
     .step_pick_any    (u_lookup.u_sysop.pick_any),
+    .step_index       (u_lookup.u_sysop.pick_index),
     .step_t3_dirty    (u_lookup.u_sysop.t3_way_dirty),
     .step_needs_wb    (u_lookup.u_sysop.step_needs_wb),
     .step_inval       (u_lookup.u_sysop.mt_op_reg == 2'd2)

@@ -73,6 +73,7 @@ module akg_tagpipe_chk #(
     input wire [WAYS-1:0] step_qual,
     input wire [WAYS-1:0] step_pick,
     input wire step_pick_any,
+    input wire [WAY_W-1:0] step_index,
     input wire [WAYS-1:0] step_t3_dirty,
     input wire step_needs_wb,
     input wire step_inval
@@ -258,6 +259,7 @@ module akg_tagpipe_chk #(
 
   a_step_pick :
   assert property (step_pick == (step_qual & (~step_qual + 1'b1)) && step_pick_any == |step_qual &&
-      step_needs_wb == (|(step_pick & step_dirty) && !step_inval));
+      step_needs_wb == (|(step_pick & step_dirty) && !step_inval) &&
+      (step_pick_any ? step_pick[step_index] : step_index == '0));
 
 endmodule
