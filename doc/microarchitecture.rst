@@ -446,10 +446,10 @@ commits applied. A range step compares the tag of both corrected copies of each 
 bounds there and picks the copy last, and the set part of each bound is settled when the
 operands are loaded. The reserved ways a system op sees count only victims of older ops that
 commit, because a front replay at T4 does not cancel the system op. For each group of four
-ways, T3 registers whether a way qualifies and whether the lowest qualifying way of the group
-needs a write-back, so at T4 the step's write-back need is a select over the groups rather than a
-full pick. At T4 the lowest qualifying way is picked, its tag is written, and a dirty line that
-leaves takes the free write-back entry with an EVICT data op. T0 is left empty whenever a system op is at T4, whether it writes or not.
+ways, T3 registers whether a way qualifies and the index and write-back need of the group's
+lowest qualifying way, so at T4 the step's way and write-back need are a select over the groups
+rather than a full pick. At T4 the picked way's tag is written, and a dirty line that leaves
+takes the free write-back entry with an EVICT data op. T0 is left empty whenever a system op is at T4, whether it writes or not.
 
 A system op never replays. A front op at T3 replays when a system op in its set is at T4 or
 wrote a tag one or two cycles earlier, so system writes never enter the bypass of front
