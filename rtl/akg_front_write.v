@@ -125,7 +125,9 @@ module akg_front_write #(
   reg [STG_W-1:0] stg_reg[0:SLOTS-1];
   reg [SLOT_W:0] stg_rd_reg;
   reg [SLOT_W:0] stg_wr_reg;
-  reg [STG_W-1:0] stg_head_reg;
+  reg stg_empty_reg;
+  reg stg_one_reg;
+  reg [TRK_W-1:0] stg_head_trk_reg;
   reg [TRK_W-1:0] slot_trk_reg[0:SLOTS-1];
 
   // B output and error event
@@ -317,19 +319,21 @@ module akg_front_write #(
   };
 
   // Release staged ops
-  // The tracker at the release pointer and the staged head are registers, so the release decision
-  // starts from flops instead of two table lookups.
+  // The tracker at the release pointer and the staged head's tracker are registers, so the release
+  // decision starts from flops instead of two table lookups. The rest of the staged head is read
+  // from the table, since it only goes into the op skid buffer.
   wire order_rel_avail = (order_rel_reg != order_w_reg);
   wire [TRK_W-1:0] rel_trk = rel_trk_reg;
   wire rel_ready = order_rel_avail && (|(wlast_reg & rel_onehot_reg)) &&
       !(asm_valid_reg && (asm_trk_reg == rel_trk));
-  wire stg_any = (stg_rd_reg != stg_wr_reg);
+  wire stg_any = !stg_empty_reg;
   wire [TRK_W-1:0] stg_trk;
   wire [SLOT_W-1:0] stg_slot;
   wire [LINE_W-1:0] stg_line;
   wire [1:0] stg_half;
   wire [1:0] stg_full;
-  assign {stg_trk, stg_slot, stg_line, stg_half, stg_full} = stg_head_reg;
+  assign stg_trk = stg_head_trk_reg;
+  assign {stg_slot, stg_line, stg_half, stg_full} = stg_reg[stg_rd_reg[SLOT_W-1:0]][STG_W-TRK_W-1:0];
   wire stg_match = stg_any && (stg_trk == rel_trk);
   wire rel_err = |(err_reg & rel_onehot_reg);
 
@@ -555,8 +559,11 @@ module akg_front_write #(
   // An entry that is written in the same cycle is taken from the AW being accepted.
   wire [TRK_W:0] order_w_inc = order_w_reg + 1'b1;
   wire [TRK_W:0] order_w_next = w_load ? order_w_inc : order_w_reg;
-  wire [TRK_W-1:0] order_w_trk_next = (aw_pop && (order_w_next == order_tail_reg)) ? trk_idx :
-      (w_load ? order_reg[order_w_inc[TRK_W-1:0]] : order_w_trk_reg);
+  wire [TRK_W-1:0] order_w_trk_load = (aw_pop && (order_w_inc == order_tail_reg)) ? trk_idx :
+      order_reg[order_w_inc[TRK_W-1:0]];
+  wire [TRK_W-1:0] order_w_trk_hold = (aw_pop && (order_w_reg == order_tail_reg)) ? trk_idx :
+      order_w_trk_reg;
+  wire [TRK_W-1:0] order_w_trk_next = w_load ? order_w_trk_load : order_w_trk_hold;
 
   // Advance order pointers
   always @(posedge clk) begin
@@ -636,25 +643,39 @@ module akg_front_write #(
   end
 
   // Stage flushed ops
-  // The head is a register loaded from the entry behind it, or from a flush into that entry.
+  // The head's tracker is a register loaded from the entry behind it. While the head would be empty
+  // it loads the assembly tracker in every cycle, flushed or not, so the late flush stays off its
+  // select. The empty and one-entry flags are registers, because comparing the pointers there would
+  // fan out behind an incrementer.
   wire [STG_W-1:0] stg_entry = {asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full};
   wire [SLOT_W:0] stg_rd_inc = stg_rd_reg + 1'b1;
-  wire [STG_W-1:0] stg_head_cur = (flush && (stg_wr_reg == stg_rd_reg)) ? stg_entry : stg_head_reg;
-  wire [STG_W-1:0] stg_head_inc = (flush && (stg_wr_reg == stg_rd_inc)) ? stg_entry :
-      stg_reg[stg_rd_inc[SLOT_W-1:0]];
+  wire [TRK_W-1:0] stg_trk_cur = stg_empty_reg ? asm_trk_reg : stg_head_trk_reg;
+  wire [TRK_W-1:0] stg_trk_inc = stg_one_reg ? asm_trk_reg :
+      stg_reg[stg_rd_inc[SLOT_W-1:0]][STG_W-1:STG_W-TRK_W];
+
+  // Count the staged entries
+  wire [SLOT_W:0] stg_count = stg_wr_reg - stg_rd_reg;
+  wire stg_two = (stg_count == 2);
+  wire stg_empty_next = !flush && (stg_pop ? stg_one_reg : stg_empty_reg);
+  wire stg_one_next = flush ? (stg_pop ? stg_one_reg : stg_empty_reg) :
+      (stg_pop ? stg_two : stg_one_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stg_rd_reg <= {(SLOT_W + 1) {1'b0}};
       stg_wr_reg <= {(SLOT_W + 1) {1'b0}};
+      stg_empty_reg <= 1'b1;
+      stg_one_reg <= 1'b0;
     end else begin
       if (flush) stg_wr_reg <= stg_wr_reg + 1'b1;
       if (stg_pop) stg_rd_reg <= stg_rd_inc;
+      stg_empty_reg <= stg_empty_next;
+      stg_one_reg <= stg_one_next;
     end
   end
 
   always @(posedge clk) begin
-    stg_head_reg <= stg_pop ? stg_head_inc : stg_head_cur;
+    stg_head_trk_reg <= stg_pop ? stg_trk_inc : stg_trk_cur;
     if (flush) begin
       stg_reg[stg_wr_reg[SLOT_W-1:0]] <= stg_entry;
       slot_trk_reg[asm_slot_reg] <= asm_trk_reg;

@@ -97,6 +97,7 @@ module akg_commit_monitor #(
   always @(negedge clk) begin
     akg_commit_rec r;
     cycle <= cycle + 1;
+    if (rst_n !== 1'b1) akg_commit_hub::publish_reset();
     if (rst_n !== 1'b1) akg_repl_model::observe_reset();
     else begin
       r = '{default: 0};
@@ -153,6 +154,7 @@ module akg_commit_monitor #(
       assert ($onehot0({step_inval, tp_rt_done_acted, tp_tag_lost_valid}))
       else $error("commit monitor: two invalidations in one cycle");
       akg_repl_model::observe(r);
+      akg_commit_hub::publish(r);
     end
   end
 endmodule

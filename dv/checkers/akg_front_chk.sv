@@ -43,8 +43,8 @@ module akg_front_chk (
     input logic iq_pending,
     input logic iq_full,
     input logic iq_room,
-    input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_offer,
-    input logic [`AKG_LINE_W+2*`AKG_PART_W+`AKG_SLOT_W+5:0] iq_issue_entry,
+    input logic [10:0] iq_index,
+    input logic [`AKG_LINE_W-1:0] iq_issue_line,
     input logic [`AKG_SLOTS-1:0] rdb_valid,
     input logic [`AKG_SLOTS-1:0] rdb_ready,
     input logic [`AKG_SLOTS-1:0] rdb_head,
@@ -62,6 +62,15 @@ module akg_front_chk (
     input logic w_order_avail,
     input logic [4:0] w_order_trk,
     input logic [4:0] w_order_lookup,
+    input logic w_stg_any,
+    input logic rdb_ram2_valid,
+    input logic rdb_ram2_desc_valid,
+    input logic rdb_ram2_data_valid,
+    input logic w_stg_empty,
+    input logic w_stg_one,
+    input logic [6:0] w_stg_count,
+    input logic [4:0] w_stg_head,
+    input logic [4:0] w_stg_lookup,
     input logic [2:0] lq_count,
     input logic lq_empty,
     input logic rdb_rd_en,
@@ -171,9 +180,9 @@ module akg_front_chk (
   a_iq_room :
   assert property (iq_room == !iq_full);
 
-  // Offer a waiting op from a register equal to its entry
-  a_iq_offer :
-  assert property (iq_pending |-> iq_offer == iq_issue_entry);
+  // Offer a waiting op's set index from a register equal to its entry
+  a_iq_index :
+  assert property (iq_pending |-> iq_index == iq_issue_line[10:0]);
 
   // Keep the issue queue pointers ordered
   a_iq_depth :
@@ -210,9 +219,25 @@ module akg_front_chk (
   a_lq_empty :
   assert property (lq_empty == (lq_count == 3'd0));
 
+  // Keep the copies of the read buffer's second-cycle flag equal to it
+  a_rdb_ram2_desc_valid :
+  assert property (rdb_ram2_desc_valid == rdb_ram2_valid);
+  a_rdb_ram2_data_valid :
+  assert property (rdb_ram2_data_valid == rdb_ram2_valid);
+
   // Keep the tracker at the W pointer equal to the order table
   a_w_order_trk :
   assert property (w_order_avail |-> w_order_trk == w_order_lookup);
+
+  // Keep the staged head's tracker equal to the staged entry at the read pointer
+  a_w_stg_head :
+  assert property (w_stg_any |-> w_stg_head == w_stg_lookup);
+
+  // Keep the staged flags equal to the pointer compares
+  a_w_stg_empty :
+  assert property (w_stg_empty == (w_stg_count == 7'd0));
+  a_w_stg_one :
+  assert property (w_stg_one == (w_stg_count == 7'd1));
 
   // Promote exactly the successor of a buffer pick, unless it is linked in that cycle
   a_rdb_follow :
