@@ -87,7 +87,6 @@ module akg_tagpipe_sysop #(
   reg t4_valid_reg;
   reg t4_retire;
   reg [WAYS-1:0] t4_qual;
-  reg [WAYS-1:0] t4_dirty;
   reg t4_hazard;
   reg t4_rt_ok;
   reg t4_rt_dirty;
@@ -97,7 +96,6 @@ module akg_tagpipe_sysop #(
   wire [WAYS-1:0] pick;
   reg [WAY_W-1:0] pick_way;
   wire pick_any;
-  wire pick_dirty;
   wire step_needs_wb;
   wire step_wait_wb;
   wire step_acts;
@@ -208,7 +206,6 @@ module akg_tagpipe_sysop #(
   end
 
   always @(posedge clk) begin
-    t4_dirty    <= t3_way_dirty;
     t4_rt_dirty <= t3_way_dirty[rt_way_reg];
   end
 
@@ -230,21 +227,77 @@ module akg_tagpipe_sysop #(
 
   assign t4_valid = t4_valid_reg;
 
+  // Summarize each group of four ways at T3
+  // A group's flag and the dirty bit of its lowest qualifying way are registered, so the step's
+  // write-back need at T4 waits for one small priority select. Found from the T4 qualification,
+  // it reached the data unit's D0 logic, the tag RAM address and the engine's registers too late.
+  // A full pick at T3 did not fit behind the range compares either.
+  localparam integer GROUP_COUNT = WAYS / 4;
+
+  reg [GROUP_COUNT-1:0] t3_group_any;
+  reg [GROUP_COUNT-1:0] t3_group_wb;
+  reg [2*GROUP_COUNT-1:0] t3_group_low;
+  reg [3:0] group_qual;
+  reg [3:0] group_dirty;
+  integer g;
+
+  always @* begin
+    for (g = 0; g < GROUP_COUNT; g = g + 1) begin
+      group_qual = t3_qual[4*g+:4];
+      group_dirty = t3_way_dirty[4*g+:4];
+      t3_group_any[g] = |group_qual;
+      t3_group_wb[g] = group_qual[0] ? group_dirty[0] : group_qual[1] ? group_dirty[1] :
+          group_qual[2] ? group_dirty[2] : group_qual[3] && group_dirty[3];
+      t3_group_low[2*g+:2] = group_qual[0] ? 2'd0 : group_qual[1] ? 2'd1 :
+          group_qual[2] ? 2'd2 : 2'd3;
+    end
+  end
+
+  // Register the group summaries
+  // They have no reset, because they count only beside the step flag.
+  reg t4_step;
+  reg [GROUP_COUNT-1:0] t4_group_any;
+  reg [GROUP_COUNT-1:0] t4_group_wb;
+  reg [2*GROUP_COUNT-1:0] t4_group_low;
+
+  always @(posedge clk) begin
+    if (!rst_n) t4_step <= 1'b0;
+    else t4_step <= t3_valid && !t3_retire;
+  end
+
+  always @(posedge clk) begin
+    t4_group_any <= t3_group_any;
+    t4_group_low <= t3_group_low;
+    t4_group_wb  <= t3_group_wb & {GROUP_COUNT{mt_op_reg != OP_INVAL}};
+  end
+
+  // Take the write-back need and the way index of the lowest group that qualifies
+  reg step_group_wb;
+  reg [WAY_W-1:0] pick_index;
+
+  always @* begin
+    step_group_wb = 1'b0;
+    pick_index = {WAY_W{1'b0}};
+    for (g = GROUP_COUNT - 1; g >= 0; g = g - 1) begin
+      if (t4_step && t4_group_any[g]) begin
+        step_group_wb = t4_group_wb[g];
+        pick_index = {g[WAY_W-3:0], t4_group_low[2*g+:2]};
+      end
+    end
+  end
+
   // Mark the lowest qualifying way
-  // Each way looks at an OR of the qualifying ways below it, so the pick, its dirty flag and its
-  // index each wait for one OR tree and a gate or two, rather than for a chain of muxes.
+  // Each way looks at an OR of the qualifying ways below it, so the pick waits for one OR tree
+  // and a gate or two, rather than for a chain of muxes.
   localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
 
   reg [WAYS-1:0] lower_any;
   reg [WAYS-1:0] pick_one;
-  reg [WAY_W-1:0] pick_index;
 
   always @* begin
-    pick_index = {WAY_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
       lower_any[w] = |(t4_qual & ((WAY_ONE << w) - WAY_ONE));
       pick_one[w]  = t4_qual[w] && !lower_any[w];
-      if (pick_one[w]) pick_index = pick_index | w[WAY_W-1:0];
     end
   end
 
@@ -275,8 +328,7 @@ module akg_tagpipe_sysop #(
   // Pick the lowest qualifying way of a step
   wire [TAG_W-1:0] step_tag = lowest_tag(t4_qual, t4_way_tag);
 
-  assign pick_any = |t4_qual;
-  assign pick_dirty = |(pick_one & t4_dirty);
+  assign pick_any = t4_step && (|t4_group_any);
   assign pick = pick_one;
 
   reg [TAG_W-1:0] retire_tag;
@@ -294,7 +346,7 @@ module akg_tagpipe_sysop #(
   // A fill that committed in this set while the step was in T1 to T3 may have
   // put a covered line into a way the step saw reserved, so the step does
   // nothing and asks to be issued again.
-  assign step_needs_wb = pick_dirty && (mt_op_reg != OP_INVAL);
+  assign step_needs_wb = t4_step && step_group_wb;
   assign step_wait_wb = t4_hazard || (pick_any && step_needs_wb && !wb_free_valid);
   assign step_acts = pick_any && !step_wait_wb;
 

@@ -69,7 +69,14 @@ module akg_tagpipe_chk #(
     input wire [WAYS-1:0] array_wr_en,
     input wire walk_busy,
     input wire dt_hold_req,
-    input wire [DT_HOLD_W-1:0] dt_hold_reg
+    input wire [DT_HOLD_W-1:0] dt_hold_reg,
+    input wire [WAYS-1:0] step_qual,
+    input wire [WAYS-1:0] step_pick,
+    input wire step_pick_any,
+    input wire [WAY_W-1:0] step_index,
+    input wire [WAYS-1:0] step_t3_dirty,
+    input wire step_needs_wb,
+    input wire step_inval
 );
 
   default clocking cb @(posedge clk);
@@ -244,5 +251,15 @@ module akg_tagpipe_chk #(
   assert property (tp_cmt_valid |-> !$isunknown(
       {tp_cmt_replay, tp_cmt_park, tp_ms_alloc_valid, tp_ms_merge_valid, tp_wb_alloc_valid}
   ));
+
+  // Check the step's group summaries against its T4 pick
+  logic [WAYS-1:0] step_dirty;
+
+  always @(posedge clk) step_dirty <= step_t3_dirty;
+
+  a_step_pick :
+  assert property (step_pick == (step_qual & (~step_qual + 1'b1)) && step_pick_any == |step_qual &&
+      step_needs_wb == (|(step_pick & step_dirty) && !step_inval) &&
+      (step_pick_any ? step_pick[step_index] : step_index == '0));
 
 endmodule
