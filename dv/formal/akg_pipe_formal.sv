@@ -63,6 +63,9 @@ module akg_pipe_formal #(
 
   always @(posedge clk) init_reg <= 1'b0;
 
+  // Start the MSHR unit's own reset copy low with the port
+  always @* if (init_reg) assume (!u_mshr.reset_n_reg);
+
   // Tag pipe ports
   wire tp_op_ready;
   wire tp_cmt_valid;
@@ -786,7 +789,8 @@ module akg_pipe_formal #(
   // Invariants that make the bound inductive
   reg settled_reg;
 
-  always @(posedge clk) settled_reg <= rst_n;
+  // The MSHR unit leaves reset a cycle after the port, through its own reset copy
+  always @(posedge clk) settled_reg <= rst_n && u_mshr.reset_n_reg;
 
   always @* begin
     if (rst_n) begin
