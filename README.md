@@ -40,7 +40,9 @@ replacement policy. The RTL is Verilog-2005; the testbench is class-based System
 - 16-entry write-back buffer that forwards whole lines to later reads and holds the AXI4 manager.
 - Two data banks of 256-bit half-lines with (72,64) SECDED and read-modify-write under byte
   strobes, a patrol scrubber in idle bank cycles that software can slow down or stop, and retire
-  operations that evict lines with uncorrectable data.
+  operations that evict lines with uncorrectable data. A retired line goes back to memory only
+  with the words that applied writes changed, so memory keeps its good copy of the rest, and a
+  retire credit keeps a retire from ever being lost.
 - (72,64) SECDED in the read data, write data, write-back and MSHR line buffers, so a flipped bit
   anywhere in the slice is corrected, answered SLVERR or written to memory with poison.
 - A four-entry failed-line table for write-backs that fail twice, with an overflow flag that
@@ -109,10 +111,10 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
-| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80, 39 of 40 pass, seed 44 fails (known issues) | seeds 41 to 80, 40 of 40 pass | `make soak` |
+| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 1 to 100: 99 of 100 pass; seeds 41 to 80 after the MSHR changes: 39 of 40 (known issues); not rerun on the final RTL | seeds 1 to 100: 100 of 100; seeds 41 to 80: 40 of 40 | `make soak` |
 | layout of each unit: nets without wire | none | | 0 in each of the 7 units | `make pnr` |
 | layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units | `make pnr` |
-| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +78.34 ps (`akg_data`, WC), worst hold +12.90 ps (`akg_front`, BC) | `make pnr` |
+| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +78.34 ps (`akg_data`, WC), worst hold +12.90 ps (`akg_front`, BC), on an earlier RTL (known issues) | `make pnr` |
 | routed netlist of each unit equal to its RTL | proved | | 7 of 7 units | `make pnr-equiv` |
 | synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles | `make gls` |
 
@@ -130,76 +132,30 @@ consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 re
 (9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
 `write_among_hits`.
 
-Synthesis of the large build at the slow corner (`make synth BUILD=large`, two runs on the final
-RTL, which gave the same netlist and the same figures): 258,238 cells, 351 SRAM macros, about
-1.0 mm2 of cell and macro area. Every one of the 384 stages meets the 1,667 ps clock, and the
-synthesis tool's layout estimate meets it with 5 ps to spare. The target of 167 ps (10 % of the
-clock) in every stage is not met (see the known issues). Worst setup slack per unit:
+Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
+RTL): no stage misses the 1,667 ps clock, but stages still have less than the 167 ps (10 % of the
+clock) that the timing target asks for. The summary step of that run was not waited for, so the
+figures below were grouped from its endpoint reports by the summary's rule, which reproduced the
+summary exactly on an earlier run. Stages below 167 ps:
 
-| unit | worst slack | worst stage |
-| --- | --- | --- |
-| akg_wbuf | +18.0 ps | write-through completion slot and response (from the data unit's fill head) |
-| akg_regs | +61.6 ps | APB read data (from the address port; +921.4 ps from registers) |
-| akg_tagpipe | +82.1 ps | tag RAM address (from a maintenance step's T4 pick) |
-| akg_data | +92.5 ps | write queue push row (from a maintenance step's T4 pick) |
-| akg_front | +138.2 ps | write address register (from the write order) |
-| akg_mshr | +179.2 ps | fill way (from the write-back buffer's read-beat gate) |
-| akg_repl | +288.3 ps | T4 group (from the T4 allocation flag) |
+| stage | slack |
+| --- | --- |
+| maintenance step, T4 registers (`u_tagpipe` `u_sysop t4`) | +57.6 ps |
+| retire queue EVICT drop flags (`u_data` `u_retire defer`) | +65.4 ps |
+| AR skid buffer head and spare (`u_front` `u_ar_skid`) | +71.2 and +78.1 ps |
+| read data buffer head flags (`u_front` `u_rdata head`) | +83.5 ps |
+| write-back hold rows (`u_wbuf` `u_wbeat hold`) | +86.4 ps |
+| MSHR fill pipe (`u_mshr fill`) | +106.6 ps |
+| tag RAM address | +110.4 ps |
+| data bubble credit (`u_data` `u_hold credit`) | +151.3 ps |
+| read return register (`u_front` `u_rdata r`) | +158.3 ps |
 
-Stages below 167 ps in both runs:
-
-| stage | slack | start of the worst path |
-| --- | --- | --- |
-| write-back completion slot and response | +18.0 ps | data unit's fill head |
-| APB read data | +61.6 ps | APB address port |
-| tag RAM address | +82.1 ps | maintenance step's T4 pick |
-| write queue push registers | +92.5 ps | maintenance step's T4 pick |
-| retire queue EVICT drop flags | +111.2 ps | a row register shared with the error log |
-| maintenance engine line | +115.5 ps | maintenance step's T4 pick |
-| data bubble credit | +119.5 ps | data unit's fill head |
-| fill queue live flags, line and head selects | +121.4 to +134.5 ps | data unit's fill head |
-| front write address | +138.2 ps | front write order |
-| tag RAM read register | +151.4 ps | maintenance step's T4 pick |
-| retire queue late flags | +160.4 ps | data unit's fill head |
-| maintenance engine ways | +161.9 ps | maintenance step's T4 pick |
-| write queue pushed entry | +165.8 ps | maintenance step's T4 pick |
-
-The stages that this release named as within about 150 ps of the clock now have room: the
-arbiter's fill hold (+7.6 ps before, +1,009.4 ps now), whose target count is read from the fill's
-own MSHR pipe a cycle early; the maintenance engine state (+66.5 ps, now +455.3 ps), which applies
-the write-back free pulses a cycle late; the write queue head (+74.1 ps, now +415.9 ps), whose next
-state is formed for a pop and for none; and the MSHR flags (+98.5 ps, now +416.6 ps), which take a
-registered copy of the reset. The error log capture (+151.4 ps, now +366.1 ps), the buffer RAM
-decodes and the replacement state RAM address gained as well. The slack of a stage still moves by
-100 to 250 ps when unrelated logic changes, because the synthesis tool's buffering and sizing
-follow the whole design, while two runs of the same RTL give the same result.
-
-The retire word masks, the retire's write-back decision and the retire credit came after that
-run. They were synthesized only unit by unit in the large build (`make synth SYNTH_TOP=akg_data`
-and `SYNTH_TOP=akg_tagpipe`), where every stage meets the clock: akg_data by 8.7 ps at worst (the
-poison flag of a write-back, from the write merge's cancel flag) and akg_tagpipe by 10.3 ps (a tag
-RAM's write data, from the retire room input port). The table above is from the earlier full run.
-
-Layout of each unit at the small build's parameters (`make pnr`, one run of each unit, made before
-the last timing changes to the RTL of this release, see `syn/README.rst` for why the slice is laid
-out unit by unit). Cells include
-the buffers, clock tree and tie cells that the layout adds, and area includes the macros. Slacks
-are in ps.
-
-| unit | cells | macros | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| akg_front | 89,688 | 20 | 17,139.8 | +302.96 | +34.57 | +704.15 | +12.90 | 0 | 0 |
-| akg_tagpipe | 21,951 | 64 | 25,966.2 | +249.98 | +52.08 | +616.30 | +22.90 | 0 | 0 |
-| akg_repl | 2,068 | 8 | 2,441.0 | +441.65 | +57.72 | +709.86 | +31.79 | 0 | 0 |
-| akg_mshr | 15,841 | 14 | 3,481.0 | +433.13 | +40.06 | +666.61 | +18.41 | 0 | 0 |
-| akg_wbuf | 21,861 | 13 | 4,210.0 | +394.27 | +39.89 | +666.66 | +23.76 | 0 | 0 |
-| akg_data | 141,319 | 64 | 234,265.8 | +78.34 | +31.64 | +421.33 | +22.44 | 0 | 0 |
-| akg_regs | 7,412 | 0 | 1,006.9 | +544.54 | +14.47 | +883.36 | +32.15 | 0 | 0 |
-
-Each routed netlist is proved equal to its RTL (`make pnr-equiv`, 2 to 75 s per unit). On the
-synthesized slice of the small build, `smoke` passes with the testbench, and the reset check from
-an unknown state finds every control output known in each of the 12,288 cycles after reset
-(`make gls`).
+The stages that the timing work of this release started from now have room: the arbiter's fill
+hold (+7.6 ps before), the maintenance engine state (+66.5 ps), the write queue head (+74.1 ps), the
+MSHR flags from the reset (+98.5 ps), the error log capture, the one-ID read return, the issue
+queue offer and the APB read data (+403.9 ps). The slack of a stage moves by up to about 80 ps
+between runs when unrelated logic changes, because the synthesis tool's buffering and sizing follow
+the whole design, while two runs of the same RTL give the same result.
 
 ## Known issues
 
@@ -207,12 +163,12 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 review, with its reason.
 
 - **Timing margin target missed.** `make synth BUILD=large` meets 600 MHz at the slow corner in
-  every stage, by 18.0 ps at worst, and the layout estimate by 5 ps, but 15 stages (listed with
-  the synthesis results) have less than the 167 ps that the target asks for. Most of them start at
-  a maintenance step's T4 pick, whose write-back decision reaches the data unit's D0 logic, or at
-  the data unit's fill head, whose return request reaches the write-back buffer's completion port.
-  A small change elsewhere moves these stages by 100 to 250 ps, so a later run can also miss the
-  clock.
+  every stage in the last run on the final RTL, but ten stages (listed with the synthesis results)
+  have less than the 167 ps that the target asks for, the worst +57.6 ps (the maintenance step's
+  T4 registers, behind the late choice between the two tag copies). Three designers worked on the
+  stages over this release. The target was met in no run, so the best figure is the list above.
+  Because stages move by up to about 80 ps when unrelated logic changes, a later run can also
+  miss the clock.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
   against the plan's 68. The streaming targets are met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
@@ -236,6 +192,13 @@ review, with its reason.
   deferred behind pending writes, or full-line writes without a fetch). The progress bound of the
   specification has not been derived for that case. A retire that retried for a write-back entry
   keeps its claim until akg_data offers it again.
+- **The scrubber can still delay a hit in a short window.** A scrub read starts only while the
+  retire queue and credits leave room for one more than the hits need, but it holds its credit
+  for about three cycles until its decision, and hits or fills that reach the margin in that
+  window replay (review row 66).
+- **No test has memory hold AWREADY until WVALID.** The write-back buffer presents W beats without
+  waiting for AWREADY, as AXI requires of a manager, but the memory model always takes AW on its
+  own, so a controller that waits for WVALID first is not modelled.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
@@ -262,14 +225,15 @@ review, with its reason.
   is written back whole with poison over memory's good copy of that word.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
-- **The soak of `hostile_mix` covers 40 seeds per build on the current RTL, not 100.** `make soak`
-  with seeds 41 to 80 passed 79 of 80 runs (all 80 on the RTL before the latest MSHR change), and
-  seed 44 of the large build fails. A write
-  of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) reads back at cycle 164189 with its
-  bytes in the second half of line 0x180023a and not in the first, although a line operation takes
-  effect wholly or not at all. The run is listed in `dv/tests/known_failures.txt`, and the cause
-  (a failed read-modify-write of one half is the likely one) is not yet confirmed. A run of seeds 1 to 100 in each build, made on the RTL before the
-  latest write-back buffer and front changes, passed 199 of 200.
+- **The soak of `hostile_mix` ran 100 seeds per build on an earlier RTL, not on the final one.**
+  `make soak` with seeds 1 to 100 passed 199 of 200 runs on the RTL before the write-back buffer
+  and front changes of this release (the failure, large seed 61, was the scoreboard fault below),
+  and seeds 41 to 80 passed 79 of 80 after the MSHR changes. Seed 44 of the large build failed
+  there: a write of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) read back at cycle
+  164189 with its bytes in the second half of line 0x180023a and not in the first, although a line
+  operation takes effect wholly or not at all. The cause was not found. The seed passes on the
+  final RTL, whose timing differs, so that run says nothing about the cause, and the seed stays in
+  `dv/tests/known_failures.txt`. `make soak` was not rerun on the final RTL.
 - **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
   write as a write's own write-through when every byte it carries matches that write, so a refused
   one-byte write-through of another write whose byte happens to hold the same value makes it expect
@@ -292,7 +256,9 @@ review, with its reason.
   past the end of a vector, the read data of the RAM models), the check takes any value as equal
   (`golden_x: dont_care`), and registers are matched freely after power-up (`mode: replace`). A
   changed gate in a copy of the `akg_mshr` netlist was reported not equivalent.
-- **`akg_data` misses hold at BC on the latest RTL.** A `make pnr` run on the RTL after the last
+- **The layout was not rerun on the final RTL.** The layout figures in the results are from a run
+  on the RTL before the last timing, retire and write-back changes of this release.
+- **`akg_data` misses hold at BC on a later RTL.** A `make pnr` run on the RTL after the last
   timing changes met every rule in `akg_front`, `akg_tagpipe`, `akg_repl`, `akg_mshr` and
   `akg_regs`, but left `akg_data` with a worst hold slack of -5.52 ps at BC (setup +114.42 ps at
   WC, no rule violation, no unrouted net), although hold is repaired to a 10 ps margin. The table
