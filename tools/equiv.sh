@@ -16,6 +16,9 @@ build=$3
 shift 3
 threads=${EQUIV_THREADS:-3}
 budget=${EQUIV_BUDGET:-7200}
+mode=${EQUIV_MODE:-replace}
+reset=${EQUIV_RESET:-}
+constants=${EQUIV_CONST:-}
 
 for tool in gatesyn eqcheck git tar; do
   command -v "$tool" >/dev/null || fail "missing tool $tool"
@@ -49,7 +52,7 @@ golden=$out/golden
 rm -rf "$golden"
 mkdir -p "$golden"
 git archive "$revision" rtl | tar -x -C "$golden" || fail "cannot unpack $revision"
-echo "equiv: golden is $(git rev-parse --short "$revision"), candidate is the working tree, build $build"
+echo "equiv: golden is $(git rev-parse --short "$revision"), candidate is the working tree, build $build, mode $mode${reset:+, reset $reset}"
 
 # List a tree's sources
 sources_of() {
@@ -114,7 +117,13 @@ prove() {
       first=0
     done
     echo "]"
-    echo "mode: replace"
+    echo "mode: $mode"
+    # Hold the named reset for two ticks before the comparison starts
+    if [[ -n $reset ]]; then
+      echo "reset: {${reset//=/: }}"
+      echo "reset_cycles: 2"
+    fi
+    [[ -n $constants ]] && echo "constants: {${constants//=/: }}"
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: ['clk']"
