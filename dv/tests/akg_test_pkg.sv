@@ -7,6 +7,7 @@ package akg_test_pkg;
   `include "directed/akg_directed_tests.svh"
   `include "akg_reg_tests.svh"
   `include "errors/akg_error_tests.svh"
+  `include "errors/akg_limit_tests.svh"
   `include "model/akg_model_case_tests.svh"
 
   // Replacement and miss-handling tests
@@ -29,6 +30,9 @@ package akg_test_pkg;
   `include "maint/akg_maint_meet_tests.svh"
   `include "directed/akg_meet2_tests.svh"
   `include "errors/akg_log_latency_tests.svh"
+
+  // Many sources at once
+  `include "hostile/akg_hostile_tests.svh"
 
   `include "akg_tests.svh"
 endpackage

@@ -70,7 +70,24 @@ front end refuse latches, combinational loops, and undriven or multiply driven n
 coverage` measures line, branch and cover-point coverage under Verilator, `make formal` runs the
 SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutants/mutants.tsv`
 against their tests. `make model` (the Murphi models, which need the Debian package `rumur`) and `make synth` run
-outside CI.
+outside CI. `make soak`, also outside CI, runs `hostile_mix` on `SOAK_SEEDS` seeds of each build (100
+by default) and ends with the count of passing and failing runs and the failing seeds.
+
+The layout and its checks also run outside CI, from a clean clone, with `FLOW_HOME` pointing at
+OpenROAD-flow-scripts and the platform's files under it:
+
+```
+make pnr pnr-equiv gls
+```
+
+`make pnr` synthesizes each unit at the small build's parameters, places and routes it at the slow
+(WC) and fast (BC) corners and fails unless every unit is fully routed, free of rule violations and
+without negative setup or hold slack at both corners. `make pnr-check` reads the reports of the
+last run again. `make pnr-equiv` proves each routed netlist equal to its RTL, and `make gls` runs
+`smoke` on the synthesized slice (small build) with the testbench, then a run from an unknown
+state that fails if any control output of `akg_slc` is unknown after reset. `syn/README.rst`
+explains why the layout goes unit by unit, and `tools/README.rst` names the tools behind each
+target.
 
 The test runners start as many tests or Verilator builds at once as `nproc` reports, and you can
 set `TEST_JOBS` to use fewer on a shared machine. Each test prints its line when it finishes, so
@@ -92,8 +109,17 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
+| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 41 to 80, 39 of 40 pass, seed 44 fails (known issues) | seeds 41 to 80, 40 of 40 pass | `make soak` |
+| layout of each unit: nets without wire | none | | 0 in each of the 7 units | `make pnr` |
+| layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units | `make pnr` |
+| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +78.34 ps (`akg_data`, WC), worst hold +12.90 ps (`akg_front`, BC) | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | | 7 of 7 units | `make pnr-equiv` |
+| synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles | `make gls` |
 
-Figures reported without a target: the scan pattern runs 48 passes and the first 24 are the
+Figures reported without a target: in the same `make soak` run the working set of `hostile_mix` hit
+in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 % to 95.4 % (small,
+89.1 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
+changes. The scan pattern runs 48 passes and the first 24 are the
 warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
 outstanding, and pass 23 and 17 with many, because a working-set line that misses while every
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
@@ -153,6 +179,27 @@ run. They were synthesized only unit by unit in the large build (`make synth SYN
 and `SYNTH_TOP=akg_tagpipe`), where every stage meets the clock: akg_data by 8.7 ps at worst (the
 poison flag of a write-back, from the write merge's cancel flag) and akg_tagpipe by 10.3 ps (a tag
 RAM's write data, from the retire room input port). The table above is from the earlier full run.
+
+Layout of each unit at the small build's parameters (`make pnr`, one run of each unit, made before
+the last timing changes to the RTL of this release, see `syn/README.rst` for why the slice is laid
+out unit by unit). Cells include
+the buffers, clock tree and tie cells that the layout adds, and area includes the macros. Slacks
+are in ps.
+
+| unit | cells | macros | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| akg_front | 89,688 | 20 | 17,139.8 | +302.96 | +34.57 | +704.15 | +12.90 | 0 | 0 |
+| akg_tagpipe | 21,951 | 64 | 25,966.2 | +249.98 | +52.08 | +616.30 | +22.90 | 0 | 0 |
+| akg_repl | 2,068 | 8 | 2,441.0 | +441.65 | +57.72 | +709.86 | +31.79 | 0 | 0 |
+| akg_mshr | 15,841 | 14 | 3,481.0 | +433.13 | +40.06 | +666.61 | +18.41 | 0 | 0 |
+| akg_wbuf | 21,861 | 13 | 4,210.0 | +394.27 | +39.89 | +666.66 | +23.76 | 0 | 0 |
+| akg_data | 141,319 | 64 | 234,265.8 | +78.34 | +31.64 | +421.33 | +22.44 | 0 | 0 |
+| akg_regs | 7,412 | 0 | 1,006.9 | +544.54 | +14.47 | +883.36 | +32.15 | 0 | 0 |
+
+Each routed netlist is proved equal to its RTL (`make pnr-equiv`, 2 to 75 s per unit). On the
+synthesized slice of the small build, `smoke` passes with the testbench, and the reset check from
+an unknown state finds every control output known in each of the 12,288 cycles after reset
+(`make gls`).
 
 ## Known issues
 
@@ -223,4 +270,46 @@ review, with its reason.
   invalidating commands only when no front traffic runs beside them.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
-- **Not run yet.** `make pnr` and equivalence checking.
+- **The soak of `hostile_mix` covers 40 seeds per build on the current RTL, not 100.** `make soak`
+  with seeds 41 to 80 passed 79 of 80 runs (all 80 on the RTL before the latest MSHR change), and
+  seed 44 of the large build fails. A write
+  of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) reads back at cycle 164189 with its
+  bytes in the second half of line 0x180023a and not in the first, although a line operation takes
+  effect wholly or not at all. The run is listed in `dv/tests/known_failures.txt`, and the cause
+  (a failed read-modify-write of one half is the likely one) is not yet confirmed. A run of seeds 1 to 100 in each build, made on the RTL before the
+  latest write-back buffer and front changes, passed 199 of 200.
+- **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
+  write as a write's own write-through when every byte it carries matches that write, so a refused
+  one-byte write-through of another write whose byte happens to hold the same value makes it expect
+  that error on the B of a write that hit. This failed the one run of the 100-seed soak above
+  (large build, seed 61), which passes on the current RTL because the timing moved.
+- **The slice is laid out one unit at a time.** Each unit is its own top at the small build's
+  parameters, with its ports timed against a virtual clock that follows its own clock tree. The
+  wires between the units, one clock tree for the whole slice and the large build are not laid
+  out. The virtual clock takes one insertion delay for both corners, from the earliest arrival at
+  BC to the latest at WC, so port paths are timed more pessimistically than either corner's tree.
+- **The synthesis figures above predate the port clock.** Since the ports are timed against
+  `clk_ports`, synthesis counts their budgets from the registers' clock edge, so input paths no
+  longer gain the estimated depth of the clock tree and output paths no longer lose it.
+  `akg_front`, whose RTL did not change, went from +67.6 to +141.0 ps in `make synth
+  SYNTH_TOP=akg_front BUILD=small`. On the RTL of this release, `make synth BUILD=small` misses
+  the clock by 6.4 ps from the `s_axi_arsize` port into the AR skid buffer's head (its internal
+  paths have +356.6 ps), and `akg_data` alone misses by 1.6 ps. `make pnr` and `make gls` go on
+  with such a netlist and say so.
+- **Equivalence lets the reference's unknown values pass.** Where the RTL reference holds x (reads
+  past the end of a vector, the read data of the RAM models), the check takes any value as equal
+  (`golden_x: dont_care`), and registers are matched freely after power-up (`mode: replace`). A
+  changed gate in a copy of the `akg_mshr` netlist was reported not equivalent.
+- **`akg_data` misses hold at BC on the latest RTL.** A `make pnr` run on the RTL after the last
+  timing changes met every rule in `akg_front`, `akg_tagpipe`, `akg_repl`, `akg_mshr` and
+  `akg_regs`, but left `akg_data` with a worst hold slack of -5.52 ps at BC (setup +114.42 ps at
+  WC, no rule violation, no unrouted net), although hold is repaired to a 10 ps margin. The table
+  above is from the run before those changes. `akg_wbuf` had not finished in that run.
+- **Macro pins need clear M5 tracks.** The router leaves spacing faults and shorts at macro pins
+  that an M5 track crosses, because the pins lie 24 nm from the ends of the macros' M4 supply
+  straps. `akg_repl` had 54 to 904 such violations in five runs. After macro placement, every
+  macro is now moved by less than one M5 pitch so that no track crosses its pins
+  (`syn/pnr_macro_shift.tcl`), and no unit has a violation since.
+- **Gate-level runs reach the ports only.** The checkers and probes that bind into the RTL cannot
+  bind to the netlist, so only tests that need nothing below the slice's ports can run on it, and
+  the macro models return the old row when a row is read while it is written.
