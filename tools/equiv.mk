@@ -4,7 +4,7 @@ EQUIV_REF ?= HEAD
 EQUIV_BUILD ?= large
 EQUIV_UNITS ?= akg_tagpipe akg_data akg_wbuf
 EQUIV_MODE ?= replace
-EQUIV_RESET ?=
+EQUIV_RESET ?= rst_n=0
 EQUIV_CONST ?=
 
 .PHONY: equiv

@@ -17,7 +17,7 @@ shift 3
 threads=${EQUIV_THREADS:-3}
 budget=${EQUIV_BUDGET:-7200}
 mode=${EQUIV_MODE:-replace}
-reset=${EQUIV_RESET:-}
+reset=${EQUIV_RESET-rst_n=0}
 constants=${EQUIV_CONST:-}
 
 for tool in gatesyn eqcheck git tar; do
@@ -118,17 +118,14 @@ prove() {
     done
     echo "]"
     echo "mode: $mode"
-    # Hold the named reset for two ticks before the comparison starts
     if [[ -n $reset ]]; then
       echo "reset: {${reset//=/: }}"
-      echo "reset_cycles: 2"
+      echo "reset_cycles: 1"
     fi
     [[ -n $constants ]] && echo "constants: {${constants//=/: }}"
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: ['clk']"
-    echo "reset: {rst_n: 0}"
-    echo "reset_cycles: 1"
     echo "hints: ['in/stages']"
     echo "budget_wall_s: $budget"
     echo "threads: $threads"
