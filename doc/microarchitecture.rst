@@ -529,12 +529,13 @@ regs        ``akg_regs``       ``akg_regs_errlog``, ``akg_regs_counters``, ``akg
 
 The tag pipe, data and write-back units were split into these modules with their behaviour meant
 to be unchanged. ``make equiv EQUIV_REF=REV`` compares each unit of the working tree with the same
-unit at revision ``REV``, with the RAM wrappers compared at their pins, and ``EQUIV_BUILD``,
-``EQUIV_RESET`` (such as ``rst_n=0``) and ``EQUIV_MODE`` set the build, the reset held before the
-comparison and the claim. Against the revision before the split, the write-back unit was proved
-equivalent at the large build. The tag pipe and data units stayed inconclusive at the large build
-(7,200 s) and again at the small build with ``EQUIV_MODE=reset EQUIV_RESET=rst_n=0`` (1,020 s),
-so the split of these two units is not proved.
+unit at revision ``REV``, with the RAM wrappers compared at their pins. ``EQUIV_BUILD``,
+``EQUIV_RESET`` (``rst_n=0`` by default) and ``EQUIV_MODE`` set the build, the reset held before
+the comparison and the claim. Against the revision before the split, the write-back unit was
+proved equivalent at the large build. The tag pipe and data units stayed inconclusive at the large
+build (the tag pipe after 7,200 s with the reset held, the data unit after 1,520 s without it) and
+again at the small build with ``EQUIV_MODE=reset`` and a budget of 1,020 s, so the split of these
+two units is not proved.
 
 Unit interface
 --------------
