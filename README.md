@@ -199,6 +199,13 @@ review, with its reason.
 - **No test has memory hold AWREADY until WVALID.** The write-back buffer presents W beats without
   waiting for AWREADY, as AXI requires of a manager, but the memory model always takes AW on its
   own, so a controller that waits for WVALID first is not modelled.
+- **The split of the tag pipe and data units is not proved equivalent.** The three largest files
+  were split into stage and channel modules with their behaviour meant to be unchanged. `make
+  equiv` proved the write-back buffer equal to its earlier revision, but the equivalence checker
+  ended inconclusive for akg_tagpipe and akg_data in both attempts (large build, and small build
+  with the reset held), and a second open-tool check left 159 of 3,815 points of the tag pipe
+  unproven without a counterexample. The unit and top-level tests passed with the same check
+  counts before and after the split.
 - **Maintenance runs one step at a time,** at least six cycles a set, so a partition command in
   the large build takes about 12,000 cycles on an idle slice, and a partition with an empty mask
   still walks every set.
