@@ -3,7 +3,7 @@ bind akg_mshr akg_mshr_chk #(
     .MSHRS(MSHRS)
 ) u_chk (
     .clk(clk),
-    .rst_n(reset_n_reg),
+    .rst_n(rst_n && reset_n_reg),
     .tp_t1_valid(tp_t1_valid),
     .cam_hit(cam_hit),
     .valid_reg(valid_reg),
