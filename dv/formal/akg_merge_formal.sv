@@ -29,6 +29,9 @@ module akg_merge_formal #(
 
   always @(posedge clk) init_reg <= 1'b0;
 
+  // Start the MSHR unit's own reset copy low with the port
+  always @* if (init_reg) assume (!u_mshr.reset_n_reg);
+
   wire ms_free_valid;
   wire [MSHR_W-1:0] ms_free_idx;
   wire ms_fill_valid;
@@ -200,7 +203,8 @@ module akg_merge_formal #(
   // Queue and pipe invariants
   reg settled_reg;
 
-  always @(posedge clk) settled_reg <= rst_n;
+  // The MSHR unit leaves reset a cycle after the port, through its own reset copy
+  always @(posedge clk) settled_reg <= rst_n && u_mshr.reset_n_reg;
 
   always @* begin
     if (rst_n) begin

@@ -109,7 +109,7 @@ build with the same seed.
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
 | scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
-| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 99.1 %, branches 99.9 %, 35 of 35 cover points | | `make coverage` |
+| line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 98.8 %, branches 99.9 %; 55 of 55 required cover points, 1 more reported only | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 | `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 1 to 100: 99 of 100 pass; seeds 41 to 80 after the MSHR changes: 39 of 40 (known issues); not rerun on the final RTL | seeds 1 to 100: 100 of 100; seeds 41 to 80: 40 of 40 | `make soak` |
 | layout of each unit: nets without wire | none | | 0 in each of the 7 units | `make pnr` |
