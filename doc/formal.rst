@@ -29,6 +29,9 @@ processes call two drivers, which stops the model from being built, so the funct
 Results
 -------
 
+The run times are those of one ``make formal`` run on an otherwise idle 8-core machine, two proofs
+at a time.
+
 .. list-table::
    :header-rows: 1
 
@@ -45,7 +48,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 4 s
+     - 2 s
      - ``make formal-repl_perm``
    * - No two MSHRs or write-back entries hold one line, no line is in both units, no two MSHRs
        reserve one way
@@ -53,7 +56,7 @@ Results
      - BMC
      - 32
      - pass
-     - 405 s
+     - 141 s
      - ``make formal-miss_unique``
    * - An answered MSHR requests its fill within 12 cycles, commits it within 20 and frees only
        at that commit
@@ -61,7 +64,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 5 s
+     - 1 s
      - ``make formal-mshr_live``
    * - A write-back entry sends its address within 12 cycles and its last data beat within 21 of
        its data arriving
@@ -69,14 +72,14 @@ Results
      - BMC
      - 40
      - pass
-     - 51 s
+     - 76 s
      - ``make formal-wbuf_live``
    * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order
      - akg_data
      - k-induction
      - unbounded
      - pass
-     - 87 s
+     - 33 s
      - ``make formal-data_land``
    * - Every front op is reported at T4 four cycles after its grant with its queue ID, unless an
        older op's replay cancels it, and every report is exactly one of commit, replay and kill
@@ -84,7 +87,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 37 s
+     - 12 s
      - ``make formal-pipe_commit``
    * - An answered MSHR commits its fill within 24 cycles, not counting cycles in which a bubble
        is owed to akg_data
@@ -92,14 +95,14 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 26 s
+     - 10 s
      - ``make formal-pipe_live``
    * - A line lives in at most one way, MSHR or write-back entry, and no two MSHRs reserve one way
      - akg_tagpipe with akg_repl, akg_mshr and akg_wbuf
      - BMC
      - 15
      - pass
-     - 206 s
+     - 41 s
      - ``make formal-pipe_unique``
    * - A write merge finds its entry dirty, and one into the offered fill entry finds the
        registered flag set
@@ -107,7 +110,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 4 s
+     - 2 s
      - ``make formal-mshr_merge``
 
    * - A raise never finds the retire queue full: queued retires, owed raises and fills on their
@@ -116,7 +119,7 @@ Results
      - k-induction
      - unbounded
      - pass
-     - 5 s
+     - 3 s
      - ``make formal-retire_credit``
 
 

@@ -359,8 +359,10 @@ module akg_mshr #(
     end
   end
 
+  // Clear the lookup results on the port reset as well, so that none shows while the unit's
+  // reset copy is still high in the first reset cycle
   always @(posedge clk) begin
-    if (!reset_n_reg) begin
+    if (!reset_n_reg || !rst_n) begin
       t2_hit_reg      <= 1'b0;
       t2_idx_reg      <= {MSHR_W{1'b0}};
       t2_closed_reg   <= 1'b0;
@@ -704,7 +706,7 @@ module akg_mshr #(
   assign ms_t2_full           = t2_full_reg;
   assign ms_t2_has_read       = t2_has_read_reg;
   assign ms_t2_noalloc        = t2_noalloc_reg;
-  assign ms_t2_rsv            = t2_rsv_reg & {WAYS{reset_n_reg}};
+  assign ms_t2_rsv            = t2_rsv_reg;
   assign ms_free_valid        = free_valid_reg && reset_n_reg;
   assign ms_free_idx          = free_idx_reg;
   assign ms_dt_fill_valid     = fill_d2_valid_reg && reset_n_reg;
