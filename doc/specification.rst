@@ -227,19 +227,25 @@ where T0 is left empty, so they take at most two T0 cycles in five, which scales
 The figure holds while fewer than four retires wait, because a longer retire queue asks for an
 empty T0 cycle in every other cycle until it drains. It also holds only while the retire credit
 leaves room, because a hit is replayed without room as often as the credit stays high. The
-figure has not been derived for that case. Last, the request's 256 R beats can wait
-behind the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles
-take the last commit to the B or to the first R beat.
+figure has not been derived for that case. Last, a read's 256 R beats can wait behind
+the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take
+its last commit to its first R beat, which gives the 394 cycles. A write has no R beats and
+needs fewer cycles after its last commit while no other write is in flight: 9 to the B of a write
+hit, and 24 counted cycles for a write-through, which presents its last W beat 9 cycles after its
+commit and whose B is valid 15 cycles after memory's B handshake. The figure has not been derived
+for a write whose completion waits behind other completions.
 
-While read hits arrive at every cycle, a write still completes within a fixed time:
+While read hits arrive at every cycle and no other write is in flight, a write still completes
+within a fixed time. With another write in flight its B can come later.
 
 - The B of a write hit is valid at most 9 cycles after the write commits at T4 (cycle c). T0 is
   empty in cycle c+1, that empty cycle reaches D3 in cycle c+8 and carries the completion, and the
   front presents B in the next cycle.
-- The B of a write-through is valid at most 11 cycles after memory's B handshake (cycle m). The
-  write-back buffer offers the completion in cycle m+1, akg_data asks for an empty T0 cycle in
-  cycle m+2, that cycle enters T0 in cycle m+3 and reaches D3 seven cycles later, and the front
-  presents B in the next cycle.
+- The B of a write-through is valid at most 15 cycles after memory's B handshake (cycle m). The
+  write-back buffer offers the completion in cycle m+3, akg_data asks for an empty T0 cycle in
+  cycle m+4, and T0 is empty in cycle m+5. akg_data takes the completion in cycle m+11 and
+  presents it on the return port in cycle m+12, and the front presents B three cycles later, in
+  cycle m+15.
 
 Replacement
 -----------

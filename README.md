@@ -129,8 +129,8 @@ bottom way of its set awaits a fill is not allocated. The fixed visit orders set
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
 (`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
 2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
-(9 cycles after a write hit commits, 11 after memory's B for a write-through) are checked by
-`write_among_hits`.
+while no other write is in flight (9 cycles after a write hit commits, 15 after memory's B for a
+write-through) are checked by `write_among_hits`.
 
 Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
 RTL): no stage misses the 1,667 ps clock, but stages still have less than the 167 ps (10 % of the
