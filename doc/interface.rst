@@ -172,7 +172,8 @@ Accepted bursts
 
 The slice takes INCR, WRAP and FIXED bursts of every size from 1 to 32 bytes, narrow and
 unaligned. It accepts up to 64 read bursts and 32 write bursts at a time and lowers ARREADY or
-AWREADY while its trackers are full. WREADY is never high before the cycle in which the AW of
+AWREADY while its trackers are full. ARREADY can also be low while the line operations of
+accepted reads wait to issue. WREADY is never high before the cycle in which the AW of
 the burst that the beat belongs to is accepted, so W beats never run ahead of their address. A write burst can hold
 up to 64 lines, which is the largest legal burst.
 
