@@ -272,8 +272,9 @@ two reads, or two writes, with the same ID             take effect in request or
 read and write outstanding together, any IDs           order is free; each line operation of the read
                                                        returns the bytes of its line either wholly before
                                                        or wholly after the write's change to that line
-two writes with different IDs outstanding together,    order is free per line; the line ends with the
-to the same bytes                                      bytes of whichever took effect last
+two writes with different IDs outstanding together,    take effect per line in the order of their WLAST,
+to the same bytes                                      so the line ends with the bytes of the write whose
+                                                       WLAST came last
 malformed request among others                         has no effect on them
 group mask written while misses are in flight          applies to misses that commit after the APB write
                                                        completes; a way already reserved is filled as
