@@ -216,9 +216,9 @@ IDs may interleave at any beat. The data of a beat whose RRESP is not OKAY is un
      - response
    * - read of a line the slice holds or fetches without error
      - OKAY
-   * - fetch of a line answered SLVERR or DECERR
-     - that code on every beat of every read that waited for the line, and on B of every write
-       that did
+   * - fetch with SLVERR or DECERR on either beat
+     - the higher of its codes (DECERR over SLVERR) on every beat of every read that waited for
+       the line, and on B of every write that did
    * - uncorrectable data in the array
      - SLVERR on each beat of the affected half-line
    * - write whose line is written through and answered with an error
