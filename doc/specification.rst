@@ -521,8 +521,8 @@ class  name       raised when                                                   
 =====  =========  ==================================================================  ==========================================
 1      MALFORMED  a request fails a protocol check                                    AxADDR of the burst
 2      FILL       a fetch is answered SLVERR or DECERR (one event per fetch)          line address
-3      WBACK      an eviction's write-back fails twice, and the line enters the       line address
-                  failed-line table
+3      WBACK      an eviction's write-back fails twice (the line enters the           line address
+                  failed-line table, or is dropped when it is full)
 4      WTHRU      a write-through is answered with an error                           line address
 5      DATA_CE    the data array corrects a single-bit error (read, read-modify-      set in bits [6 +: SET_W], way in bits
                   write, eviction or scrub)                                           [6 + SET_W +: WAY_W]
