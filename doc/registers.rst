@@ -128,8 +128,8 @@ IRQ_STATUS
 ----------
 
 Offset 0x014, read-only with write-one-to-clear bits. A cause bit is set by its event and stays
-set until you write 1 to it. An event in the cycle of the clearing write sets the bit again, so
-no event is lost.
+set until you write 1 to it. An event in the access phase of the clearing write sets the bit
+again, so no event is lost.
 
 ======  ===========  =====  ===================================================================
 bits    field        reset  description
@@ -211,8 +211,8 @@ bits    field  reset  description
 ======  =====  =====  =========================================================================
 
 When a command completes, BUSY falls and DONE and IRQ_STATUS.MAINT_DONE rise in the same cycle.
-A command that completes in the cycle of a write of 1 to DONE leaves DONE set, so no completion
-is lost.
+A command that completes in the access phase of a write of 1 to DONE leaves DONE set, so no
+completion is lost.
 Every accepted command completes. Starting a command leaves DONE as it is, so clear DONE before a
 command whose end you poll for. A command with OP 0, or a range command with MAINT_LINES 0,
 sends no steps and touches nothing. It does not wait for write-back entries that are busy, as a
@@ -308,7 +308,7 @@ bits    field     reset  description
 ======  ========  =====  ======================================================================
 
 VALID sits in byte lane 1, so the clearing write needs PSTRB bit 1. An error that arrives in the
-cycle of the clearing write is captured after the clear.
+access phase of the clearing write is captured after the clear.
 
 ERR_ADDR_LO and ERR_ADDR_HI
 ---------------------------
@@ -337,8 +337,8 @@ bits    field   reset  description
 ======  ======  =====  ========================================================================
 
 Class 0 is not an error, so ERR_COUNT0.LOW always reads zero. Any write to the register clears
-both counts, whatever PWDATA and PSTRB hold. Events counted in the cycle of the write are counted
-after the clear, so the counts restart from them.
+both counts, whatever PWDATA and PSTRB hold. Events counted in the access phase of the write are
+counted after the clear, so the counts restart from them.
 
 GMASK0 to GMASK3
 ----------------
@@ -439,5 +439,5 @@ bits    field  reset  description
 31:0    COUNT  0      Events counted since reset or the last write
 ======  =====  =====  =========================================================================
 
-Any write clears the counter, whatever PWDATA and PSTRB hold. An event counted in the cycle of
-the write is counted after the clear, so the counter restarts from it.
+Any write clears the counter, whatever PWDATA and PSTRB hold. An event counted in the access phase
+of the write is counted after the clear, so the counter restarts from it.
