@@ -588,8 +588,9 @@ A refused MAINT_CMD write changes nothing, not even the value that MAINT_CMD rea
 The engine breaks a command into steps and sends them to the tag pipe one at a time.
 A step names one set, the ways it may act on and, for a range, the line addresses it may act on.
 The tag pipe grants steps at T0 like any other operation, and a step gets at least one T0 slot in
-every four cycles in which front operations also wait. At T4 a step acts on at most one way, so
-it needs at most one write-back entry.
+every four cycles in which front operations also wait. The engine offers the next step in the
+cycle after the last one reaches T4, unless the last one has to wait for MSHRs as described below.
+At T4 a step acts on at most one way, so it needs at most one write-back entry.
 
 =================  ============================================================================
 scope              steps
