@@ -118,6 +118,10 @@ build with the same seed.
 | routed netlist of each unit equal to its RTL | proved | | 7 of 7 units | `make pnr-equiv` |
 | synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles | `make gls` |
 
+The 60-cycle memory of these tests counts its latency from the AR handshake of a fetch to the
+first R beat. A handshake in cycle a gives the first beat in cycle a+60, or later while the R
+channel still carries the beats of an earlier fetch.
+
 Figures reported without a target: in the same `make soak` run the working set of `hostile_mix` hit
 in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 % to 95.4 % (small,
 89.1 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
