@@ -238,9 +238,9 @@ for a write whose completion waits behind other completions.
 While read hits arrive at every cycle and no other write is in flight, a write still completes
 within a fixed time. With another write in flight its B can come later.
 
-- The B of a write hit is valid at most 9 cycles after the write commits at T4 (cycle c). T0 is
-  empty in cycle c+1, that empty cycle reaches D3 in cycle c+8 and carries the completion, and the
-  front presents B in the next cycle.
+- The B of a write hit is valid at most 9 cycles after the write commits at T4 (cycle c). akg_data
+  presents the completion on the return port in cycle c+3, when the write is at D3, and the front
+  presents B three cycles later, in cycle c+6.
 - The B of a write-through is valid at most 15 cycles after memory's B handshake (cycle m). The
   write-back buffer offers the completion in cycle m+3, akg_data asks for an empty T0 cycle in
   cycle m+4, and T0 is empty in cycle m+5. akg_data takes the completion in cycle m+11 and
