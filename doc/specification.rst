@@ -301,8 +301,9 @@ Errors
    * - malformed request (see the Interface chapter)
      - SLVERR on every R beat or on B, in per-ID order
      - no line operation commits; W beats are discarded up to WLAST; logged
-   * - fill answered SLVERR or DECERR
-     - that code to every merged requester
+   * - fill answered SLVERR or DECERR on either beat
+     - the higher of its two codes (DECERR over SLVERR) to every merged requester, as the
+       Interface chapter gives it under Responses
      - nothing allocated; the reserved way is written invalid; logged
    * - eviction write-back answered with an error
      - none, the writer has its answer
