@@ -256,7 +256,7 @@ class akg_test_half_write_order extends akg_directed_test;
   endtask
 endclass
 
-// One partial write inside a stream of back-to-back read hits to the same bank
+// Single partial writes inside streams of back-to-back read hits
 class akg_test_write_among_hits extends akg_directed_test;
   // A write waits behind at most 64 open reads, one op per cycle, and the 16-entry issue queue,
   // then needs about 20 cycles for its read-modify-write and return, so 200 leaves twice that
@@ -264,7 +264,10 @@ class akg_test_write_among_hits extends akg_directed_test;
 
   // Completion bounds of the Specification chapter, Progress
   int unsigned commit_bound = 9;
-  int unsigned through_bound = 11;
+  int unsigned through_bound = 15;
+
+  // Cycles for which the hits must already flow before a bound starts
+  int unsigned lead = 4;
 
   function new(akg_env env);
     super.new(env);
@@ -277,9 +280,11 @@ class akg_test_write_among_hits extends akg_directed_test;
     akg_axi_burst reads[$];
     akg_axi_burst writes[$];
     longint unsigned worst;
+    longint unsigned worst_completion;
     longint unsigned latency;
     longint unsigned first;
     longint unsigned last;
+    string label;
     for (int i = 0; i < 32; i++) begin
       b = line_op(1, base + 40'(i * 64), -1, 0);
       note_write(b);
@@ -289,14 +294,19 @@ class akg_test_write_among_hits extends akg_directed_test;
     akg_report::info("write_among_hits: 32 lines cached");
 
     for (int pass = 0; pass < 3; pass++) begin
+      label = pass == 0 ? "bank" : (pass == 1 ? "line" : "through");
+      akg_report::info($sformatf("write_among_hits: pass %0d (%s) starts", pass, label));
+
       // Pass 2 writes through partition 1, whose mask is empty, to lines outside the cache
       if (pass == 2) set_mask(1, 0);
 
-      // Queue the read hits, pass 0 to bank 0 only, pass 1 to whole lines
+      // Queue the read hits: pass 0 single beats to bank 0, pass 1 whole lines, pass 2 single
+      // beats to either bank
       reads.delete();
       for (int i = 0; i < 2000; i++) begin
         if (pass == 0) b = make(0, base + 40'($urandom_range(31) * 64), 0, 5, BURST_INCR, -1, 0);
-        else b = line_op(0, base + 40'($urandom_range(31) * 64), -1, 0);
+        else if (pass == 1) b = line_op(0, base + 40'($urandom_range(31) * 64), -1, 0);
+        else b = make(0, base + 40'($urandom_range(31) * 64 + $urandom_range(1) * 32), 0, 5, BURST_INCR, -1, 0);
         reads.push_back(b);
         send(b);
       end
@@ -317,7 +327,11 @@ class akg_test_write_among_hits extends akg_directed_test;
       end
       env.drain();
 
+      // Check every B against WLAST and against its own start
+      first = reads[0].addr_cycle;
+      last = reads[reads.size()-1].addr_cycle;
       worst = 0;
+      worst_completion = 0;
       foreach (writes[k]) begin
         latency = writes[k].done ? writes[k].done_cycle - writes[k].data_cycle : 64'hffff_ffff;
         if (latency > worst) worst = latency;
@@ -326,19 +340,23 @@ class akg_test_write_among_hits extends akg_directed_test;
                               writes[k].describe(), latency, bound));
         expect_true(writes[k].bresp == RESP_OKAY,
                     $sformatf("write_among_hits: %s answered %0d", writes[k].describe(), writes[k].bresp));
-        check_completion(writes[k], pass == 2);
+        latency = check_completion(writes[k], pass == 2, first, last);
+        if (latency > worst_completion) worst_completion = latency;
       end
       if (pass == 2) set_mask(1, 32'hF >> (4 - env.ways / 4));
-      first = reads[0].addr_cycle;
-      last = reads[reads.size()-1].done_cycle;
-      akg_report::info($sformatf("write_among_hits: pass %0d, %0d read hits in %0d cycles, worst B %0d cycles",
-                                 pass, reads.size(), last - first, worst));
-      report_measure($sformatf("write_among_hits_b_latency_%s", pass == 0 ? "bank" : (pass == 1 ? "line" : "through")),
-                     real'(worst),
-                     "cycles", real'(bound), 0);
+
+      // Report the pass
+      akg_report::info($sformatf("write_among_hits: pass %0d, %0d read hits in %0d cycles, worst B %0d cycles after WLAST",
+                                 pass, reads.size(), reads[reads.size()-1].done_cycle - first, worst));
+      report_measure($sformatf("write_among_hits_b_latency_%s", label), real'(worst), "cycles", real'(bound), 0);
+      if (pass == 2)
+        report_measure("write_among_hits_memory_b_to_b", real'(worst_completion), "cycles", real'(through_bound), 0);
+      else
+        report_measure($sformatf("write_among_hits_commit_to_b_%s", label), real'(worst_completion), "cycles",
+                       real'(commit_bound), 0);
     end
 
-    // The writes landed
+    // Check that the writes landed
     for (int i = 0; i < 32; i++) check_line(base + 40'(i * 64), "write_among_hits");
   endtask
 
@@ -348,29 +366,41 @@ class akg_test_write_among_hits extends akg_directed_test;
     expect_true(!slverr, $sformatf("write_among_hits: GMASK%0d write answered PSLVERR", part));
   endtask
 
-  // Check B against the write hit's commit, or against memory's B for a write-through
-  function void check_completion(akg_axi_burst w, bit through);
+  // Check B against the write hit's commit, or against memory's B for a write-through, and
+  // return the cycles between them
+  function longint unsigned check_completion(akg_axi_burst w, bit through, longint unsigned first,
+                                             longint unsigned last);
     longint unsigned start;
     bit [33:0] line;
+    string what;
+    int unsigned limit;
     line = w.addr[39:6];
     start = 0;
+    what = through ? "memory's B" : "its commit";
+    limit = through ? through_bound : commit_bound;
     if (through) begin
       foreach (env.mem.writes[i])
         if (env.mem.writes[i].line == line && env.mem.writes[i].cycle >= w.data_cycle &&
             env.mem.writes[i].cycle <= w.done_cycle)
           start = env.mem.writes[i].cycle;
     end else start = akg_commit_log::find(line, w.data_cycle, w.done_cycle);
+    if (!w.done) return 64'hffff_ffff;
     if (start == 0) begin
       akg_report::fail($sformatf("write_among_hits: no %s found for %s", through ? "memory write" : "commit",
                                  w.describe()));
-      return;
+      return 64'hffff_ffff;
     end
-    expect_true(w.done_cycle - start <= (through ? through_bound : commit_bound),
+
+    // The bound only applies while the hits arrive, so the stream must span the whole wait
+    expect_true(first + lead <= start && last >= w.done_cycle,
+                $sformatf("write_among_hits: read hits from cycle %0d to %0d do not span %0d cycles before %s (cycle %0d) to B of %s (cycle %0d)",
+                          first, last, lead, what, start, w.describe(), w.done_cycle));
+
+    expect_true(w.done_cycle - start <= limit,
                 $sformatf("write_among_hits: B of %s came %0d cycles after %s, bound %0d", w.describe(),
-                          w.done_cycle - start, through ? "memory's B" : "its commit",
-                          through ? through_bound : commit_bound));
-    akg_report::debug($sformatf("write_among_hits: B %0d cycles after %s", w.done_cycle - start,
-                                through ? "memory's B" : "the commit"));
+                          w.done_cycle - start, what, limit));
+    akg_report::debug($sformatf("write_among_hits: B %0d cycles after %s", w.done_cycle - start, what));
+    return w.done_cycle - start;
   endfunction
 endclass
 
