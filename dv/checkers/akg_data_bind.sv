@@ -38,6 +38,8 @@ bind akg_data akg_data_chk #(
     .fill_count(fill_count),
     .scrub_go(scrub_go),
     .reissue(reissue),
+    .wq_head_valid(wq_head_valid),
+    .wq_head_defer(wq_head_defer),
     .d0_banks(d0_banks),
     .read_banks(u_stage.read_banks),
     .ue_any(u_stage.ue_any),

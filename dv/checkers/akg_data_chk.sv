@@ -12,6 +12,7 @@ module akg_data_chk #(
     parameter FILL_W = 2,
     parameter FILL_DEPTH = 4,
     parameter LAND_BOUND = 7,
+    parameter REISSUE_BOUND = 7,
     parameter OWED_BOUND = 29
 ) (
     input wire clk,
@@ -42,6 +43,8 @@ module akg_data_chk #(
     input wire [FILL_W:0] fill_count,
     input wire scrub_go,
     input wire reissue,
+    input wire wq_head_valid,
+    input wire wq_head_defer,
     input wire [1:0] d0_banks,
     input wire [1:0] read_banks,
     input wire ue_any,
@@ -295,6 +298,17 @@ module akg_data_chk #(
 
   a_land_bound :
   assert property (wait_cycles < LAND_BOUND);
+
+  // Bound the deferred head's wait for a free D0 cycle
+  int unsigned defer_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(wq_head_valid && wq_head_defer) || reissue) defer_cycles <= 0;
+    else defer_cycles <= defer_cycles + 1;
+  end
+
+  a_reissue_bound :
+  assert property (defer_cycles < REISSUE_BOUND);
 
   // Check the early part-word decision of a fill merge
   function automatic bit part_word(input logic [63:0] strobes, input logic [7:0] bad);
