@@ -64,6 +64,7 @@ module akg_data #(
     output wire [WBUF_W-1:0] dt_wb_rd_idx,
     input wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
     input wire [1:0] wb_dt_rd_ue,
+    input wire wb_dt_rd_wait,
     input wire wb_dt_cmp_valid,
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     input wire [1:0] wb_dt_cmp_resp,
@@ -622,8 +623,8 @@ module akg_data #(
 
   // Ask the tag pipe for bubbles
   // The queues are throttled early enough to absorb the ops that are already in the tag pipe.
-  // A deferred head needs a D0 cycle with no data op, which a stream of commits never leaves, so
-  // it counts as blocked work.
+  // A deferred head and a write-back row behind a forward read need a D0 cycle with no data op,
+  // which a stream of commits never leaves, so both count as blocked work.
   wire free_d0;
   wire blocked;
   wire [FILL_W:0] fills_pending;
@@ -632,7 +633,8 @@ module akg_data #(
   assign free_d0 = init_done_reg && !d0_busy;
   assign blocked = (wq_head_ready && !land_go) || (fill_wdb_req && d0_wdb) ||
       (fill_ret_req && !grant_fill) || (wb_dt_cmp_valid && !dt_wb_cmp_ready) ||
-      (fill_rt_req && !fill_rt_grant) || (wq_head_valid && wq_head_defer && d0_busy);
+      (fill_rt_req && !fill_rt_grant) || (wq_head_valid && wq_head_defer && d0_busy) ||
+      (wb_dt_rd_wait && dt_wb_rd_valid);
   assign fills_pending = fill_count + {{FILL_W{1'b0}}, ext_cmt_valid && ext_fill} +
       {{FILL_W{1'b0}}, d1_fill} + {{FILL_W{1'b0}}, d2_fill};
   assign throttle = (wq_count >= WQ_THROTTLE[WQ_W:0]) || (fills_pending >= FILL_THROTTLE[FILL_W:0]);

@@ -319,6 +319,7 @@ module akg_slc #(
   wire [`AKG_ERR_W-1:0] ms_err_code;
   wire [`AKG_ADDR_W-1:0] ms_err_addr;
   wire [1:0] wb_dt_rd_ue;
+  wire wb_dt_rd_wait;
   wire [WBUFS-1:0] wb_busy;
   wire [WBUFS-1:0] wb_free_pulse;
   wire wb_fail_valid;
@@ -797,6 +798,7 @@ module akg_slc #(
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
       .wb_dt_rd_ue(wb_dt_rd_ue),
+      .wb_dt_rd_wait(wb_dt_rd_wait),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
@@ -872,6 +874,7 @@ module akg_slc #(
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
       .wb_dt_rd_ue(wb_dt_rd_ue),
+      .wb_dt_rd_wait(wb_dt_rd_wait),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),

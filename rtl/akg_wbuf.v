@@ -81,6 +81,7 @@ module akg_wbuf #(
     input wire [WBUF_W-1:0] dt_wb_rd_idx,
     output wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
     output wire [1:0] wb_dt_rd_ue,
+    output wire wb_dt_rd_wait,
     output wire wb_dt_cmp_valid,
     output wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     output wire [1:0] wb_dt_cmp_resp,
@@ -151,6 +152,7 @@ module akg_wbuf #(
 
   reg     [     WBUF_W-1:0] read_pick;
   reg     [     WBUF_W-1:0] read_last_reg;
+  reg                       rd_wait_reg;
 
 
   // Row reads
@@ -188,6 +190,7 @@ module akg_wbuf #(
   wire    [       HOLD_W:0] hold_count;
   wire    [       HOLD_W:0] hold_used;
   wire                      w_done;
+  wire                      row_wait;
   wire                      w_read;
   wire                      ram_rd_en;
   wire    [     WBUF_W-1:0] ram_rd_addr;
@@ -509,11 +512,20 @@ module akg_wbuf #(
 
   assign hold_used = hold_count + {{HOLD_W{1'b0}}, read1_valid_reg} +
       {{HOLD_W{1'b0}}, read2_valid_reg} - {{HOLD_W{1'b0}}, w_done};
-  assign w_read = (|send_reg) && !dt_wb_rd_valid && (hold_used < HOLD_ROWS[HOLD_W:0]);
+  assign row_wait = (|send_reg) && (hold_used < HOLD_ROWS[HOLD_W:0]);
+  assign w_read = row_wait && !dt_wb_rd_valid;
 
   always @(posedge clk) begin
     if (!rst_n) read_last_reg <= {WBUF_W{1'b0}};
     else if (w_read) read_last_reg <= read_pick;
+  end
+
+  // Ask akg_data for a cycle without a forward
+  // A forward keeps the port, so a row held off by one is reported here and akg_data asks the tag
+  // pipe for an empty cycle. The row and the room in the hold both stay until the row is read.
+  always @(posedge clk) begin
+    if (!rst_n) rd_wait_reg <= 1'b0;
+    else rd_wait_reg <= row_wait && dt_wb_rd_valid;
   end
 
   // Share the data RAM with forward reads
@@ -591,6 +603,7 @@ module akg_wbuf #(
 
   assign wb_dt_rd_data = row_data;
   assign wb_dt_rd_ue = {|data_double[WORDS-1:WORDS/2], |data_double[WORDS/2-1:0]};
+  assign wb_dt_rd_wait = rd_wait_reg;
 
   // Track row reads
   always @(posedge clk) begin

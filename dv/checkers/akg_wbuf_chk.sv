@@ -23,6 +23,7 @@ module akg_wbuf_chk #(
     input wire [            7:0] row_words,
     input wire                   ram_rd_en,
     input wire [     WBUF_W-1:0] ram_rd_addr,
+    input wire                   row_wait,
     input wire                   w_read,
     input wire [     WBUF_W-1:0] read_pick,
     input wire                   b_log,
@@ -62,6 +63,7 @@ module akg_wbuf_chk #(
     input wire [     WBUF_W-1:0] dt_wb_idx,
     input wire                   dt_wb_rd_valid,
     input wire [     WBUF_W-1:0] dt_wb_rd_idx,
+    input wire                   wb_dt_rd_wait,
     input wire                   wb_dt_cmp_valid,
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     input wire [            1:0] wb_dt_cmp_resp,
@@ -229,6 +231,25 @@ module akg_wbuf_chk #(
   a_ram_event_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       (read2_valid_reg || fwd2_valid_reg) && ram_ue && logged_reg[ram_err_idx] |=> !wb_ram_err_valid);
+
+  reg [2:0] row_stall_reg;
+
+  // Count cycles a row waits behind forwards
+  always @(posedge clk) begin
+    if (!rst_n) row_stall_reg <= 3'd0;
+    else if (row_wait && !w_read && row_stall_reg != 3'd7) row_stall_reg <= row_stall_reg + 3'd1;
+    else if (!(row_wait && !w_read)) row_stall_reg <= 3'd0;
+  end
+
+  // Read a waiting row within 7 cycles of its first forward
+  // The report reaches akg_data one cycle later, its hold request the tag pipe one more, and the
+  // empty T0 cycle that follows reaches D0 four cycles after that.
+  a_row_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) row_wait && !w_read |-> row_stall_reg < 3'd7);
+
+  a_row_wait_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_wait && dt_wb_rd_valid |=> wb_dt_rd_wait);
 
   // Keep forward and W-channel checks apart
   a_ram_read_single :

@@ -527,6 +527,7 @@ module akg_miss_formal #(
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
       .dt_wb_drop(1'b0),
       .wb_dt_rd_ue(),
+      .wb_dt_rd_wait(),
       .wb_busy(),
       .wb_free_pulse(),
       .wb_fail_valid(),

@@ -56,6 +56,7 @@ interface data_if #(
   logic [WBUF_W-1:0] dt_wb_rd_idx;
   logic [`AKG_LINE_BITS-1:0] wb_dt_rd_data;
   logic [1:0] wb_dt_rd_ue;
+  logic wb_dt_rd_wait;
   logic wb_dt_cmp_valid;
   logic [`AKG_SLOT_W-1:0] wb_dt_cmp_slot;
   logic [1:0] wb_dt_cmp_resp;

@@ -298,6 +298,7 @@ package data_tb_pkg;
       vif.fe_wdb_rd_ue = 0;
       vif.wb_dt_rd_data = '0;
       vif.wb_dt_rd_ue = 0;
+      vif.wb_dt_rd_wait = 0;
       vif.tp_rt_ready = 0;
       vif.tp_rt_done_valid = 0;
       vif.tp_rt_done_retry = 0;
@@ -838,6 +839,7 @@ package data_tb_pkg;
         vif.wb_dt_rd_ue = fwd_ue_req[cycle-2];
         fwd_ue_req.delete(cycle - 2);
       end else vif.wb_dt_rd_ue = $urandom;
+      vif.wb_dt_rd_wait = ($urandom_range(99) < 10);
 
       if (fill_q.size() > 0 && fill_q[0].due == cycle) begin
         fill_t f = fill_q.pop_front();

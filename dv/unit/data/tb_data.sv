@@ -77,6 +77,7 @@ module tb_data;
       .dt_wb_rd_idx(vif.dt_wb_rd_idx),
       .wb_dt_rd_data(vif.wb_dt_rd_data),
       .wb_dt_rd_ue(vif.wb_dt_rd_ue),
+      .wb_dt_rd_wait(vif.wb_dt_rd_wait),
       .wb_dt_cmp_valid(vif.wb_dt_cmp_valid),
       .wb_dt_cmp_slot(vif.wb_dt_cmp_slot),
       .wb_dt_cmp_resp(vif.wb_dt_cmp_resp),

@@ -306,6 +306,7 @@ module tb_miss;
       .dt_wb_rd_idx(dt_wb_rd_idx),
       .wb_dt_rd_data(wb_dt_rd_data),
       .wb_dt_rd_ue(wb_dt_rd_ue),
+      .wb_dt_rd_wait(),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
