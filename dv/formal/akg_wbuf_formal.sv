@@ -5,9 +5,10 @@ module akg_wbuf_formal #(
     parameter MSHRS = 4,
     parameter WBUFS = 2,
     parameter READY_WAIT = 2,
-    parameter FWD_RUN = 2,
-    parameter AW_BOUND = 12,
-    parameter W_BOUND = 21
+    parameter FREE_WAIT = 6,
+    parameter ROW_BOUND = 7,
+    parameter AW_BOUND = 22,
+    parameter W_BOUND = 25
 ) (
     input wire clk,
     input wire alloc_valid,
@@ -44,6 +45,7 @@ module akg_wbuf_formal #(
   wire m_axi_awvalid;
   wire m_axi_wlast;
   wire m_axi_wvalid;
+  wire wb_dt_rd_wait;
 
   akg_wbuf #(
       .MSHRS(MSHRS),
@@ -127,6 +129,7 @@ module akg_wbuf_formal #(
       .dt_wb_cmp_ready(dt_wb_cmp_ready),
       .dt_wb_drop(1'b0),
       .wb_dt_rd_ue(),
+      .wb_dt_rd_wait(wb_dt_rd_wait),
       .wb_busy(),
       .wb_free_pulse(),
       .wb_fail_valid(),
@@ -184,6 +187,8 @@ module akg_wbuf_formal #(
   end
 
   // Count stalls on the fair channels
+  // Forwards come in any number while no row waits. Once the unit reports a waiting row, akg_data
+  // leaves a cycle without a forward within FREE_WAIT cycles through its hold request.
   reg [3:0] aw_wait_reg;
   reg [3:0] w_wait_reg;
   reg [3:0] fwd_run_reg;
@@ -196,7 +201,8 @@ module akg_wbuf_formal #(
     end else begin
       aw_wait_reg <= (m_axi_awvalid && !m_axi_awready) ? aw_wait_reg + 4'd1 : 4'd0;
       w_wait_reg <= (m_axi_wvalid && !m_axi_wready) ? w_wait_reg + 4'd1 : 4'd0;
-      fwd_run_reg <= dt_wb_rd_valid ? fwd_run_reg + 4'd1 : 4'd0;
+      fwd_run_reg <= (dt_wb_rd_valid && (wb_dt_rd_wait || fwd_run_reg != 4'd0)) ?
+          fwd_run_reg + 4'd1 : 4'd0;
     end
   end
 
@@ -209,7 +215,7 @@ module akg_wbuf_formal #(
       if (m_axi_bvalid) assume (m_axi_bid < WBUFS && aw_open_reg[b_idx] && w_done_reg[b_idx]);
       if (aw_wait_reg == READY_WAIT) assume (m_axi_awready);
       if (w_wait_reg == READY_WAIT) assume (m_axi_wready);
-      if (fwd_run_reg == FWD_RUN) assume (!dt_wb_rd_valid);
+      if (fwd_run_reg == FREE_WAIT) assume (!dt_wb_rd_valid);
     end
   end
 
@@ -240,9 +246,19 @@ module akg_wbuf_formal #(
     end
   end
 
-  // Address within AW_BOUND cycles, last data beat within W_BOUND
+  // Count cycles a row waits with room in the hold
+  reg [3:0] row_stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) row_stall_reg <= 4'd0;
+    else if (u_wbuf.row_wait && !u_wbuf.w_read) row_stall_reg <= row_stall_reg + 4'd1;
+    else row_stall_reg <= 4'd0;
+  end
+
+  // Row read within ROW_BOUND cycles, address within AW_BOUND, last data beat within W_BOUND
   always @* begin
     if (rst_n) begin
+      if (u_wbuf.row_wait && !u_wbuf.w_read) assert (row_stall_reg < ROW_BOUND);
       if (aw_pending_reg) assert (age_reg < AW_BOUND);
       if (w_pending_reg) assert (age_reg < W_BOUND);
     end
