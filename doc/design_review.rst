@@ -11,7 +11,9 @@ timing, by reading its RTL, and row 47 by a top-level test of requests that meet
 come from the change of the write-back buffer that reads a row before its address. Rows 52 and 53
 are the changes made for the retire's undecided writes and the retire queue's overflow, a review
 of those changes added rows 54 to 57, and a top-level test of those windows added row 58. A
-review of the retire, credit, write-back hold, timing and scrub changes added rows 59 to 67. The
+review of the retire, credit, write-back hold, timing and scrub changes added rows 59 to 67. A
+top-level test of forwards at one per cycle added row 68, a read of every port that a stream of
+operations can hold off added row 69, and a review of the fix for row 68 added row 70. The
 table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
@@ -563,4 +565,32 @@ exist yet says so.
      - The duplicate rows (and the duplicate ``wb_fail_*`` rows) are removed, the logged flag is
        said to clear at allocation, and the hold reads an entry when it has room for one more
        line, counting reads still in the RAM.
+     - none needed (documents only)
+   * - 68
+     - Forwards commit in every cycle while checked write-back rows wait for the data RAM port, which
+       each forward takes ahead of them. No row is read, so the evicted lines never reach memory
+       and a maintenance clean started beside them never completes.
+     - hang
+     - A row that waits with room in the hold while a forward takes the port sets
+       ``wb_dt_rd_wait``, and akg_data counts it as queued work that asks for an empty T0 cycle.
+       That cycle reaches D0 with no forward, so the row is read at most seven cycles after the
+       first forward that holds it off.
+     - ``wbuf_forward_starve`` in both builds; ``a_row_read_bound`` in the write-back buffer
+       checker; ``make formal-wbuf_live``
+   * - 69
+     - An operation deferred behind a pending write is reissued only in a D0 cycle with no data op.
+       With a data op committing in every cycle after its write has landed, a deferred READ never
+       returns and a deferred EVICT never gives its line to its write-back entry.
+     - hang
+     - A deferred head that a data op holds off counts as queued work that asks for an empty T0
+       cycle, so it is reissued at most six cycles after the first cycle it is held off.
+     - ``a_reissue_bound`` in the data checker. No test holds a deferred head off with a data op
+       in every cycle.
+   * - 70
+     - The documents still listed the queued work that asks for an empty T0 cycle without the
+       write-back row read or a deferred operation, gave no bound on the wait that forwards add,
+       and had no row for ``wb_dt_rd_wait``.
+     - document gap
+     - The Specification names both kinds of work and states the seven-cycle bound once. The
+       Microarchitecture adds the new signal and describes the request.
      - none needed (documents only)

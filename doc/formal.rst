@@ -30,7 +30,8 @@ Results
 -------
 
 The run times are those of one ``make formal`` run on an otherwise idle 8-core machine, two proofs
-at a time.
+at a time, except for ``wbuf_live``, whose time is from a run of that proof alone at a load average
+near 30.
 
 .. list-table::
    :header-rows: 1
@@ -66,13 +67,13 @@ at a time.
      - pass
      - 1 s
      - ``make formal-mshr_live``
-   * - A write-back entry sends its address within 12 cycles and its last data beat within 21 of
-       its data arriving
+   * - A write-back row that waits with room in the hold is read within 7 cycles, and an entry
+       sends its address within 22 cycles and its last data beat within 25 of its data arriving
      - akg_wbuf
      - BMC
      - 40
      - pass
-     - 76 s
+     - 160 s
      - ``make formal-wbuf_live``
    * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order
      - akg_data
@@ -220,11 +221,15 @@ count of the cycles left to the watched entry. A wait of 11 cycles without a req
 so the request bound is exact.
 
 The write-back proof drives ``akg_wbuf`` alone under a fair memory: AWREADY and WREADY are each
-held low for at most two cycles while the valid is high, and forward reads, which take the data
-RAM port ahead of the W channel, come at most two cycles in a row. An entry whose data has
-arrived, or whose write has been answered with an error for its one retry, sends its AW within 7
-cycles and its last W beat within 18. A bound of 17 for the last beat fails at cycle 28, which is
-why the depth is 40.
+held low for at most two cycles while the valid is high. Forward reads, which take the data RAM
+port ahead of the W channel, come in any pattern, except that a cycle without one follows within
+six cycles of ``wb_dt_rd_wait``. That is what akg_data and the tag pipe give through the hold
+request, and it is not proved on those units. Every top-level test checks it instead through
+``akg_wbuf_chk.a_row_read_bound``. Under these rules a row that waits with room in the hold is
+read within 7 cycles, and an entry whose data has arrived, or whose write has been answered with
+an error for its one retry, sends its AW within 22 cycles and its last W beat within 25. Bounds
+of 6, 21 and 24 fail at steps 10, 25 and 28, so all three are exact, and the depth of 40 leaves
+room beyond the last of them.
 
 The three-cycle grant wait is an assumption that the tag pipeline does not keep, because bubbles
 requested by ``akg_data`` can hold a fill longer. The simulator therefore checks the part that

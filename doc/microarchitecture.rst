@@ -260,12 +260,15 @@ RESP         Return ``tp_dop_resp`` to the slot without touching the array (read
 RETIRE       Not sent. A retire that writes its line back reaches akg_data as an EVICT.
 ===========  =========================================================================================
 
-akg_data lands writes to a row in commit order. A read of a row that has a write pending returns
-the merged data. Writes, fills and queued returns use the bank and port cycles that data ops leave
-free. akg_data pulses ``dt_hold_req`` whenever queued work needs a cycle that the ops already in
-flight will not leave free, so no queued item can be starved by a stream of read hits. The return port carries one item per cycle. A read hit returns in D3 unless an
-older item is still queued, so the read-hit latency of 9 cycles from the AR handshake holds on an
-idle slice.
+akg_data lands writes to a row in commit order. A read of a row that has a write pending returns the
+merged data. Writes, fills and queued returns use the bank and port cycles that data ops leave free.
+akg_data pulses ``dt_hold_req`` whenever queued work needs a cycle that the ops already in flight
+will not leave free, so no queued item can be starved by a stream of read hits or forwards. A pulse
+is sent only while no requested bubble is still owed, except under the throttles. Queued work
+includes a deferred head, which reissues only in a D0 cycle with no data op, and a write-back row
+while ``wb_dt_rd_wait`` is set and a FWD takes the write-back RAM port again. The return port
+carries one item per cycle. A read hit returns in D3 unless an older item is still queued, so the
+read-hit latency of 9 cycles from the AR handshake holds on an idle slice.
 
 The write data of a fill target is registered once before it is merged, because the WDB error
 flag arrives late and gates the enable of every line register. A fill with write targets
@@ -416,21 +419,26 @@ Write-back entries
 
 An eviction entry is allocated at T4 and receives its line from akg_data on ``dt_wb_*``. The entry
 is then read round robin with the others that wait, once the hold ahead of the W channel (four
-lines) has room for one more line, counting reads still in the RAM. The row is decoded two cycles after its read and
-placed in the hold with its line and its poison bit, which is the entry's poison OR an
-uncorrectable word inside ``dt_wb_words``. Addresses go out in hold order, so the W beats of the
-hold's head follow the AW order (AWLEN 1, AWID equal to the entry, ``m_axi_awuser[0]`` the poison
-bit). Data arriving in cycle a gives AWVALID in a+5 at the earliest and the first W beat in the
-same cycle. A strobed eviction (``dt_wb_words`` not all ones) writes byte strobes only on its
-words. An eviction frees on an OKAY B response. A write-through entry receives data and strobes the same way; on
-its B response it offers a completion with memory's code on ``wb_dt_cmp_*`` and frees when akg_data
-takes it. A fetch whose line matches an outstanding AW waits for that write's B response.
-An entry logs WBUF_UE at most once, and its logged flag is cleared when the entry is allocated,
-so every line that the entry holds can log its own bad row. ``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived,
-that writes every word and is not poisoned, because the forward path carries no error code. A read of a poisoned line
-therefore replays until the write-back is answered and then misses. A freed entry's data stays
-readable until the entry is allocated again, and the tag pipe replays a forward whose entry was
-reallocated by one of the three commits ahead of it.
+lines) has room for one more line, counting reads still in the RAM. A forward read takes the RAM
+port ahead of it. When a forward holds off a row in cycle b, the unit sets ``wb_dt_rd_wait`` in b+1
+and akg_data raises ``dt_hold_req`` in b+2. The tag pipe leaves T0 empty in b+3, and that bubble
+reaches D0 in b+7 with no FWD, so the row is read by b+7 at the latest. A bubble that is already
+owed arrives sooner. The row and its room in the hold both stay until the read. The row is decoded
+two cycles after its read and placed in the hold with its line and its poison bit, which is the
+entry's poison OR an uncorrectable word inside ``dt_wb_words``. Addresses go out in hold order, so
+the W beats of the hold's head follow the AW order (AWLEN 1, AWID equal to the entry,
+``m_axi_awuser[0]`` the poison bit). Data arriving in cycle a gives AWVALID in a+5 at the earliest
+and the first W beat in the same cycle. A strobed eviction (``dt_wb_words`` not all ones) writes
+byte strobes only on its words. An eviction frees on an OKAY B response. A write-through entry
+receives data and strobes the same way; on its B response it offers a completion with memory's code
+on ``wb_dt_cmp_*`` and frees when akg_data takes it. A fetch whose line matches an outstanding AW
+waits for that write's B response. An entry logs WBUF_UE at most once, and its logged flag is
+cleared when the entry is allocated, so every line that the entry holds can log its own bad row.
+``wb_t2_hit`` matches every active entry; ``wb_t2_fwd`` only an eviction whose data has arrived,
+that writes every word and is not poisoned, because the forward path carries no error code. A read
+of a poisoned line therefore replays until the write-back is answered and then misses. A freed
+entry's data stays readable until the entry is allocated again, and the tag pipe replays a forward
+whose entry was reallocated by one of the three commits ahead of it.
 
 Hazards and events
 ------------------
@@ -837,6 +845,8 @@ Unit interface
 | dt_wb_words          | 8            | data    | wbuf        | Words to write (bit i: bytes 8i to 8i+7), all set except for a strobed eviction          |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_valid       | 1            | data    | wbuf        | Forward read request (takes the RAM port ahead of the check read before the address)     |
++----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
+| wb_dt_rd_wait        | 1            | wbuf    | data        | A row waited with room in the hold while a forward took the RAM port (registered)        |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+
 | dt_wb_rd_idx         | WBUF_W       | data    | wbuf        | Entry                                                                                    |
 +----------------------+--------------+---------+-------------+------------------------------------------------------------------------------------------+

@@ -166,8 +166,9 @@ reads its row and writes it three cycles later, and a fully strobed write waits 
 data from the write data buffer. T0 stays empty in the cycle after every write hit, and akg_data
 spends the cycle this frees on its oldest pending write. akg_data can also ask the tag pipe for an
 empty T0 cycle whenever queued work (a write, a fill's array write, a row rewrite after a
-corrected error, a queued return) needs a cycle that the operations in flight will not leave free,
-so a stream of read hits cannot starve it.
+corrected error, a queued return, the reissue of an operation deferred behind a pending write, or
+a write-back row that waits behind forwards) needs a cycle that the operations in flight will not
+leave free, so a stream of read hits or forwards cannot starve it.
 
 akg_data owns the single return port into the front, for read data and write completions. Fills,
 forwards and the completions of write-throughs all reach the front through it.
@@ -365,14 +366,16 @@ eviction has no effect and is not logged. One read
 of a buffer row is one logged event, and a read that finds both kinds of error logs only the
 uncorrectable one.
 
-The write-back buffer reads and checks an entry's row as soon as the line has arrived, and sends
-the write address only after that check, so the address carries the poison bit of what the W
-beats will hold. Up to four checked lines wait ahead of the W channel, and an entry's row stays in
-the RAM until one of them has room. An eviction with an uncorrectable word among the words it
-writes goes to memory once, with ``m_axi_awuser[0]`` set. A write-through with an uncorrectable
-data or strobe word sends no write at all and completes with SLVERR. An entry logs WBUF_UE once,
-on the first read that finds the bad word (a forward or the check before the address), so the
-second attempt after a failed write-back, or a later forward, logs nothing more.
+The write-back buffer reads and checks an entry's row as soon as the line has arrived, and sends the
+write address only after that check, so the address carries the poison bit of what the W beats will
+hold. Up to four checked lines wait ahead of the W channel, and an entry's row stays in the RAM
+until one of them has room. A forward takes the RAM port ahead of that read, but a row with room
+waits behind forwards for at most seven cycles, because the buffer then has akg_data ask for an
+empty T0 cycle, which reaches the port with no forward. An eviction with an uncorrectable word among
+the words it writes goes to memory once, with ``m_axi_awuser[0]`` set. A write-through with an
+uncorrectable data or strobe word sends no write at all and completes with SLVERR. An entry logs
+WBUF_UE once, on the first read that finds the bad word (a forward or the check before the address),
+so the second attempt after a failed write-back, or a later forward, logs nothing more.
 
 A lookup logs at most one tag error. If any way has both copies bad, the event is TAG_UE with the
 lowest such way; otherwise it is TAG_CE with the lowest way that has one bad copy. Only that way is
