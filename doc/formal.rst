@@ -30,8 +30,8 @@ Results
 -------
 
 The run times are those of one ``make formal`` run on an otherwise idle 8-core machine, two proofs
-at a time, except for ``wbuf_live``, whose time is from a run of that proof alone at a load average
-near 30.
+at a time, except for ``wbuf_live`` and ``data_land``, whose times are from runs of those proofs
+alone at a load average between 25 and 30.
 
 .. list-table::
    :header-rows: 1
@@ -75,12 +75,14 @@ near 30.
      - pass
      - 160 s
      - ``make formal-wbuf_live``
-   * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order
+   * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order,
+       a deferred head is reissued within 6 cycles of waiting, and a cycle without a forward
+       follows within 6 cycles of ``wb_dt_rd_wait``
      - akg_data
      - k-induction
      - unbounded
      - pass
-     - 33 s
+     - 153 s
      - ``make formal-data_land``
    * - Every front op is reported at T4 four cycles after its grant with its queue ID, unless an
        older op's replay cancels it, and every report is exactly one of commit, replay and kill
@@ -223,8 +225,8 @@ so the request bound is exact.
 The write-back proof drives ``akg_wbuf`` alone under a fair memory: AWREADY and WREADY are each
 held low for at most two cycles while the valid is high. Forward reads, which take the data RAM
 port ahead of the W channel, come in any pattern, except that a cycle without one follows within
-six cycles of ``wb_dt_rd_wait``. That is what akg_data and the tag pipe give through the hold
-request, and it is not proved on those units. Every top-level test checks it instead through
+six cycles of ``wb_dt_rd_wait``. The write landing proof shows that akg_data keeps that rule under
+the tag pipe's bubble rule, and every top-level test checks the whole path through
 ``akg_wbuf_chk.a_row_read_bound``. Under these rules a row that waits with room in the hold is
 read within 7 cycles, and an entry whose data has arrived, or whose write has been answered with
 an error for its one retry, sends its AW within 22 cycles and its last W beat within 25. Bounds
@@ -261,7 +263,10 @@ The proof asserts the two properties that ``akg_data_chk`` checks in the simulat
 work queue that is ready to land waits at most 6 cycles, so the wait count of ``a_land_bound``
 stays below 7. A blocked head raises ``dt_hold_req`` in the next cycle unless a bubble is already
 owed, and a bubble arrives five cycles after its request. A wait of 6 cycles is reached, so the
-bound is exact, and the checker's ``LAND_BOUND`` is set to it.
+bound is exact, and the checker's ``LAND_BOUND`` is set to it. The same reasoning bounds a
+deferred head, which waits at most 6 cycles for its reissue (``a_reissue_bound``), and a run of
+forwards that starts in a cycle with ``wb_dt_rd_wait`` set, which lasts at most 6 cycles whatever
+that input does. These two bounds are shown to hold, but no proof shows that they are reached.
 
 For the order, each entry pushed into the work queue carries its commit cycle, which is the push
 cycle for an op at D0 and the cycle of the read three cycles earlier for a rewrite. Writes that

@@ -7,7 +7,9 @@ module akg_data_formal #(
     parameter MSHRS = 4,
     parameter WBUFS = 2,
     parameter BUBBLE_DELAY = 5,
-    parameter LAND_BOUND = 7
+    parameter LAND_BOUND = 7,
+    parameter REISSUE_BOUND = 7,
+    parameter FREE_WAIT = 6
 ) (
     input wire clk,
     input wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
@@ -164,6 +166,26 @@ module akg_data_formal #(
   always @(posedge clk) begin
     if (!rst_n || !head_ready || land) wait_reg <= 4'd0;
     else if (wait_reg != 4'hf) wait_reg <= wait_reg + 4'd1;
+  end
+
+  // Count the cycles a deferred head waits
+  wire head_deferred = u_data.wq_head_valid && u_data.wq_head_defer;
+  reg [3:0] defer_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !head_deferred || u_data.reissue) defer_wait_reg <= 4'd0;
+    else if (defer_wait_reg != 4'hf) defer_wait_reg <= defer_wait_reg + 4'd1;
+  end
+
+  // Count the forwards since a write-back row reported its wait
+  wire forward = u_data.dt_wb_rd_valid;
+  reg [3:0] fwd_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) fwd_run_reg <= 4'd0;
+    else if (forward && (wb_dt_rd_wait || fwd_run_reg != 4'd0) && fwd_run_reg != 4'hf)
+      fwd_run_reg <= fwd_run_reg + 4'd1;
+    else if (!forward) fwd_run_reg <= 4'd0;
   end
 
   // Follow two pushes to one row
@@ -396,6 +418,8 @@ module akg_data_formal #(
   always @* begin
     if (rst_n) begin
       assert (wait_reg < LAND_BOUND);
+      assert (defer_wait_reg < REISSUE_BOUND);
+      if (forward) assert (fwd_run_reg < FREE_WAIT);
       if (first_lands) begin
         assert (land_row == pair_row_reg);
         assert (!first_landed_reg);
