@@ -576,7 +576,7 @@ exist yet says so.
        That cycle reaches D0 with no forward, so the row is read at most seven cycles after the
        first forward that holds it off.
      - ``wbuf_forward_starve`` in both builds; ``a_row_read_bound`` in the write-back buffer
-       checker; ``make formal-wbuf_live``
+       checker; ``make formal-wbuf_live`` and ``make formal-data_land``
    * - 69
      - An operation deferred behind a pending write is reissued only in a D0 cycle with no data op.
        With a data op committing in every cycle after its write has landed, a deferred READ never
@@ -584,8 +584,8 @@ exist yet says so.
      - hang
      - A deferred head that a data op holds off counts as queued work that asks for an empty T0
        cycle, so it is reissued at most six cycles after the first cycle it is held off.
-     - ``a_reissue_bound`` in the data checker. No test holds a deferred head off with a data op
-       in every cycle.
+     - ``a_reissue_bound`` in the data checker; ``make formal-data_land``. No test holds a
+       deferred head off with a data op in every cycle.
    * - 70
      - The documents still listed the queued work that asks for an empty T0 cycle without the
        write-back row read or a deferred operation, gave no bound on the wait that forwards add,
