@@ -229,7 +229,6 @@ module akg_tagpipe #(
   wire fill_meets_t1;
   wire fill_meets_t2;
   wire fill_meets_t3;
-  wire fill_meets_t4;
 
   // Ops at T4
   wire t4_sys;
@@ -341,15 +340,15 @@ module akg_tagpipe #(
   assign fill_meets_t1 = t1_front && (t1_line == ms_fill_line);
   assign fill_meets_t2 = t2_front && (t2_line == ms_fill_line);
   assign fill_meets_t3 = t3_front && (t3_line == ms_fill_line);
-  assign fill_meets_t4 = t4_front && (t4_line == ms_fill_line);
   assign t4_set = t4_line[SET_W-1:0];
   assign t4_write = t4_op[P_WRITE];
 
   // Form the fill tag entry
+  // The dirty bit is the entry's own. A front write to the line in T1 to T3 replays on the fill
+  // hazard, and one at T4 can only merge into an entry that a write allocated, so marking the line
+  // dirty for them would only let a replayed write that is then refused leave it dirty.
   assign fill_ok = !ms_fill_resp[1];
-  assign fill_dirty = ms_fill_dirty || (fill_meets_t1 && t1_op[P_WRITE]) ||
-      (fill_meets_t2 && t2_op[P_WRITE]) || (fill_meets_t3 && t3_op[P_WRITE]) ||
-      (fill_meets_t4 && t4_op[P_WRITE]);
+  assign fill_dirty = ms_fill_dirty;
   assign fill_entry = fill_ok ? {fill_dirty, 1'b1, ms_fill_line[LINE_W-1:SET_W]} : {ENTRY_W{1'b0}};
 
   // Drive the tag RAM ports

@@ -1011,17 +1011,13 @@ module tb_tagpipe;
         rt_claim = tp_rt_done_retry;
       end
 
-      // Note a fill grant and the dirty bit that older writes give its tag
+      // Note a fill grant and the dirty bit of its entry
       if (tp_fill_grant) begin
         int m;
         m = ms_fill_idx;
         check(ms[m].active && !ms[m].closed, "grant of a fill not requested");
         ms[m].dirty_t0 = ms[m].has_write;
         ms[m].granted_at = cycle;
-        foreach (inflight[i])
-          if (inflight[i].op.write && inflight[i].op.line == ms[m].line &&
-              inflight[i].accepted >= cycle - 4)
-            ms[m].dirty_t0 = 1'b1;
       end
 
       // Accept the offered op
