@@ -21,7 +21,6 @@ module akg_data_fill #(
     input wire [`AKG_LINE_BITS-1:0] cap_data,
     input wire [               7:0] cap_ue,
     input wire                      cap_ret_skip,
-    input wire                      cap_nofetch,
     input wire [         ROW_W-1:0] cap_row,
     input wire [         TAG_W-1:0] cap_tag,
 
@@ -77,7 +76,6 @@ module akg_data_fill #(
   reg [4*`AKG_SLOT_W-1:0] tgt_slot_reg[0:DEPTH-1];
   reg [1:0] resp_reg[0:DEPTH-1];
   reg [7:0] bad_reg[0:DEPTH-1];
-  reg [DEPTH-1:0] nofetch_reg;
   reg [DEPTH-1:0] live_reg;
   reg [7:0] words_reg[0:DEPTH-1];
   reg [ROW_W-1:0] row_reg[0:DEPTH-1];
@@ -145,7 +143,6 @@ module akg_data_fill #(
   reg [WQ_W-1:0] head_land_idx_sel;
   reg [4*`AKG_SLOT_W-1:0] head_tgt_slot_sel;
   reg [7:0] head_bad_sel;
-  reg head_nofetch_sel;
   reg [7:0] head_words_sel;
   reg [ROW_W-1:0] head_row_sel;
   reg [TAG_W-1:0] head_tag_sel;
@@ -157,12 +154,10 @@ module akg_data_fill #(
     head_land_idx_sel = {WQ_W{1'b0}};
     head_tgt_slot_sel = {(4 * `AKG_SLOT_W) {1'b0}};
     head_bad_sel = 8'h00;
-    head_nofetch_sel = 1'b0;
     head_words_sel = 8'h00;
     head_row_sel = {ROW_W{1'b0}};
     head_tag_sel = {TAG_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      head_nofetch_sel = head_nofetch_sel | (nofetch_reg[i] & head_sel_reg[i]);
       head_words_sel = head_words_sel | (words_reg[i] & {8{head_sel_reg[i]}});
       head_row_sel = head_row_sel | (row_reg[i] & {ROW_W{head_sel_reg[i]}});
       head_tag_sel = head_tag_sel | (tag_reg[i] & {TAG_W{head_sel_reg[i]}});
@@ -386,12 +381,17 @@ module akg_data_fill #(
   assign pop = returning && ((ret_index >= head_ntgt) || last_return) &&
       !(retire_reg && !rt_grant) && !(finish && head_retire);
 
-  // Retire a line filled without a fetch that kept uncorrectable words
-  // Such a line never held memory's data, so it is retired at once with the words that applied
-  // merges and later writes to its row changed. Memory still holds every other word. The request
-  // is registered after the finish, which keeps the finish decision off the retire queue's row
-  // match.
-  assign head_retire = head_land_sel && head_nofetch_sel && (head_bad_sel != 8'h00);
+  // Retire a line that kept uncorrectable words or whose every write was refused
+  // Such a line is retired at once with the words that applied merges and later writes to its
+  // row changed, so memory keeps its good copy of every other word. A line whose writes were all
+  // refused is marked dirty in its tag although nothing changed it, and the retire drops it. The
+  // request is registered after the finish, which keeps the finish decision off the retire
+  // queue's row match.
+  wire [3:0] head_writes;
+
+  assign head_writes = head_tgt_write & head_tgt_valid;
+  assign head_retire = head_land_sel && ((head_bad_sel != 8'h00) ||
+      ((head_writes != 4'b0000) && ((head_writes & ~tgt_err_reg) == 4'b0000)));
 
   always @(posedge clk) begin
     if (!rst_n) retire_reg <= 1'b0;
@@ -415,8 +415,8 @@ module akg_data_fill #(
   assign settle_valid = (done_reg && !retire_reg) || pop;
   assign settle_entry = head_index;
 
-  // Give back the retire credit of a fill that can raise and did not
-  assign credit_free = pop && head_land_sel && head_nofetch_sel && !head_retire;
+  // Give back the retire credit of a landed fill that did not raise
+  assign credit_free = pop && head_land_sel && !head_retire;
 
   // Find the fill that installed a line
   // A deferred eviction asks for it, and waits for that fill's retire decision when exactly one
@@ -427,7 +427,7 @@ module akg_data_fill #(
   always @* begin
     find_index = {DEPTH_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      find_match[i] = live_reg[i] && land_reg[i] && nofetch_reg[i] && (row_reg[i] == find_row) &&
+      find_match[i] = live_reg[i] && land_reg[i] && (row_reg[i] == find_row) &&
           (tag_reg[i] == find_tag);
       if (find_match[i]) find_index = find_index | i[DEPTH_W-1:0];
     end
@@ -507,7 +507,6 @@ module akg_data_fill #(
       resp_reg[tail_reg] <= cap_resp;
       bad_reg[tail_reg] <= cap_ue;
       ret_skip_reg[tail_reg] <= cap_ret_skip;
-      nofetch_reg[tail_reg] <= cap_nofetch;
       row_reg[tail_reg] <= cap_row;
       tag_reg[tail_reg] <= cap_tag;
     end

@@ -40,6 +40,7 @@ module akg_data_retire #(
     input  wire [ TAG_W-1:0] evict_tag,
     output wire [       7:0] evict_words,
     input  wire              defer_valid,
+    input  wire              defer_evict,
     input  wire [  WQ_W-1:0] defer_idx,
     input  wire [ ROW_W-1:0] defer_row,
     input  wire [ TAG_W-1:0] defer_tag,
@@ -103,6 +104,7 @@ module akg_data_retire #(
   reg [7:0] raise_words_reg;
   wire raise_valid;
   wire [7:0] raise_words;
+  wire [7:0] known_words;
   wire [7:0] create_words;
   wire head_same;
   reg inflight_reg;
@@ -211,12 +213,17 @@ module akg_data_retire #(
     else raise_reg <= fail_valid;
   end
 
+  // Add the writes that landed while a reissued read or write waited
+  // Such writes are younger than the op, so they changed the line after the op found it clean.
+  assign known_words = fail_words | fail_applied |
+      ((reissue_valid && fail_known && !fill_raise) ? defer_words_reg[reissue_idx] : 8'h00);
+
   always @(posedge clk) begin
     raise_row_reg   <= fail_row;
     raise_tag_reg   <= fail_tag;
     raise_any_reg   <= fail_scrub;
     raise_known_reg <= fail_known;
-    raise_words_reg <= fail_words | fail_applied;
+    raise_words_reg <= known_words;
   end
 
   // Drop stale scrub retires
@@ -332,8 +339,10 @@ module akg_data_retire #(
   // whose mask then replaces the snapshot. The fill lands before the eviction reissues, so it
   // raises its retire by then or in the reissue's own D2 cycle, which holds no op that can fail.
   // An older write to the row may land after the lookup, so its words are added until the
-  // eviction reissues.
+  // eviction reissues. A deferred read or write starts from no words in that cycle and collects
+  // the writes that land before it reissues.
   reg [WQ_DEPTH-1:0] late_reg;
+  reg [1:0] snap_evict_reg;
   reg [FILL_W-1:0] late_entry_reg[0:WQ_DEPTH-1];
   wire snap_fill_now;
   wire [7:0] snap_words;
@@ -355,6 +364,7 @@ module akg_data_retire #(
   end
 
   always @(posedge clk) begin
+    snap_evict_reg  <= {snap_evict_reg[0], defer_evict};
     snap_idx_reg[0] <= defer_idx;
     snap_row_reg[0] <= defer_row;
     snap_tag_reg[0] <= defer_tag;
@@ -369,7 +379,7 @@ module akg_data_retire #(
     else begin
       for (i = 0; i < WQ_DEPTH; i = i + 1) begin
         if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0]))
-          late_reg[i] <= snap_fill_hit && !snap_fill_now &&
+          late_reg[i] <= snap_evict_reg[1] && snap_fill_hit && !snap_fill_now &&
               !(fill_settle && (fill_settle_entry == snap_fill_entry));
         else if ((fill_raise && (late_entry_reg[i] == fill_raise_entry)) ||
                  (fill_settle && (late_entry_reg[i] == fill_settle_entry)))
@@ -381,7 +391,7 @@ module akg_data_retire #(
   always @(posedge clk) begin
     for (i = 0; i < WQ_DEPTH; i = i + 1) begin
       if (snap_valid_reg[1] && (snap_idx_reg[1] == i[WQ_W-1:0])) begin
-        defer_words_reg[i] <= snap_words;
+        defer_words_reg[i] <= snap_evict_reg[1] ? snap_words : snap_applied;
         late_entry_reg[i]  <= snap_fill_entry;
       end else if (late_reg[i] && fill_raise && (late_entry_reg[i] == fill_raise_entry))
         defer_words_reg[i] <= fill_raised |

@@ -428,14 +428,21 @@ module akg_data_stage #(
   // Queue retires
   // A fill's retire takes the raise port in a cycle whose D2 op cannot fail, which is known from
   // registers, so the array's read data never reaches the fill queue's pop. A read or a failed
-  // read-modify-write of a clean line and a fill know which words the line holds that memory
-  // lacks. Every other raise takes the whole line.
+  // write of a clean line and a fill know which words the line holds that memory lacks. Every
+  // other raise takes the whole line. A refused write of a clean line raises too, because the tag
+  // pipe has already marked the line dirty, and the retire drops it unless an applied write
+  // changed it.
   wire d2_may_fail;
   wire d2_may_raise;
+  wire refused_clean;
+  wire op_raise;
   wire fill_raise;
 
   assign d2_may_fail = d2_read || d2_write || d2_scrub_reg;
-  assign d2_may_raise = d2_read || (d2_write && (d2_banks_reg != 2'b00)) || d2_scrub_reg;
+  assign d2_may_raise = d2_read || (d2_write && ((d2_banks_reg != 2'b00) || d2_clean_reg)) ||
+      d2_scrub_reg;
+  assign refused_clean = d2_write && d2_clean_reg && (fe_wdb_rd_ue != 2'b00);
+  assign op_raise = (ue_any && d2_may_fail) || refused_clean;
   assign fill_rt_grant = !d2_may_fail;
   assign fill_raise = fill_rt_req && fill_rt_grant;
 
@@ -450,7 +457,7 @@ module akg_data_stage #(
       free_op_reg   <= 1'b0;
       free_fill_reg <= 1'b0;
     end else begin
-      free_op_reg   <= d2_may_raise && !ue_any;
+      free_op_reg   <= d2_may_raise && !op_raise;
       free_fill_reg <= fill_credit_free;
     end
   end
@@ -465,7 +472,7 @@ module akg_data_stage #(
   ) u_retire (
       .clk(clk),
       .rst_n(rst_n),
-      .fail_valid((ue_any && d2_may_fail) || fill_raise),
+      .fail_valid(op_raise || fill_raise),
       .fail_row(fill_raise ? fill_rt_row : d2_row_reg),
       .fail_tag(fill_raise ? fill_rt_tag : (d2_scrub_reg ? {TAG_W{1'b0}} : d2_tag_reg)),
       .fail_scrub(d2_scrub_reg),
@@ -487,7 +494,8 @@ module akg_data_stage #(
       .evict_row(d2_row_reg),
       .evict_tag(d2_tag_reg),
       .evict_words(evict_words),
-      .defer_valid(ext_defer && ext_evict),
+      .defer_valid(ext_defer),
+      .defer_evict(ext_evict),
       .defer_idx(wq_tail_idx),
       .defer_row(ext_row),
       .defer_tag(tp_dop_tag),

@@ -75,7 +75,7 @@ bind akg_data akg_data_chk #(
     .fail_known(u_stage.u_retire.fail_known),
     .fail_row(u_stage.u_retire.fail_row),
     .fail_tag(u_stage.u_retire.fail_tag),
-    .fail_words(u_stage.u_retire.fail_words | u_stage.u_retire.fail_applied),
+    .fail_words(u_stage.u_retire.known_words),
     .apply_valid(apply_valid),
     .apply_row(merge_row),
     .apply_words(apply_words),
@@ -99,5 +99,15 @@ bind akg_data akg_data_chk #(
     .fill_strobes(u_fill.wdb_strb_reg),
     .fill_bad(u_fill.head_bad_sel),
     .fill_ret_req(u_fill.ret_req),
-    .fill_ret_due(u_fill.done_reg && (u_fill.ret_index < u_fill.head_ntgt))
+    .fill_ret_due(u_fill.done_reg && (u_fill.ret_index < u_fill.head_ntgt)),
+    .write_clean_fail(u_stage.write_fail && u_stage.d2_clean_reg),
+    .fail_raw_words(u_stage.u_retire.fail_words),
+    .fill_pop(u_fill.pop),
+    .fill_landed(u_fill.head_land_sel),
+    .fill_kept_bad(u_fill.head_bad_sel),
+    .fill_writes(u_fill.head_tgt_write & u_fill.head_tgt_valid),
+    .fill_refused(u_fill.tgt_err_reg),
+    .evict_defer(ext_valid && ext_evict && ext_defer),
+    .apply_idx(merge_idx),
+    .d2_land_idx(u_stage.d2_land_idx_reg)
 );

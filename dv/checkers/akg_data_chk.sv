@@ -100,7 +100,17 @@ module akg_data_chk #(
     input wire [63:0] fill_strobes,
     input wire [7:0] fill_bad,
     input wire fill_ret_req,
-    input wire fill_ret_due
+    input wire fill_ret_due,
+    input wire write_clean_fail,
+    input wire [7:0] fail_raw_words,
+    input wire fill_pop,
+    input wire fill_landed,
+    input wire [7:0] fill_kept_bad,
+    input wire [3:0] fill_writes,
+    input wire [3:0] fill_refused,
+    input wire evict_defer,
+    input wire [WQ_W-1:0] apply_idx,
+    input wire [WQ_W-1:0] d2_land_idx
 );
 
   default clocking cb @(posedge clk);
@@ -222,19 +232,100 @@ module akg_data_chk #(
     if (apply_valid && (apply_row == d2_row)) shadow_now = shadow_now | apply_words;
   end
 
+  // Follow deferred evictions
+  // A deferred eviction takes its shadow in the cycle it would have reached D2. Until it reissues,
+  // every write that lands on its row may add words, but only the writes committed before it must,
+  // because younger writes land in the array after it has read the row.
+  longint unsigned cycle;
+  longint unsigned entry_seq[WQ_DEPTH];
+  bit defer_live[WQ_DEPTH];
+  bit defer_hit[WQ_DEPTH];
+  int defer_row_of[WQ_DEPTH];
+  longint defer_tag_of[WQ_DEPTH];
+  longint unsigned defer_seq[WQ_DEPTH];
+  bit [7:0] defer_upper[WQ_DEPTH];
+  bit [7:0] defer_lower[WQ_DEPTH];
+  int snap_slot[longint unsigned];
+  bit [7:0] upper_now;
+  bit [7:0] lower_now;
+  bit defer_now;
+
+  function automatic bit shadow_find(input int row, input longint tag, output bit [7:0] words);
+    words = 8'h00;
+    if (fail_valid && fail_known && (int'(fail_row) == row) && (longint'(fail_tag) == tag)) begin
+      words = fail_words;
+      return 1'b1;
+    end
+    if (shadow.exists(row) && shadow[row].exists(tag)) begin
+      words = shadow[row][tag];
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    defer_now = d2_evict && d2_reissue && defer_live[d2_land_idx];
+    upper_now = defer_upper[d2_land_idx];
+    lower_now = defer_lower[d2_land_idx];
+    if (apply_valid && (int'(apply_row) == defer_row_of[d2_land_idx])) begin
+      upper_now = upper_now | apply_words;
+      if (entry_seq[apply_idx] < defer_seq[d2_land_idx]) lower_now = lower_now | apply_words;
+    end
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) shadow.delete();
-    else begin
+    if (!rst_n) begin
+      shadow.delete();
+      snap_slot.delete();
+      foreach (defer_live[i]) defer_live[i] = 1'b0;
+    end else begin
       if (d2_evict && (evict_words != 8'hff)) begin
         a_wb_words_applied :
-        assert ((d2_reissue && !shadow_hit) ||
-                (shadow_hit && ((evict_words & ~shadow_now) == 8'h00)))
-        else $error("row %0d evicted with words %h, applied %h", d2_row, evict_words, shadow_now);
+        assert (defer_now ? (!defer_hit[d2_land_idx] || ((evict_words & ~upper_now) == 8'h00)) :
+                ((d2_reissue && !shadow_hit) ||
+                 (shadow_hit && ((evict_words & ~shadow_now) == 8'h00))))
+        else $error("row %0d evicted with words %h, applied %h", d2_row, evict_words,
+                    defer_now ? upper_now : shadow_now);
       end
       if (d2_evict && (evict_words == 8'h00)) begin
         a_rt_drop_unless_applied :
-        assert (shadow_now == 8'h00)
-        else $error("row %0d dropped after writes to words %h", d2_row, shadow_now);
+        assert ((defer_now ? lower_now : shadow_now) == 8'h00)
+        else $error("row %0d dropped after writes to words %h", d2_row,
+                    defer_now ? lower_now : shadow_now);
+      end
+
+      // Take and grow the shadows of deferred evictions
+      if (d2_evict && d2_reissue) defer_live[d2_land_idx] = 1'b0;
+      foreach (defer_live[k])
+      if (defer_live[k]) begin
+        if (!defer_hit[k] && fail_valid && fail_known && (int'(fail_row) == defer_row_of[k]) &&
+            (longint'(fail_tag) == defer_tag_of[k])) begin
+          defer_hit[k] = 1'b1;
+          defer_upper[k] = fail_words;
+          defer_lower[k] = fail_words;
+        end
+        if (apply_valid && (int'(apply_row) == defer_row_of[k])) begin
+          defer_upper[k] |= apply_words;
+          if (entry_seq[apply_idx] < defer_seq[k]) defer_lower[k] |= apply_words;
+        end
+      end
+      if (snap_slot.exists(cycle)) begin
+        int k;
+        bit [7:0] found;
+        k = snap_slot[cycle];
+        defer_hit[k] = shadow_find(defer_row_of[k], defer_tag_of[k], found);
+        if (apply_valid && (int'(apply_row) == defer_row_of[k])) found = found | apply_words;
+        defer_upper[k] = found;
+        defer_lower[k] = found;
+        defer_live[k] = 1'b1;
+        snap_slot.delete(cycle);
+      end
+      if (evict_defer) begin
+        defer_live[wq_tail_idx] = 1'b0;
+        defer_row_of[wq_tail_idx] = int'(evict_d0_row);
+        defer_tag_of[wq_tail_idx] = longint'(evict_d0_tag);
+        defer_seq[wq_tail_idx] = cycle;
+        snap_slot[cycle + 2] = int'(wq_tail_idx);
       end
       if (apply_valid && shadow.exists(int'(apply_row))) begin
         longint tag;
@@ -261,6 +352,25 @@ module akg_data_chk #(
   assert property (scrub_room |-> rt_room);
   a_scrub_keeps_room :
   assert property (scrub_room |-> rt_count + rt_owed + 9 <= RT_DEPTH);
+
+  // Check the raise of a refused write of a clean line
+  // The tag pipe has marked the line dirty, so the retire must say that memory holds every word.
+  a_rt_refused_clean :
+  assert property (write_clean_fail |-> fail_valid && fail_known && (fail_raw_words == 8'h00));
+
+  // Check that a landed fill raises before it leaves when its line kept a bad word or when every
+  // write it held was refused
+  bit fill_raised;
+
+  always @(posedge clk) begin
+    if (!rst_n || fill_pop) fill_raised <= 1'b0;
+    else if (fill_raise) fill_raised <= 1'b1;
+  end
+
+  a_fill_retire_raised :
+  assert property (fill_pop && fill_landed && ((fill_kept_bad != 8'h00) ||
+      ((fill_writes != 4'b0000) && ((fill_writes & ~fill_refused) == 4'b0000))) |->
+      fill_raised || fill_raise);
 
   // Check that a reissued eviction finds its fill's retire decision
   // A decision still waiting must be settled by the fill's raise in the reissue's D2 cycle.
@@ -311,8 +421,6 @@ module akg_data_chk #(
   assert property (fill_ret_req == fill_ret_due);
 
   // Check row write order
-  longint unsigned cycle;
-  longint unsigned entry_seq[WQ_DEPTH];
   longint unsigned last_land[int];
 
   always @(posedge clk) begin

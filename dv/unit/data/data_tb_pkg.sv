@@ -126,6 +126,7 @@ package data_tb_pkg;
     // The model keeps the word mask of a line whose state a failed read-modify-write of a clean
     // line or a fill told the unit. Directed tests check every eviction against it.
     bit mask_known[ROWS];
+    bit refused_raise[ROWS];
     bit [7:0] mask_words[ROWS];
     bit exact_masks;
     bit rt_auto;
@@ -245,6 +246,7 @@ package data_tb_pkg;
         row_dirty[r] = 0;
         row_block_until[r] = 0;
         mask_known[r] = 0;
+        refused_raise[r] = 0;
         mask_words[r] = 8'h00;
         last_touch[r] = 0;
         scrub_touch[r] = 0;
@@ -448,9 +450,11 @@ package data_tb_pkg;
           drive_op(WRITE, s.row, slot);
           vif.tp_dop_half = s.half[1:0];
           vif.tp_dop_half_full = s.half[1:0] & s.full[1:0];
-          // Only an applied write adds words to the mask of a failed line
+          // Only an applied write adds words to the mask of a failed line, and a refused write of
+          // a clean line raises a retire with an empty mask
           if (!fail_rmw && s.wdb_ue == 0) mask_words[s.row] |= touched_words(strb);
-          else if (fail_rmw && !row_dirty[s.row]) begin
+          else if (!row_dirty[s.row]) begin
+            if (!fail_rmw) refused_raise[s.row] = 1;
             mask_known[s.row] = 1;
             mask_words[s.row] = 8'h00;
           end
@@ -601,7 +605,8 @@ package data_tb_pkg;
               tag_history[s.row][longint'(row_tag[s.row])] = 1;
             end
             row_dirty[s.row] = (s.nwr > 0);
-            mask_known[s.row] = s.nofetch && bad != 0;
+            mask_known[s.row] = (bad != 0) || (s.nwr > 0 && !applied);
+            if (s.nwr > 0 && !applied) refused_raise[s.row] = 1;
             mask_words[s.row] = applied_words;
             vif.tp_dop_tag = row_tag[s.row];
           end
@@ -784,10 +789,11 @@ package data_tb_pkg;
     endfunction
 
     // Take the offered retire
-    // Its row must have held an uncorrectable word.
+    // Its row must have held an uncorrectable word, or have had a write to its clean line or every
+    // write of a fill refused.
     function void grant_retire();
       int row = {vif.dt_rt_set, vif.dt_rt_way};
-      bit found = 0;
+      bit found = refused_raise[row];
       for (int w = 0; w < 8; w++)
       if (flips[row][w] == 2 || (cleared_level[row][w] == 2 && cycle - cleared_at[row][w] < QUIET))
         found = 1;
@@ -810,7 +816,8 @@ package data_tb_pkg;
     // Hold an op that may raise a retire while the unit has no room for it
     function bit room_wait(spec_t s);
       if (!honor_room || vif.dt_rt_room) return 0;
-      return s.kind == READ || s.kind == FILL || (s.kind == WRITE && (s.half & ~s.full & 3) != 0);
+      return s.kind == READ || s.kind == FILL ||
+          (s.kind == WRITE && (((s.half & ~s.full & 3) != 0) || !row_dirty[s.row]));
     endfunction
 
     // Drive the inputs of the current cycle

@@ -196,6 +196,7 @@ module tb_data;
 
   task automatic test_scrub();
     spec_t ops[$];
+    spec_t s;
     int ce_before = env.ce_events;
     int ue_before = env.ue_events;
     int drops_before;
@@ -241,6 +242,36 @@ module tb_data;
       env.run_ops("read after the landed write", ops);
     end
     if (scrub_drops == drops_before) env.fail("scrub rewrite of row 9 not dropped");
+
+    // Refuse a write of a clean line whose scrubber retire waits at the head
+    // The head names no tag and knows nothing of the line, so the eviction that its retire issues
+    // must take the write's empty mask and be dropped.
+    env.rt_auto = 0;
+    env.flush_retires();
+    env.row_dirty[31] = 0;
+    env.inject(31, 5, 2);
+    wait_scrub(31);
+    for (int n = 0; n < 600 && !(vif.dt_rt_valid && {vif.dt_rt_set, vif.dt_rt_way} == 31); n++) begin
+      env.step();
+      if (vif.dt_rt_valid && !vif.tp_rt_ready && {vif.dt_rt_set, vif.dt_rt_way} != 31 &&
+          env.grant_ok())
+        env.grant_retire();
+    end
+    env.wait_retire_offer("scrubber retire held at the head", 31);
+    ops.delete();
+    s = make_spec(WRITE, 31, 1, 1);
+    s.wdb_ue = 1;
+    ops.push_back(s);
+    env.run_ops("refused write of the clean line behind the scrubber's retire", ops);
+    env.rt_want = 1;
+    env.grant_head("scrubber retire of a line that a refused write left dirty", 31);
+    env.rt_want = -1;
+    env.drain("scrubber retire drops the line");
+    env.flush_retires();
+    ops.delete();
+    ops.push_back(make_spec(WRITE, 31, 3, 3));
+    env.run_ops("rewrite row 31", ops);
+    env.rt_auto = 1;
   endtask
 
   // Compare one row of the array with the model
@@ -313,7 +344,7 @@ module tb_data;
     env.exp_rd_chk[slot] = ~bad_half;
     env.mem[row] = line;
     for (int w = 0; w < 8; w++) env.flips[row][w] = bad[w] ? 2 : 0;
-    env.mask_known[row] = nofetch && bad != 0;
+    env.mask_known[row] = (bad != 0) || !applied;
     env.mask_words[row] = applied_words;
     env.drain($sformatf("fill of row %0d with a refused merge", row));
     check_row("line after a refused merge", row);
@@ -356,7 +387,8 @@ module tb_data;
     strobes[0] = 64'h0000_ff00_ff00_1c0f;
     strobes[1] = 64'h0000_0000_00f0_0000;
     refused_fill(19, 0, 8'h02, strobes);
-    env.expect_no_retire("a fetched fill raises no retire", 100);
+    env.expect_retire("a fetched fill that keeps a bad word retires with its merged words", 19, 0);
+    env.flush_retires();
 
     // Rewrite the failed rows
     ops.delete();
