@@ -546,7 +546,7 @@ module tb_data;
     $display("%0d retires (%0d from the scrubber, %0d written back, %0d retried), %0d write-backs dropped",
              env.retires, env.retires_any, env.retires_wb, env.retries, env.drops);
     $display("%0d ops held for retire room", env.room_waits);
-    $display("%0d evictions waited for the retire decision of a fill without a fetch",
+    $display("%0d evictions waited for the retire decision of a fill",
              late_evictions);
     $display("%0d passed, %0d failed", env.passed, env.failed);
     if (env.failed != 0) $fatal(1, "tb_data failed");
