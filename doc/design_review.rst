@@ -11,7 +11,9 @@ timing, by reading its RTL, and row 47 by a top-level test of requests that meet
 come from the change of the write-back buffer that reads a row before its address. Rows 52 and 53
 are the changes made for the retire's undecided writes and the retire queue's overflow, a review
 of those changes added rows 54 to 57, and a top-level test of those windows added row 58. A
-review of the retire, credit, write-back hold, timing and scrub changes added rows 59 to 67. The
+review of the retire, credit, write-back hold, timing and scrub changes added rows 59 to 67.
+Rows 68 and 69 are the refused writes and the fills with bad words that left lines to memory,
+rows 70 to 72 were found while fixing them, and a review of those fixes added rows 73 to 76. The
 table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
@@ -564,3 +566,85 @@ exist yet says so.
        said to clear at allocation, and the hold reads an entry when it has room for one more
        line, counting reads still in the RAM.
      - none needed (documents only)
+   * - 68
+     - A write hit on a clean line whose write data buffer row is uncorrectable is answered SLVERR,
+       but the tag pipe has already marked the line dirty, so a later eviction writes memory's own
+       data back although no write was applied. A one-beat write that misses after a retire,
+       merges into a fetched fill and is refused there leaves the filled line dirty in the same way.
+     - wrong write
+     - A refused write of a line that was clean at its commit raises a retire with an empty word
+       mask, and a fill whose every write target is refused raises one too, so the line is
+       invalidated and its eviction dropped unless an applied write changed it. Such writes and
+       every landing fill hold a retire credit.
+     - ``retire_bad_writes`` (both builds, simulator and Verilator); ``refused_write_merge`` and
+       ``refused_hit_then_write``; ``a_rt_refused_clean`` and ``a_fill_retire_raised`` in the data
+       checker; the data unit testbench
+   * - 69
+     - A fetched fill with an uncorrectable MSHR line buffer word stores the word bad and raises no
+       retire. A later write dirties the line, and a later read retires it with a full mask, so
+       the line goes back whole with poison over memory's good copy of that word.
+     - data corruption
+     - A landing fill raises a retire whenever its line keeps an uncorrectable word, fetched or
+       not, with the words that its applied writes changed.
+     - ``fill_bad_word_write``; ``a_fill_retire_raised``; the data unit testbench (a fetched fill
+       with refused and applied merges)
+   * - 70
+     - A fill also marked its line dirty when a front write to the line was in T1 to T4 at its
+       grant. That write replays, and if it is then refused for its write data buffer row it finds
+       the line dirty, raises no retire, and the line goes back to memory unchanged.
+     - wrong write
+     - The fill's dirty bit is the MSHR entry's own. Writes in T1 to T3 replay on the fill hazard,
+       and a write at T4 can only have merged into an entry that a write allocated.
+     - the tag pipe unit testbench, whose model gives the filled tag the entry's dirty bit. No
+       top-level test reaches the window.
+   * - 71
+     - A read or read-modify-write of a clean line deferred behind a pending write raised its retire
+       at its reissue with an empty mask. A younger write to the line that had landed in the
+       meantime was not in the mask, so the retire could drop a write answered OKAY.
+     - data corruption
+     - The retire unit collects, for every deferred op, the words of the writes that land on its
+       row from the cycle it would have reached D2, as it did for deferred evictions, and adds
+       them to a clean raise at the reissue.
+     - the data unit testbench (random traffic, seed 1, found by the data checker's mask checks)
+   * - 72
+     - A write to the way's previous line that waited behind another write to its row and lands
+       after a fill of a new line has delivered its data is counted as a change of the new line.
+       Its words go to memory with the new line's retire, with poison if one of them holds an
+       uncorrectable word of the new line.
+     - wrong write
+     - None yet. It is a known issue in the README. A fix would mark the writes older than the fill
+       in its row by their work queue slots, or carry each write's tag to the masks.
+     - the data unit testbench with seed 4 fails ``a_wb_words_applied``; no top-level test
+   * - 73
+     - A scrubber's retire waits at the head, and a refused write of the clean line then raises a
+       second retire with an empty mask. The review expected the head's eviction to take the
+       head's all-ones mask and write the line back whole with poison.
+     - data corruption
+     - Not a fault of the RTL. An entry that the scrubber raised and that still holds all ones is
+       skipped by every mask lookup, so the eviction takes the second entry's empty mask and is
+       dropped. The microarchitecture and the specification now state the rule.
+     - the data unit testbench (a refused write of a line whose scrubber retire waits at the head)
+   * - 74
+     - The change plan said that no response changes, but a read of a line after its new retire
+       commits misses and gets memory's copy with OKAY, where it got SLVERR and counted a HIT
+       before.
+     - document gap
+     - The Specification (Retired lines) and the Interface (Where requests meet) give both
+       outcomes and leave the choice around the retire's commit free.
+     - ``retire_bad_writes`` and ``fill_bad_word_write`` read the line after the retire. No test
+       reads it inside the window.
+   * - 75
+     - The plan's rule that a refused write of a dirty line raises nothing also covered a failed
+       read-modify-write, which must still retire the line.
+     - wrong response
+     - The rule covers only writes refused for their write data buffer row. A failed
+       read-modify-write raises a retire with a full mask on a dirty line, as before.
+     - ``retire_lines``; the data unit testbench (a failed read-modify-write of a dirty line)
+   * - 76
+     - The documents did not give the new raises, credits, the fill's dirty bit, the DATA_UE of a
+       dropped eviction after a fill's bad word, or the mask when a write lands in the cycle of a
+       clean raise.
+     - document gap
+     - The Specification, the Microarchitecture and the README give them. A write landing in the
+       cycle of a raise is added after it.
+     - none needed (documents only). No directed test lands a write in the cycle of a clean raise.

@@ -122,8 +122,9 @@ of such a line with SLVERR, which the slice returns to the reader. A write of th
 64 strobes set) replaces the poison bit with its own ``m_axi_awuser[0]``. A partial write keeps the
 poison bit of a poisoned line, because the bytes it leaves untouched are still bad, so later reads
 of the line are still answered SLVERR. A partial write is a write-through or a strobed eviction.
-A strobed eviction writes back a retired line that memory held good before a read-modify-write
-failed on it, and carries the strobes of the 64-bit words that applied writes changed since. It
+A strobed eviction writes back a retired line that memory held good when a failed access found it
+or a fill installed it, and carries the strobes of the 64-bit words that applied writes changed
+since. It
 is poisoned only when one of those words reads uncorrectable, and memory then treats the whole
 line as poisoned, as for a partial write-through. Words outside the strobes are not written and
 carry no poison, because memory holds their good copy. The W beats of a write
@@ -287,6 +288,12 @@ held in the failed-line table                          counted as a MISS of the 
                                                        not a HIT. The way, its tag, the replacement
                                                        state and the array are left untouched, and no
                                                        tag error is repaired or logged
+read of a line whose retire is pending                 a HIT with the array's data and SLVERR on each
+                                                       half-line that holds an uncorrectable word while
+                                                       the line stays, and a MISS answered OKAY with
+                                                       memory's copy once the retire has committed.
+                                                       Which of the two a read gets around the commit is
+                                                       free (Specification, Retired lines)
 SCRUB_CTRL written while the scrubber runs             a scrub read that has started completes; reads
                                                        that start from the second cycle after the access
                                                        phase follow the new value, and the wait after a

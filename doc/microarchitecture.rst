@@ -234,7 +234,8 @@ READ         Read both half-lines of (set, way); return the line on ``dt_ret_*``
 WRITE        Read the WDB slot; write its strobed bytes into the touched half-lines, by
              read-modify-write for a half that is not fully strobed; return a write completion.
              SLVERR and no write if the read of an RMW is uncorrectable (a retire is raised, with
-             an empty word mask when ``tp_dop_dirty`` is clear) or if ``fe_wdb_rd_ue`` is set.
+             an empty word mask when ``tp_dop_dirty`` is clear) or if ``fe_wdb_rd_ue`` is set (a
+             retire with an empty word mask is raised when ``tp_dop_dirty`` is clear).
 EVICT        Read the line and pass it to write-back entry ``tp_dop_wbuf`` on ``dt_wb_*`` with the
              word mask of its retire on ``dt_wb_words`` (all ones without a retire) and the
              strobes of those words. ``dt_wb_poison`` is set if a masked word is uncorrectable,
@@ -253,8 +254,8 @@ FILL         Take ``ms_dt_fill_*`` two cycles later. With an OKAY response, appl
              a flagged word. Both are answered SLVERR and leave the line, its flagged words and
              the word mask unchanged. A target that covers a flagged word whole makes it good.
              With ``ms_dt_fill_nofetch`` every word is flagged, because the line buffer holds
-             nothing of the line, and a landing fill that keeps a flagged word after its merges
-             raises a retire.
+             nothing of the line. A landing fill that keeps a flagged word after its merges, or
+             whose write targets were all refused, raises a retire.
 RESP         Return ``tp_dop_resp`` to the slot without touching the array (read or write by
              ``tp_dop_write``).
 RETIRE       Not sent. A retire that writes its line back reaches akg_data as an EVICT.
@@ -281,8 +282,9 @@ on to the check.
 Retires and the scrubber
 ------------------------
 
-An uncorrectable READ, WRITE or scrub read raises a retire at D3. A landing FILL with
-``ms_dt_fill_nofetch`` that keeps a flagged word raises one a cycle after it finishes merging. It
+An uncorrectable READ, WRITE or scrub read raises a retire at D3, and so does a WRITE with
+``fe_wdb_rd_ue`` set whose line was clean. A landing FILL that keeps a flagged word or refused
+every write target raises one a cycle after it finishes merging. It
 takes the raise port in a cycle whose D2 holds no READ, WRITE or scrub read, and the fill leaves
 its queue only after the raise. The retire queue holds 16 entries, one per row, and a raise for a
 row that already waits merges into its entry (never into the head, which is offered or in
@@ -300,8 +302,10 @@ write changed since memory's copy was last good. The mask is set as follows.
 =======================================================  ======================================
 event on the entry's row (and tag where one is named)     mask afterwards
 =======================================================  ======================================
-failed READ or RMW of a clean line                        empty, and the same for every entry
-                                                          of that row and tag, the head included
+failed READ or WRITE of a clean line                      the words of the writes that landed
+                                                          while it was deferred, and the same
+                                                          for every entry of that row and tag,
+                                                          the head included
 FILL raise                                                the words its applied targets and the
                                                           writes landing on the row before the
                                                           raise touched, for every entry of
@@ -316,17 +320,22 @@ FILL of the row at D0                                     the entry is voided an
                                                           ones, the head is set to all ones
 =======================================================  ======================================
 
-A line is clean when ``tp_dop_dirty`` (the hit way's dirty bit at T4) is clear. A deferred READ or
-RMW keeps that flag in its work queue entry and raises at its reissue as it would have raised
-undeferred. The lookup for an
+A write landing in the cycle of a raise is added after the raise. A line is clean when
+``tp_dop_dirty`` (the hit way's dirty bit at T4) is clear. A deferred READ or WRITE keeps that flag
+in its work queue entry and raises at its reissue as it would have raised undeferred. The retire
+unit collects, for every deferred op, the words of the writes that land on its row from the cycle
+the op would have reached D2, and a clean raise at the reissue starts from them, because those
+writes are younger and changed the line after the op found it clean. An entry that the scrubber
+raised and that still holds all ones says nothing about a line, and every lookup skips it. The
+lookup for an
 EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
 FILL raising in the same cycle, the head that left at ``tp_rt_done_valid`` in the cycle before,
 the head, the other entry of the row and tag, and a raise creating an entry in the same cycle.
 Without a match the mask is all ones. A write landing on the row in the same cycle adds its words.
 An EVICT deferred behind a pending write takes its mask in the cycle it would have reached D2,
 and the words of writes that land on its row before it reissues are added. An EVICT deferred
-while a FILL without a fetch of its row and tag has not raised waits for that fill's mask, which
-arrives by the EVICT's reissue.
+while a landing FILL of its row and tag has not decided whether to raise waits for that fill's
+mask, which arrives by the EVICT's reissue.
 
 Retire write-back
 ~~~~~~~~~~~~~~~~~
@@ -344,9 +353,9 @@ and it does not touch the mask of a head that waits for its EVICT.
 Retire credit
 ~~~~~~~~~~~~~
 
-akg_data counts the raises still owed. A READ, or a WRITE that reads a half, takes a credit at D0
-(deferred or not), a scrub read at its start, and a FILL without a fetch that allocates at its
-capture two cycles after D0. The credit is given back in the cycle its raise reaches the queue,
+akg_data counts the raises still owed. A READ, or a WRITE that reads a half or finds its line
+clean, takes a credit at D0 (deferred or not), a scrub read at its start, and a FILL that lands in
+the array at its capture two cycles after D0. The credit is given back in the cycle its raise reaches the queue,
 merged or not, or in the cycle after the op is decided without a raise (the decision at D2 and the
 fill queue's pop come too late for the room flag). ``dt_rt_room`` is registered from the next-state
 count of entries and credits, and is set while their sum plus 8 is at most 16. The margin of 8
@@ -364,8 +373,8 @@ setting its dirty bit and the arbiter grants no fill. Misses,
 merges, forwards, write-throughs and system ops go on, so the queue keeps draining. The credit
 is bounded by 29: four ops in D0 to D3, 16 deferred ops in the work queue, 8 fills in the fill
 queue and one fill that left it in the cycle before. With no retire queued, hits replay only
-while more than 8 credits are owed, which needs deferred reads or read-modify-writes, or fills
-without a fetch, in that number.
+while more than 8 credits are owed, which needs deferred reads or writes, or fills waiting for
+their write targets' data, in that number.
 
 The scrubber selects its row from registers only. It reads both banks in a cycle with no data op,
 no deferred head and no ready head. The next read starts SCRUB_CTRL.INTERVAL cycles after the

@@ -139,9 +139,9 @@ entry takes no more merges, and operations behind the fill that match its line r
 
 The fill writes its tag in its own T0 cycle, where the tag port would otherwise be idle because a
 fill looks up nothing. It writes the new tag, or an invalid entry after an error response, so the
-victim's old tag can never come back. The dirty bit is set when the entry holds a write target or
-when an older front write to the same line is still between T1 and T4. A line marked dirty in this
-way without a write only costs an extra write-back. The way stays reserved until the fill commits
+victim's old tag can never come back. The dirty bit is set when the entry holds a write target.
+A front write to the line that is between T1 and T4 when the fill is granted either replays or has
+merged into the entry, which is then already dirty. The way stays reserved until the fill commits
 at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. From the next
 cycle on the way is free for every operation that reaches T4, even one whose MSHR lookup at T1
 still found the entry: such an operation read its tags after the fill's own tag write, so it can
@@ -314,8 +314,8 @@ Errors
      - write not applied, SLVERR on B, also for a write merged into it
      - line retired; logged
    * - data double-bit error on an eviction
-     - written back with ``m_axi_awuser[0]`` set, or, if the line failed a read-modify-write
-       while it was clean, only the words that applied writes changed or nothing (see Retired
+     - written back with ``m_axi_awuser[0]`` set, or, if a retire of the line knows that memory
+       held the line good, only the words that applied writes changed or nothing (see Retired
        lines)
      - logged
    * - data single-bit error found by the scrubber
@@ -338,7 +338,8 @@ Errors
      - logged
    * - uncorrectable word in the write data buffer (data or strobes)
      - write not applied, SLVERR on B; a write merged into a fill gets SLVERR and the fill goes on
-     - nothing written to the array or to memory; logged. A full-line write that allocated
+     - nothing written to the array or to memory; logged. A write hit on a clean line, or a fill
+       whose every write is refused, retires the line, and a full-line write that allocated
        without a fetch still installs its line, with uncorrectable words, and the line is retired
        (see Retired lines)
    * - uncorrectable word in the write-back buffer, eviction
@@ -354,7 +355,8 @@ Errors
    * - uncorrectable word in the MSHR line buffer
      - SLVERR on the affected half-line to every read target of the fill, and SLVERR on B to a
        write merged into the fill that writes only part of the word, which is then not applied
-     - line filled, with each bad word stored as an uncorrectable codeword; logged
+     - line filled, with each bad word stored as an uncorrectable codeword, and retired unless a
+       merged write covered every bad word; logged
 
 Every buffer RAM (the read data buffer, the write data buffer, the write-back data and strobe
 RAMs and the MSHR line buffer) stores each 64-bit word with the same (72,64) code as the data
@@ -414,14 +416,26 @@ and a dirty line is read again and written back, with poison if that read is unc
 retire operation carries the tag it was raised for and does nothing if the way now holds another
 line. A retire raised by the scrubber acts on whatever line the way holds.
 
-A retire raised by a read or a failed read-modify-write also says whether the line was clean at
-that access. An operation deferred behind a pending write to its row keeps the clean flag that it
-had when the tag pipe committed it, so it raises as it would have raised undeferred. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
-64-bit words that applied writes changed since then. A write is applied when it lands in the array. A
-write that fails (another read-modify-write of a poisoned half, or a write whose buffered data is
-uncorrectable) is not applied and changes nothing, and a failed read-modify-write of a line whose
-retire is pending joins that retire. A write merged into the failed read-modify-write is answered
-SLVERR too. The retire then acts on a dirty line as follows:
+Two more cases raise a retire although the array holds no bad word that an access found. A write
+hit that is refused for its write data buffer row raises one when the line was clean at the
+write's commit, because the tag pipe has already marked the line dirty. A landing fill raises one
+once it has merged its writes, when its line keeps an uncorrectable word or when every write
+target it held was refused, because its tag is then dirty although nothing changed the line. A
+write refused on a line that was already dirty raises nothing, because the line holds applied data
+or a retire already covers it, but a failed read-modify-write raises one in every case.
+
+A retire raised by a read, a failed read-modify-write or a refused write also says whether the
+line was clean at that access. An operation deferred behind a pending write to its row keeps the
+clean flag that it had when the tag pipe committed it, so it raises as it would have raised
+undeferred. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
+64-bit words that applied writes changed since then, including writes that landed while the
+operation was deferred and a write that lands in the cycle of the raise. A write is applied when it
+lands in the array. A write that fails (another read-modify-write of a poisoned half, or a write
+whose buffered data is uncorrectable) is not applied and changes nothing, and a failed write of a
+line whose retire is pending joins that retire. A write merged into the failed read-modify-write
+is answered SLVERR too. A retire raised by the scrubber says nothing about the line's words, so an
+eviction of the line, the scrubber's own retire included, takes the mask of a retire of the same
+line that an access raised, when there is one. The retire then acts on a dirty line as follows:
 
 - With no word changed, the line is invalidated without a write-back.
 - With some words changed, the line is invalidated and written back with the strobes of those
@@ -434,42 +448,52 @@ write committed before the retire has been decided, so a write counts exactly wh
 whatever the order in which the writes are decided. An eviction of the line that commits before
 the retire, in any cycle, takes the same decision. A retire that the tag pipe cannot carry out
 for want of a write-back entry is offered again. Note that a retire whose eviction is dropped
-still reads the line, and logs DATA_UE for its uncorrectable words as any read does.
+still reads the line, and logs DATA_UE for its uncorrectable words as any read does, so a dirty
+line retired after its fill kept a bad word logs DATA_UE as well as MLB_UE.
+
+A read of the line before its retire commits hits and gets the data the array holds, with SLVERR
+on each R beat whose half-line holds an uncorrectable word, and counts a HIT. A read after the
+commit misses, fetches memory's copy, gets OKAY and counts a MISS. The retire of a clean line
+commits a few cycles after its raise, and a dirty line's retire waits for a free write-back entry,
+so which of the two outcomes a read gets around that time is free.
 
 A full-line write to a line that is not in the cache allocates its MSHR without a fetch, so the
 MSHR line buffer holds nothing of that line. When the write data buffer row of such a write is
 uncorrectable, the write is not applied and gets SLVERR on B. The fill still installs the line,
 but it stores every 64-bit word that no applied write of the fill covers as an uncorrectable
-codeword. A read target of the fill, and any later read, therefore gets SLVERR on each R beat
-whose half-line holds such a word. A write merged into the fill is applied when its own row is
-good, unless it writes only part of such a word. That write gets SLVERR and changes nothing, not
-even the bytes it writes in other words, because the rest of the word cannot be read back. The
-line keeps its uncorrectable words, and the write does not count as applied below. Once the fill
-has merged its writes, akg_data raises a retire for the line as for a failed read-modify-write
-on a clean line, with the words that its applied writes changed. The line is invalidated without
-a write-back unless a write merged into the fill or another write to the line was applied before
-the retire commits, and in that case only the words those writes changed are written back,
-without poison. A write to the line that fails changes nothing. Memory therefore keeps its old
-copy of every other word, and a later read of the line fetches memory's merged copy and is
-answered OKAY. The event is logged once, as WDB_UE from the front write data buffer source, like
-any uncorrectable write data buffer row. A read of the line before the retire commits finds the
-uncorrectable words in the array and logs DATA_UE as any read does. An eviction of the line
-before the retire commits takes the retire's decision, even when it commits before the fill has
-merged its writes.
+codeword. A fetched fill stores a word that its line buffer holds uncorrectable in the same way. A
+read target of the fill, and any later read, therefore gets SLVERR on each R beat whose half-line
+holds such a word. A write merged into the fill is applied when its own row is good, unless it
+writes only part of such a word. That write gets SLVERR and changes nothing, not even the bytes it
+writes in other words, because the rest of the word cannot be read back. The line keeps its
+uncorrectable words, and the write does not count as applied below. Once the fill has merged its
+writes, akg_data raises a retire for the line as for a failed read-modify-write on a clean line,
+with the words that its applied writes changed. The line is invalidated without a write-back
+unless a write merged into the fill or another write to the line was applied before the retire
+commits, and in that case only the words those writes changed are written back, without poison.
+A write to the line that fails changes nothing. Memory therefore keeps its old copy of every other
+word, and a later read of the line fetches memory's merged copy and is answered OKAY. An
+uncorrectable write data buffer row is logged once, as WDB_UE from the front write data buffer
+source, and an uncorrectable line buffer word as MLB_UE. A read of the line before the retire
+commits finds the uncorrectable words in the array and logs DATA_UE as any read does. An eviction
+of the line before the retire commits takes the retire's decision, even when it commits before
+the fill has merged its writes. Note that a write to the way's previous line that waited behind
+another write to its row and lands after the fill's data has arrived counts as a change of the new
+line, so its words are written back too, with poison if one of them reads uncorrectable.
 
 Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
 A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble
 in every other cycle until the queue drains below four. akg_data also counts the retires that
-operations already accepted may still raise (reads, read-modify-writes, scrub reads and fills
-without a fetch), and keeps the queue entries and these credits together within the queue with a
-margin of 8. While the margin is used up, a read or write that hits is replayed and no fill enters
-the tag pipe. The scrubber starts a read only while the margin and one more entry are free, so a
-scrub read never uses up the margin. A replayed operation is answered later with the
-same response, and the counters count it once. With no retire waiting, this happens only while
-more than 8 such operations are accepted and not yet decided, which needs reads or
-read-modify-writes deferred behind pending writes to their rows, or several full-line writes
-without a fetch. Read hits are then replayed, and their latency and bandwidth figures do not hold
-under such traffic.
+operations already accepted may still raise (reads, writes that read a half or find their line
+clean, scrub reads and fills that write the array), and keeps the queue entries and these credits
+together within the queue with a margin of 8. While the margin is used up, a read or write that
+hits is replayed and no fill enters the tag pipe. The scrubber starts a read only while the margin
+and one more entry are free, so a scrub read never uses up the margin. A replayed operation is
+answered later with the same response, and the counters count it once. With no retire waiting,
+this happens only while more than 8 such operations are accepted and not yet decided, which needs
+reads or writes deferred behind pending writes to their rows, or several fills waiting in akg_data
+for their write targets' data. Read hits are then replayed, and their latency and bandwidth
+figures do not hold under such traffic.
 
 Patrol scrubber
 ~~~~~~~~~~~~~~~

@@ -40,9 +40,10 @@ replacement policy. The RTL is Verilog-2005; the testbench is class-based System
 - 16-entry write-back buffer that forwards whole lines to later reads and holds the AXI4 manager.
 - Two data banks of 256-bit half-lines with (72,64) SECDED and read-modify-write under byte
   strobes, a patrol scrubber in idle bank cycles that software can slow down or stop, and retire
-  operations that evict lines with uncorrectable data. A retired line goes back to memory only
-  with the words that applied writes changed, so memory keeps its good copy of the rest, and a
-  retire credit keeps a retire from ever being lost.
+  operations that evict lines with uncorrectable data, lines that a refused write left dirty and
+  lines filled with an uncorrectable buffer word. A retired line goes back to memory only with the
+  words that applied writes changed, so memory keeps its good copy of the rest, and a retire
+  credit keeps a retire from ever being lost.
 - (72,64) SECDED in the read data, write data, write-back and MSHR line buffers, so a flipped bit
   anywhere in the slice is corrected, answered SLVERR or written to memory with poison.
 - A four-entry failed-line table for write-backs that fail twice, with an overflow flag that
@@ -186,10 +187,11 @@ review, with its reason.
   software clears its failed-line entry (review row 33). The specification defines the line's
   contents as undefined after the clear.
 - **Hits replay when the retire credit runs out.** akg_data holds a credit for every accepted
-  read, read-modify-write, scrub read and fill without a fetch until its retire decision, and the
-  tag pipe replays hits while queued retires and credits leave fewer than 8 entries. With no
-  retire queued this needs more than 8 such operations undecided (reads or read-modify-writes
-  deferred behind pending writes, or full-line writes without a fetch). The progress bound of the
+  read, write that reads a half or finds its line clean, scrub read and fill that writes the array
+  until its retire decision, and the tag pipe replays hits while queued retires and credits leave
+  fewer than 8 entries. With no retire queued this needs more than 8 such operations undecided
+  (reads or writes deferred behind pending writes, or fills waiting for their write targets'
+  data). The progress bound of the
   specification has not been derived for that case. A retire that retried for a write-back entry
   keeps its claim until akg_data offers it again.
 - **The scrubber can still delay a hit in a short window.** A scrub read starts only while the
@@ -223,13 +225,14 @@ review, with its reason.
   `miss_unique` and `pipe_unique` both reached the 480-second limit (19 of 32 and 12 of 15 steps),
   which counts as a failure. The run times in Formal verification (Results) were measured with
   less load.
-- **A refused write leaves a clean line dirty.** A write hit whose write data buffer row is
-  uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
-  own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
-  for this, because the specification lets such a write send nothing to memory.
-- **A fetched fill with an uncorrectable line buffer word raises no retire.** Such a line keeps the
-  word flagged, and a later read retires it with a full mask, so if the line is dirty by then it
-  is written back whole with poison over memory's good copy of that word.
+- **A write to a way's previous line can count as a change of its new line.** When a write hit
+  waits behind another write to its row and lands only after a fill of a new line into that way
+  has delivered its data, its words count as changed in the new line (review row 72). They then go
+  to memory with the new line's retire, with poison if one of them holds an uncorrectable word of
+  the new line. At the top level this needs a full-line write miss that is refused right after
+  such a write hit to the victim. The data unit testbench reaches it in random traffic with seed
+  4, where the data checker reports the extra words (`a_wb_words_applied`). Seeds 1 and 2, which
+  `make test` runs, pass.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
 - **The soak of `hostile_mix` ran 100 seeds per build on an earlier RTL, not on the final one.**
