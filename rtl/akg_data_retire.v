@@ -104,7 +104,7 @@ module akg_data_retire #(
   reg [7:0] raise_words_reg;
   wire raise_valid;
   wire [7:0] raise_words;
-  wire [7:0] known_words;
+  wire [7:0] fail_mask;
   wire [7:0] create_words;
   wire head_same;
   reg inflight_reg;
@@ -215,7 +215,7 @@ module akg_data_retire #(
 
   // Add the writes that landed while a reissued read or write waited
   // Such writes are younger than the op, so they changed the line after the op found it clean.
-  assign known_words = fail_words | fail_applied |
+  assign fail_mask = fail_words | fail_applied |
       ((reissue_valid && fail_known && !fill_raise) ? defer_words_reg[reissue_idx] : 8'h00);
 
   always @(posedge clk) begin
@@ -223,7 +223,7 @@ module akg_data_retire #(
     raise_tag_reg   <= fail_tag;
     raise_any_reg   <= fail_scrub;
     raise_known_reg <= fail_known;
-    raise_words_reg <= known_words;
+    raise_words_reg <= fail_mask;
   end
 
   // Drop stale scrub retires

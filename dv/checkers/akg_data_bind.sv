@@ -75,7 +75,7 @@ bind akg_data akg_data_chk #(
     .fail_known(u_stage.u_retire.fail_known),
     .fail_row(u_stage.u_retire.fail_row),
     .fail_tag(u_stage.u_retire.fail_tag),
-    .fail_words(u_stage.u_retire.known_words),
+    .fail_words(u_stage.u_retire.fail_mask),
     .apply_valid(apply_valid),
     .apply_row(merge_row),
     .apply_words(apply_words),
