@@ -183,7 +183,7 @@ class akg_test;
     repeat (cycles) @(env.sys.cb);
   endtask
 
-  // Print a measurement against its target without failing the run
+  // Print a measurement against its target and fail the run when it is missed
   function void measure(string what, real figure, real target, bit at_least, string unit);
     bit met;
     string relation;
@@ -194,5 +194,7 @@ class akg_test;
     if (met) verdict = "met";
     else verdict = "MISSED";
     $display("make test: %s %0.2f %s (target %s %0.2f) %s", what, figure, unit, relation, target, verdict);
+    if (met) akg_report::pass();
+    else akg_report::fail($sformatf("%s: %0.2f %s, target MISSED (%s %0.2f)", what, figure, unit, relation, target));
   endfunction
 endclass

@@ -108,13 +108,15 @@ class akg_directed_test extends akg_test;
     else akg_report::fail(text);
   endfunction
 
-  // Print a measurement in the form the test runner collects
+  // Print a measurement in the form the test runner collects and fail the run when it is missed
   function void report_measure(string what, real value, string unit, real target, bit at_least);
     bit met;
     met = at_least ? value >= target : value <= target;
-    akg_report::info($sformatf("%s: %0.2f %s, target %s %0.2f, %s", what, value, unit,
-                               at_least ? "at least" : "at most", target, met ? "met" : "missed"));
-    $display("MEASURE %s %0.2f %s target %0.2f (make test)", what, value, unit, target);
+    $display("MEASURE %s %0.2f %s target %s %0.2f %s (make test)", what, value, unit,
+             at_least ? "at least" : "at most", target, met ? "met" : "MISSED");
+    if (met) akg_report::pass();
+    else akg_report::fail($sformatf("%s: %0.2f %s, target MISSED (%s %0.2f)", what, value, unit,
+                                    at_least ? "at least" : "at most", target));
   endfunction
 endclass
 

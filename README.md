@@ -169,8 +169,12 @@ review, with its reason.
   stages over this release. The target was met in no run, so the best figure is the list above.
   Because stages move by up to about 80 ps when unrelated logic changes, a later run can also
   miss the clock.
-- **MSHR turnaround over its design budget.** `stream_turnaround` measures 69 cycles per MSHR
-  against the plan's 68. The streaming targets are met in both builds.
+- **MSHR turnaround over its design budget.** `stream_turnaround` measures 69.16 cycles (large)
+  and 69.04 cycles (small) per MSHR against the design budget of 68, so the test fails in both
+  builds and is listed in `dv/tests/known_failures.txt`. A listed run counts as a known issue
+  whatever fails in it, so the streaming bandwidth that this test also measures is gated by
+  `stream_miss` alone, and `make coverage` leaves the test's runs out. The streaming targets are
+  met in both builds.
 - **Hazards against older commits are replays.** An op whose line one of the three commits ahead
   of it allocated, merged or wrote through replays instead of taking a bypass. `narrow_stream`
   (32-byte single-beat reads to consecutive addresses, 60-cycle memory) measures 9.14 bytes per
