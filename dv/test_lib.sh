@@ -87,7 +87,7 @@ report_outcome() {
       ;;
     *)
       echo "  FAIL ($took s, exit $rc) ${TEST_SUMMARY:-no summary line}; log $log"
-      grep -m 5 -iE 'error|fatal|mismatch|assert' "$log" | sed 's/^/    /'
+      grep -m 5 -iE 'error|fatal|mismatch|assert|target missed' "$log" | sed 's/^/    /'
       ;;
   esac
 }
