@@ -362,6 +362,10 @@ def main():
     verdict = "met" if line_figure >= args.target and branch_figure >= args.target else "MISSED"
     print(f"make coverage: lines {line_figure:.1f} %, branches {branch_figure:.1f} %, "
           f"target {args.target:g} %: {verdict}")
+    if line_figure < args.target:
+        error(f"line coverage {total[0]} of {total[1]} ({line_figure:.2f} %) is below the {args.target:g} % target")
+    if branch_figure < args.target:
+        error(f"branch coverage {total[2]} of {total[3]} ({branch_figure:.2f} %) is below the {args.target:g} % target")
     return 1 if errors else 0
 
 
