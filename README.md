@@ -67,9 +67,13 @@ make lint test elab coverage formal mutants
 
 This is the test command that continuous integration runs (`.ci/run`). `make lint` runs Verilator
 `-Wall` and slang on both builds. `make test` runs the unit testbenches and the top-level tests of
-both builds on the simulator, then a set of them under Verilator. `make elab` has the synthesis
-front end refuse latches, combinational loops, and undriven or multiply driven nets. `make
-coverage` measures line, branch and cover-point coverage under Verilator, `make formal` runs the
+both builds on the simulator, then a set of them under Verilator. It fails when a test fails,
+and a measuring test fails when a figure misses its target, whether the target is a requirement
+or a design budget. The runs listed in `dv/tests/known_failures.txt` are reported as known issues
+instead (see below). `make elab` has the synthesis front end refuse latches, combinational loops,
+and undriven or multiply driven nets. `make coverage` measures line, branch and cover-point
+coverage under Verilator from the passing runs and fails when lines or branches fall below 90 %
+or a cover point that the Test plan (Features) requires is missed. `make formal` runs the
 SymbiYosys proofs, and `make mutants` runs the 30 planted test bugs of `dv/mutants/mutants.tsv`
 against their tests. `make model` (the Murphi models, which need the Debian package `rumur`) and `make synth` run
 outside CI. `make soak`, also outside CI, runs `hostile_mix` on `SOAK_SEEDS` seeds of each build (100
