@@ -109,14 +109,19 @@ class akg_directed_test extends akg_test;
   endfunction
 
   // Print a measurement in the form the test runner collects and fail the run when it is missed
+  // Choose the words with if, because Verilator pads a string picked by ?: to the longer choice.
   function void report_measure(string what, real value, string unit, real target, bit at_least);
     bit met;
+    string relation;
+    string verdict;
     met = at_least ? value >= target : value <= target;
-    $display("MEASURE %s %0.2f %s target %s %0.2f %s (make test)", what, value, unit,
-             at_least ? "at least" : "at most", target, met ? "met" : "MISSED");
+    if (at_least) relation = "at least";
+    else relation = "at most";
+    if (met) verdict = "met";
+    else verdict = "MISSED";
+    $display("MEASURE %s %0.2f %s target %s %0.2f %s (make test)", what, value, unit, relation, target, verdict);
     if (met) akg_report::pass();
-    else akg_report::fail($sformatf("%s: %0.2f %s, target MISSED (%s %0.2f)", what, value, unit,
-                                    at_least ? "at least" : "at most", target));
+    else akg_report::fail($sformatf("%s: %0.2f %s, target MISSED (%s %0.2f)", what, value, unit, relation, target));
   endfunction
 endclass
 
