@@ -33,6 +33,10 @@ class akg_mem_model;
   int unsigned max_latency = 60;
   int unsigned fixed_latency = 0;
 
+  // Latency range of B from the last W beat, which takes the range above while b_max_latency is 0
+  int unsigned b_min_latency = 0;
+  int unsigned b_max_latency = 0;
+
   // Backpressure in percent
   int unsigned ar_ready_pct = 100;
   int unsigned aw_ready_pct = 100;
@@ -312,7 +316,7 @@ class akg_mem_model;
         void'(write_wait_data.pop_front());
         check_blank(op, now);
         op.resp = pick_error(op.line, 1);
-        op.due = now + latency();
+        op.due = now + (b_max_latency != 0 ? $urandom_range(b_max_latency, b_min_latency) : latency());
         write_queue.push_back(op);
       end
     end
