@@ -6,6 +6,8 @@ bind akg_slc akg_cover_chk #(
 ) u_cover_chk (
     .clk(clk),
     .rst_n(rst_n),
+    // The register and MSHR units leave reset a cycle late, on their copies of rst_n
+    .copy_rst_n(rst_n && u_regs.reset_n_reg && u_mshr.reset_n_reg),
     .rp_t3_t4_hit(u_repl.t3_t4_hit),
     .rp_moved_group(u_repl.moved_group),
     .tp_rp_upd_valid(tp_rp_upd_valid),

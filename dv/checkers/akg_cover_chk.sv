@@ -12,6 +12,7 @@ module akg_cover_chk #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire copy_rst_n,
 
     input wire rp_t3_t4_hit,
     input wire [GROUPS-1:0] rp_moved_group,
@@ -98,11 +99,13 @@ module akg_cover_chk #(
   c_bottoms_awaiting_fill :
   cover property (unplaced && tp_rp_t3_group_mask != '0);
   c_mask_change_inflight :
-  cover property (rg_gmask != $past(rg_gmask) && ms_valid != '0);
+  cover property (disable iff (copy_rst_n !== 1'b1)
+      $past(copy_rst_n) && rg_gmask != $past(rg_gmask) && ms_valid != '0);
   c_dirty_victim_double :
   cover property (evict_ue);
   c_range_inval_writes :
-  cover property (rg_mt_valid && rg_mt_range && rg_mt_op != OP_CLEAN && write_in_range);
+  cover property (disable iff (copy_rst_n !== 1'b1)
+      rg_mt_valid && rg_mt_range && rg_mt_op != OP_CLEAN && write_in_range);
 
   // Cover the error paths
   c_retire_queue_full :
@@ -112,7 +115,8 @@ module akg_cover_chk #(
   c_flt_overflow :
   cover property (flt_drop);
   c_errlog_overflow :
-  cover property (errlog_overflow && !$past(errlog_overflow));
+  cover property (disable iff (copy_rst_n !== 1'b1)
+      $past(copy_rst_n) && errlog_overflow && !$past(errlog_overflow));
   c_scrub_meets_write :
   cover property (scrub_stale);
   c_state_reset :
@@ -120,15 +124,15 @@ module akg_cover_chk #(
 
   // Cover the software paths
   c_maint_range_traffic :
-  cover property (step_meets_front && mt_scope == SCOPE_RANGE);
+  cover property (disable iff (copy_rst_n !== 1'b1) step_meets_front && mt_scope == SCOPE_RANGE);
   c_maint_setway_traffic :
-  cover property (step_meets_front && mt_scope == SCOPE_SETWAY);
+  cover property (disable iff (copy_rst_n !== 1'b1) step_meets_front && mt_scope == SCOPE_SETWAY);
   c_maint_part_traffic :
-  cover property (step_meets_front && mt_scope == SCOPE_PART);
+  cover property (disable iff (copy_rst_n !== 1'b1) step_meets_front && mt_scope == SCOPE_PART);
   c_count_wrap :
-  cover property (count_wrap);
+  cover property (disable iff (copy_rst_n !== 1'b1) $past(copy_rst_n) && count_wrap);
   c_errcount_saturate :
-  cover property (err_count_full);
+  cover property (disable iff (copy_rst_n !== 1'b1) err_count_full);
   c_no_group :
   cover property (unplaced && tp_rp_t3_group_mask == '0);
   c_stash_part0 :

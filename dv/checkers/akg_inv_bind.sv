@@ -7,6 +7,8 @@ bind akg_slc akg_inv_chk #(
 ) u_inv_chk (
     .clk(clk),
     .rst_n(rst_n),
+    // The MSHR unit leaves reset a cycle late, on its registered copy of rst_n
+    .ms_rst_n(rst_n && u_mshr.reset_n_reg),
     .rp_t3_valid(u_repl.t3_valid_reg),
     .rp_t3_set(u_repl.t3_set_reg),
     .rp_t3_state(u_repl.t3_state_reg),

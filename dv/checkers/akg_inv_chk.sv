@@ -16,6 +16,7 @@ module akg_inv_chk #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire ms_rst_n,
 
     input wire rp_t3_valid,
     input wire [SET_W-1:0] rp_t3_set,
@@ -163,13 +164,13 @@ module akg_inv_chk #(
 
   // Check that lines and reserved ways have one holder
   a_mshr_line_once :
-  assert property (!ms_line_twice);
+  assert property (disable iff (!ms_rst_n) !ms_line_twice);
   a_mshr_way_once :
-  assert property (!ms_way_twice);
+  assert property (disable iff (!ms_rst_n) !ms_way_twice);
   a_wbuf_line_once :
   assert property (!wb_line_twice);
   a_line_one_unit :
-  assert property (!both_held);
+  assert property (disable iff (!ms_rst_n) !both_held);
 
   // Keep the last three commits
   wire t4_line_cmt = (tp_ms_alloc_valid || tp_ms_merge_valid || (tp_wb_alloc_valid && tp_wb_alloc_wthru));
@@ -264,9 +265,9 @@ module akg_inv_chk #(
   a_tp_victim_hazard :
   assert property (t4_new |-> !victim_hazard);
   a_tp_way_free :
-  assert property (t4_rsv |-> !way_held && !way_taken);
+  assert property (disable iff (!ms_rst_n) t4_rsv |-> !way_held && !way_taken);
   a_tp_evict_free :
-  assert property (t4_evict |-> !evict_held && (!tp_ms_alloc_valid ||
+  assert property (disable iff (!ms_rst_n) t4_evict |-> !evict_held && (!tp_ms_alloc_valid ||
       (tp_wb_alloc_line != tp_ms_alloc_line &&
        tp_wb_alloc_line[SET_W-1:0] == tp_ms_alloc_line[SET_W-1:0])));
   a_write_not_held :
@@ -284,7 +285,7 @@ module akg_inv_chk #(
           (tp_ms_alloc_valid && tp_ms_alloc_idx == e && !tp_ms_alloc_fetch);
 
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
+        if (!ms_rst_n) begin
           waiting <= 1'b0;
           grants  <= '0;
         end else if (answered) begin
@@ -297,11 +298,12 @@ module akg_inv_chk #(
       end
 
       a_fill_order :
-      assert property (waiting |-> grants < MSHRS);
+      assert property (disable iff (!ms_rst_n) waiting |-> grants < MSHRS);
       a_fill_busy :
-      assert property (waiting && waited |-> ms_fill_valid);
+      assert property (disable iff (!ms_rst_n) waiting && waited |-> ms_fill_valid);
       a_free_at_commit :
-      assert property ($fell(ms_valid[e]) |-> $past(tp_fill_cmt_valid && tp_fill_cmt_idx == e));
+      assert property (disable iff (!ms_rst_n) $past(ms_rst_n) && $fell(ms_valid[e]) |->
+          $past(tp_fill_cmt_valid && tp_fill_cmt_idx == e));
     end
 
     for (e = 0; e < WBUFS; e = e + 1) begin : g_wbuf

@@ -5,6 +5,8 @@ bind akg_slc akg_pipe_chk #(
 ) u_pipe_chk (
     .clk(clk),
     .rst_n(rst_n),
+    // The MSHR unit leaves reset a cycle late, on its registered copy of rst_n
+    .ms_rst_n(rst_n && u_mshr.reset_n_reg),
     .tp_op_ready(tp_op_ready),
     .fe_op_qid(fe_op_qid),
     .tp_cmt_valid(tp_cmt_valid),

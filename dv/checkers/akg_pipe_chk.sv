@@ -10,6 +10,7 @@ module akg_pipe_chk #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire ms_rst_n,
     input wire tp_op_ready,
     input wire [`AKG_QID_W-1:0] fe_op_qid,
     input wire tp_cmt_valid,
@@ -85,9 +86,10 @@ module akg_pipe_chk #(
 
   // Merge only into an entry with room for the target, and a write only into a dirty one
   a_merge_room :
-  assert property (tp_ms_merge_valid |-> ms_ntgt[tp_ms_merge_idx] < 3'd4);
+  assert property (disable iff (!ms_rst_n) tp_ms_merge_valid |-> ms_ntgt[tp_ms_merge_idx] < 3'd4);
   a_merge_dirty :
-  assert property (tp_ms_merge_valid && tp_ms_merge_write |-> ms_dirty[tp_ms_merge_idx]);
+  assert property (disable iff (!ms_rst_n)
+      tp_ms_merge_valid && tp_ms_merge_write |-> ms_dirty[tp_ms_merge_idx]);
 
   // Bound an answered MSHR's fill commit, leaving out cycles owed to akg_data
   genvar e;
@@ -100,7 +102,7 @@ module akg_pipe_chk #(
           (tp_ms_alloc_valid && tp_ms_alloc_idx == e && !tp_ms_alloc_fetch);
 
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
+        if (!ms_rst_n) begin
           pending <= 1'b0;
           age <= 0;
         end else if (answered) begin
@@ -113,7 +115,7 @@ module akg_pipe_chk #(
       end
 
       a_fill_bound :
-      assert property (pending |-> ms_valid[e] && age < FREE_BOUND);
+      assert property (disable iff (!ms_rst_n) pending |-> ms_valid[e] && age < FREE_BOUND);
     end
   endgenerate
 

@@ -7,6 +7,8 @@ bind akg_regs akg_regs_chk #(
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    // The register files and the engine leave reset a cycle late, on the unit's copy of rst_n
+    .regs_rst_n(rst_n && reset_n_reg),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),

@@ -8,6 +8,7 @@ module akg_regs_chk #(
 ) (
     input wire                    clk,
     input wire                    rst_n,
+    input wire                    regs_rst_n,
     input wire                    s_apb_psel,
     input wire                    s_apb_penable,
     input wire                    s_apb_pwrite,
@@ -64,11 +65,11 @@ module akg_regs_chk #(
 
   // Masks reset to every group and change only on a write
   a_mask_reset :
-  assert property (@(posedge clk) !rst_n ##1 rst_n |-> rg_gmask == {PARTS * GROUPS{1'b1}});
+  assert property (@(posedge clk) !regs_rst_n ##1 regs_rst_n |-> rg_gmask == {PARTS * GROUPS{1'b1}});
 
   a_mask_write_only :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
+  assert property (@(posedge clk) disable iff (!regs_rst_n) $past(
+      regs_rst_n
   ) && !$past(
       access && s_apb_pwrite
   ) |-> $stable(
@@ -77,8 +78,8 @@ module akg_regs_chk #(
 
   // The interrupt follows the enabled causes one cycle late
   a_irq_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
+  assert property (@(posedge clk) disable iff (!regs_rst_n) $past(
+      regs_rst_n
   ) |-> irq == $past(
       |(irq_status_reg & irq_enable_reg)
   ));
@@ -88,27 +89,27 @@ module akg_regs_chk #(
 
   // A step is held with its fields until granted
   a_step_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid && !tp_mt_ready |=> rg_mt_valid &&
+  assert property (@(posedge clk) disable iff (!regs_rst_n) rg_mt_valid && !tp_mt_ready |=> rg_mt_valid &&
       $stable(
       {rg_mt_op, rg_mt_set, rg_mt_ways, rg_mt_range, rg_mt_lo, rg_mt_hi}
   ));
 
   a_step_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid |-> maint_busy);
+  assert property (@(posedge clk) disable iff (!regs_rst_n) rg_mt_valid |-> maint_busy);
 
   // Exactly one result for every granted step
   int unsigned steps_out;
 
   always @(posedge clk) begin
-    if (!rst_n) steps_out <= 0;
+    if (!regs_rst_n) steps_out <= 0;
     else steps_out <= steps_out + (rg_mt_valid && tp_mt_ready) - tp_mt_done_valid;
   end
 
   a_done_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_mt_done_valid |-> steps_out == 1);
+  assert property (@(posedge clk) disable iff (!regs_rst_n) tp_mt_done_valid |-> steps_out == 1);
 
   a_one_step :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_mt_valid |-> steps_out == 0);
+  assert property (@(posedge clk) disable iff (!regs_rst_n) rg_mt_valid |-> steps_out == 0);
 
   // A step is sent again without the ways it already acted on; a step of the same command
   // with the same set and bounds is the same step, since the walk never repeats them
@@ -120,7 +121,7 @@ module akg_regs_chk #(
   wire same_step = step_key_valid && grant_key == step_key;
 
   always @(posedge clk) begin
-    if (!rst_n || !maint_busy) begin
+    if (!regs_rst_n || !maint_busy) begin
       step_key_valid <= 1'b0;
       acted_ways <= '0;
     end else begin
@@ -134,16 +135,16 @@ module akg_regs_chk #(
   end
 
   a_way_once :
-  assert property (@(posedge clk) disable iff (!rst_n) grant && same_step |->
+  assert property (@(posedge clk) disable iff (!regs_rst_n) grant && same_step |->
       (rg_mt_ways & acted_ways) == '0);
 
   // Completion ends a command with no step outstanding, and BUSY falls as DONE rises
   a_done_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> steps_out == 0 ##1 !maint_busy);
+  assert property (@(posedge clk) disable iff (!regs_rst_n) maint_done |-> steps_out == 0 ##1 !maint_busy);
 
   a_busy_falls :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
+  assert property (@(posedge clk) disable iff (!regs_rst_n) $past(
+      regs_rst_n
   ) && $fell(
       maint_busy
   ) |-> $past(
