@@ -114,8 +114,10 @@ module akg_data_chk #(
   assert property (dt_init_done |=> dt_init_done);
 
   // Check fill descriptor timing
+  // A fill op in either of the two cycles before a reset sends no descriptor.
   a_fill_desc_timing :
-  assert property (ms_dt_fill_valid == $past(tp_dop_valid && (tp_dop_kind == `AKG_DOP_FILL), 2));
+  assert property ($past(rst_n) && $past(rst_n, 2) |->
+      ms_dt_fill_valid == $past(tp_dop_valid && (tp_dop_kind == `AKG_DOP_FILL), 2));
   a_fill_desc_resp :
   assert property (ms_dt_fill_valid |-> ms_dt_fill_resp == $past(tp_dop_resp, 2));
 
@@ -147,7 +149,7 @@ module akg_data_chk #(
 
   // Check one event per failed read
   a_err_per_read :
-  assert property (dt_err_valid == $past((read_banks != 2'b00) && (ue_any || ce_any)));
+  assert property ($past(rst_n) |-> dt_err_valid == $past((read_banks != 2'b00) && (ue_any || ce_any)));
 
   // Check the retire handshake
   a_rt_held :

@@ -219,14 +219,15 @@ module akg_tagpipe_chk #(
   assert property (t4_tag_write |-> (array_wr_en & $past(t3_rsv_seen)) == '0);
 
   // Every event leaves on its own source in the next cycle
+  // An event raised in the cycle before a reset is dropped by that reset.
   a_counter_event :
-  assert property (tp_evt_valid == $past(t4_commit));
+  assert property ($past(rst_n) |-> tp_evt_valid == $past(t4_commit));
   a_tag_error_kept :
-  assert property (tp_tag_err_valid == $past(tag_err_raised));
+  assert property ($past(rst_n) |-> tp_tag_err_valid == $past(tag_err_raised));
   a_state_error_kept :
-  assert property (tp_state_err_valid == $past(state_err_raised));
+  assert property ($past(rst_n) |-> tp_state_err_valid == $past(state_err_raised));
   a_flt_error_kept :
-  assert property (tp_flt_err_valid == $past(flt_err_raised));
+  assert property ($past(rst_n) |-> tp_flt_err_valid == $past(flt_err_raised));
 
   // Outputs are known outside reset
   a_known :
