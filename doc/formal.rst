@@ -230,8 +230,9 @@ The three-cycle grant wait is an assumption that the tag pipeline does not keep,
 requested by ``akg_data`` can hold a fill longer. The simulator therefore checks the part that
 belongs to the MSHR: an answered entry is presented behind at most ``MSHRS`` - 1 grants and the
 fill request is never low while it waits (``akg_inv_chk.a_fill_order`` and ``a_fill_busy``).
-Likewise a write-back entry sends its AW behind at most ``WBUFS`` - 1 others and AWVALID is never
-low while it waits (``a_aw_order`` and ``a_aw_busy``).
+A write-back entry sends its AW behind the rows read for the W channel whose AW had not gone out
+when its data arrived, and behind at most ``WBUFS`` - 1 other entries that round robin reads before
+it (``a_aw_order``).
 
 Write landing
 -------------
@@ -426,7 +427,7 @@ assertions for each invariant are listed below, with those that the unit checker
      - ``a_mshr_line_once``, ``a_mshr_way_once``, ``a_wbuf_line_once``, ``a_line_one_unit``
      - ``akg_mshr_chk.a_line_unique`` (at lookup), ``akg_tagpipe_chk.a_reserved_never_matches``
    * - 3
-     - ``a_fill_order``, ``a_fill_busy``, ``a_free_at_commit``, ``a_aw_order``, ``a_aw_busy``
+     - ``a_fill_order``, ``a_fill_busy``, ``a_free_at_commit``, ``a_aw_order``
      - ``akg_mshr_chk.a_fill_hold``, ``akg_wbuf_chk.a_aw_hold``
 
 With the checker bound, the tests random, evictions, mem_errors, merges, reset_mid, random_init

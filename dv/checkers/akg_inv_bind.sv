@@ -67,6 +67,7 @@ bind akg_slc akg_inv_chk #(
     .dt_wb_valid(dt_wb_valid),
     .dt_wb_idx(dt_wb_idx),
     .dt_wb_drop(dt_wb_drop),
+    .wb_row_read(u_wbuf.w_read),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid(m_axi_awid)

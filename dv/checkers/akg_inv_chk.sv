@@ -78,6 +78,7 @@ module akg_inv_chk #(
     input wire dt_wb_valid,
     input wire [WBUF_W-1:0] dt_wb_idx,
     input wire dt_wb_drop,
+    input wire wb_row_read,
     input wire m_axi_awvalid,
     input wire m_axi_awready,
     input wire [`AKG_MID_W-1:0] m_axi_awid
@@ -273,6 +274,20 @@ module akg_inv_chk #(
   a_write_not_held :
   assert property (tp_dop_valid && tp_dop_kind == `AKG_DOP_WRITE |-> !write_held);
 
+  // Count the rows read for the W channel whose address has not gone out
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  reg [WBUF_W+3:0] rows_unsent;
+  wire [WBUF_W+3:0] rows_unsent_now = rows_unsent + wb_row_read - aw_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rows_unsent <= '0;
+    else rows_unsent <= rows_unsent_now;
+  end
+
+  // An address goes out only for a row read in an earlier cycle, so the count never wraps
+  a_aw_after_read :
+  assert property (aw_take |-> rows_unsent != '0);
+
   // Bound the wait of answered MSHRs and of written-back entries
   genvar e;
 
@@ -308,16 +323,18 @@ module akg_inv_chk #(
 
     for (e = 0; e < WBUFS; e = e + 1) begin : g_wbuf
       reg waiting;
-      reg [WBUF_W:0] others;
-      wire aw_take = m_axi_awvalid && m_axi_awready;
+      reg [WBUF_W+3:0] others;
+      reg [WBUF_W+3:0] ahead;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           waiting <= 1'b0;
           others  <= '0;
+          ahead   <= '0;
         end else if (dt_wb_valid && dt_wb_idx == e && !dt_wb_drop) begin
           waiting <= 1'b1;
           others  <= '0;
+          ahead   <= rows_unsent_now;
         end else if (wb_refused[e]) begin
           waiting <= 1'b0;
         end else if (waiting && aw_take) begin
@@ -326,11 +343,10 @@ module akg_inv_chk #(
         end
       end
 
-      // An entry's row is read and decoded before its address goes out, so the wait depends on
-      // the hold and on forward reads. The write-back buffer checker bounds the last step, and
-      // the order here bounds how many other addresses may pass.
+      // Rows read before the data arrived leave first, in hold order, and round robin then
+      // reads each other waiting entry at most once before this one
       a_aw_order :
-      assert property (waiting |-> others < WBUFS);
+      assert property (waiting |-> others < ahead + WBUFS);
     end
   endgenerate
 
