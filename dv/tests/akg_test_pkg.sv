@@ -34,5 +34,8 @@ package akg_test_pkg;
   // Many sources at once
   `include "hostile/akg_hostile_tests.svh"
 
+  // Legal input that the checkers must accept
+  `include "directed/akg_legal_reset_tests.svh"
+
   `include "akg_tests.svh"
 endpackage
