@@ -7,6 +7,8 @@ bind akg_slc akg_inv_chk #(
 ) u_inv_chk (
     .clk(clk),
     .rst_n(rst_n),
+    // The MSHR unit leaves reset a cycle late, on its registered copy of rst_n
+    .ms_rst_n(rst_n && u_mshr.reset_n_reg),
     .rp_t3_valid(u_repl.t3_valid_reg),
     .rp_t3_set(u_repl.t3_set_reg),
     .rp_t3_state(u_repl.t3_state_reg),
@@ -65,6 +67,7 @@ bind akg_slc akg_inv_chk #(
     .dt_wb_valid(dt_wb_valid),
     .dt_wb_idx(dt_wb_idx),
     .dt_wb_drop(dt_wb_drop),
+    .wb_row_read(u_wbuf.w_read),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid(m_axi_awid)
