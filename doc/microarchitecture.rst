@@ -417,8 +417,11 @@ holds every port closed for thousands of cycles.
 akg_regs takes the same kind of copy for its register files, error log, counters and maintenance
 engine, and holds ``irq`` low while the copy is low. PREADY, PSLVERR and the setup-phase decodes
 of a MAINT_CMD write and of the FLT_CLEAR and ERR_STATUS clears keep the port's reset, so a
-transfer whose setup phase falls in the first cycle after reset is served. The read data is
-selected in the setup phase from the address port. Each register region has its own indexed
+transfer whose setup phase falls in the first cycle after reset is served. After a reset of one
+edge that cycle comes before the copy has reset the registers, so while the copy is low the read
+data of the registers behind it is their reset value and a MAINT_CMD write is judged against an
+idle engine and a zero MAINT_SETWAY. The read data is selected in the setup phase from the
+address port. Each register region has its own indexed
 select, and the regions are ORed under their decodes, because a priority chain of address
 compares did not fit in the cycle left after the port's input delay. The command start and
 the log clear act in the cycle after the setup phase from those registered decodes alone.

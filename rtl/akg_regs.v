@@ -257,13 +257,22 @@ module akg_regs #(
       ({32{gmask_word}} & {{(32 - GROUPS) {1'b0}}, gmask_data}) |
       ({32{word[9:4] == WORD_FLT_STATUS[9:4]}} & flt_data) | ({32{counter_word}} & counter_data);
 
+  // Read the reset values while the copy is low
+  // After a reset of one edge, a setup phase in the first cycle comes before the registers behind
+  // the copy have reset, so their reset values are returned instead of their contents.
+  wire own_word = !fixed_word && word[9:4] != WORD_FLT_STATUS[9:4];
+  wire [31:0] reset_data = ({32{gmask_word}} & {{(32 - GROUPS) {1'b0}}, ALL_GROUPS}) |
+      ({32{scrub_word}} & {SCRUB_INTERVAL_RESET, 7'd0, 1'b1});
+  wire [31:0] read_value = reset_n_reg || !own_word ? read_data : reset_data;
+
   // Check a command in the setup phase
+  // While the copy is low the engine and MAINT_SETWAY are judged at their reset values.
   wire [CMD_W-1:0] cmd_value = s_apb_pwdata[CMD_W-1:0];
   wire [1:0] cmd_scope = cmd_value[3:2];
   wire [`AKG_PART_W-1:0] cmd_part = cmd_value[5:4];
   wire cmd_outside = maint_setway_reg[15:0] >= SET_LIMIT || maint_setway_reg[23:16] >= WAY_LIMIT;
-  wire cmd_reject = maint_busy || cmd_scope == SCOPE_RESERVED ||
-      {1'b0, cmd_part} >= PART_LIMIT || (cmd_scope == SCOPE_SETWAY && cmd_outside);
+  wire cmd_reject = (reset_n_reg && (maint_busy || (cmd_scope == SCOPE_SETWAY && cmd_outside))) ||
+      cmd_scope == SCOPE_RESERVED || {1'b0, cmd_part} >= PART_LIMIT;
   wire cmd_write = setup && s_apb_pwrite && word == WORD_MAINT_CMD && s_apb_pstrb[0];
 
   // Register the response in the setup phase
@@ -276,7 +285,7 @@ module akg_regs #(
   end
 
   always @(posedge clk) begin
-    if (setup) prdata_reg <= s_apb_pwrite ? 32'd0 : read_data;
+    if (setup) prdata_reg <= s_apb_pwrite ? 32'd0 : read_value;
   end
 
   // Time the accepted command and the table and log clears to the access phase
