@@ -236,7 +236,121 @@ class akg_test_wback_aw_order extends akg_test;
   endtask
 endclass
 
+// Register accesses whose setup phase is sampled at the release edge of a reset of one to three edges
+class akg_test_reset_apb_first extends akg_short_reset_test;
+  function new(akg_env env);
+    super.new(env);
+    name = "reset_apb_first";
+  endfunction
+
+  // Hold rst_n low at the given number of edges and present one APB transfer at the release edge
+  // The transfer is driven here rather than by the APB driver, which starts its setup phase one
+  // edge after it is called.
+  task reset_with_transfer(int unsigned cycles, bit write, bit [11:0] addr, bit [31:0] wdata,
+                           output bit [31:0] rdata, output bit slverr);
+    virtual akg_apb_if vif;
+    longint unsigned now;
+    vif = env.apb.vif;
+    @(env.sys.cb);
+    now = env.sys.cb.cycle;
+    env.axi.hold = 1;
+    env.sys.cb.rst_n <= 0;
+    env.s_vif.drv_cb.arvalid <= 0;
+    env.s_vif.drv_cb.awvalid <= 0;
+    env.s_vif.drv_cb.wvalid <= 0;
+    @(env.sys.cb);
+    env.axi.flush();
+    env.monitor.flush();
+    repeat (cycles - 1) @(env.sys.cb);
+    env.scoreboard.resync();
+
+    // Release at the next edge, which also samples the setup phase
+    env.release_cycle = now + cycles + 1;
+    env.axi.start_cycle = env.release_cycle - 1;
+    env.axi.hold = 0;
+    env.sys.cb.rst_n <= 1;
+    vif.drv_cb.paddr <= addr;
+    vif.drv_cb.pwrite <= write;
+    vif.drv_cb.pwdata <= wdata;
+    vif.drv_cb.pstrb <= write ? 4'hf : 4'h0;
+    vif.drv_cb.pprot <= 0;
+    vif.drv_cb.psel <= 1;
+    vif.drv_cb.penable <= 0;
+    @(vif.drv_cb);
+    vif.drv_cb.penable <= 1;
+    @(vif.drv_cb);
+    if (!vif.drv_cb.pready)
+      akg_report::fail($sformatf("%s: no PREADY in the access phase of %03h after rst_n low at %0d edges", name,
+                                 addr, cycles));
+    else akg_report::pass();
+    rdata = vif.drv_cb.prdata;
+    slverr = vif.drv_cb.pslverr;
+    vif.drv_cb.psel <= 0;
+    vif.drv_cb.penable <= 0;
+  endtask
+
+  virtual task body();
+    int unsigned length;
+    bit [31:0] all_groups;
+    bit [31:0] value;
+    bit slverr;
+    all_groups = (32'd1 << (env.ways / 4)) - 1;
+    for (int round = 0; round < 12; round++) begin
+      length = 1 + round % 3;
+
+      // Leave values other than the reset values in the registers and a command running
+      reg_write(AKG_SLC_GMASK_OFFSET(0), 32'h1, "GMASK0");
+      reg_write(AKG_SLC_IRQ_ENABLE_OFFSET, 32'h5, "IRQ_ENABLE");
+      reg_write(AKG_SLC_SCRUB_CTRL_OFFSET, 32'h0000_2500, "SCRUB_CTRL");
+      start_command(AKG_SLC_MAINT_OP_CLEAN, env.line_addr(200 + round, 0), 4096);
+      reg_write(AKG_SLC_MAINT_LINES_OFFSET, 32'h77, "MAINT_LINES");
+      idle($urandom_range(40, 5));
+      akg_report::info($sformatf("%s: round %0d, rst_n low at %0d edges", name, round, length));
+
+      // Take one transfer at the release edge: a read that must return a reset value, or a
+      // command that must be taken because the reset ended the running one
+      case (round % 4)
+        0: begin
+          reset_with_transfer(length, 0, AKG_SLC_GMASK_OFFSET(0), 0, value, slverr);
+          expect_value("GMASK0", value, all_groups, length);
+        end
+        1: begin
+          reset_with_transfer(length, 0, AKG_SLC_MAINT_LINES_OFFSET, 0, value, slverr);
+          expect_value("MAINT_LINES", value, 0, length);
+        end
+        2: begin
+          reset_with_transfer(length, 0, AKG_SLC_SCRUB_CTRL_OFFSET, 0, value, slverr);
+          expect_value("SCRUB_CTRL", value, AKG_SLC_SCRUB_CTRL_RESET, length);
+        end
+        default: begin
+          reset_with_transfer(length, 1, AKG_SLC_MAINT_CMD_OFFSET,
+                              AKG_SLC_MAINT_CMD(AKG_SLC_MAINT_OP_CLEAN, AKG_SLC_MAINT_SCOPE_RANGE, 0), value,
+                              slverr);
+          if (slverr)
+            akg_report::fail($sformatf("%s: MAINT_CMD written at the release edge after rst_n low at %0d edges answered PSLVERR",
+                                       name, length));
+          else akg_report::pass();
+        end
+      endcase
+      if (slverr && round % 4 != 3) akg_report::fail($sformatf("%s: read answered PSLVERR", name));
+      reg_read(AKG_SLC_MAINT_STATUS_OFFSET, value);
+      expect_value("MAINT_STATUS", value & AKG_SLC_MAINT_STATUS_BUSY_MASK, round % 4 == 3 ? 1 : 0, length);
+      env.wait_ready();
+      wait_command(2000);
+    end
+    check_traffic(140);
+  endtask
+
+  function void expect_value(string what, bit [31:0] value, bit [31:0] expected, int unsigned length);
+    if (value != expected)
+      akg_report::fail($sformatf("%s: %s read %08h after rst_n low at %0d edges, expected %08h", name, what, value,
+                                 length, expected));
+    else akg_report::pass();
+  endfunction
+endclass
+
 function automatic akg_test akg_create_legal_reset_test(string name, akg_env env);
+  akg_test_reset_apb_first reset_apb_first;
   akg_test_reset_misses_open reset_misses_open;
   akg_test_reset_maint_short reset_maint_short;
   akg_test_reset_irq_short reset_irq_short;
@@ -246,6 +360,7 @@ function automatic akg_test akg_create_legal_reset_test(string name, akg_env env
     "reset_maint_short": begin reset_maint_short = new(env); return reset_maint_short; end
     "reset_irq_short": begin reset_irq_short = new(env); return reset_irq_short; end
     "wback_aw_order": begin wback_aw_order = new(env); return wback_aw_order; end
+    "reset_apb_first": begin reset_apb_first = new(env); return reset_apb_first; end
     default: return null;
   endcase
 endfunction
