@@ -15,7 +15,8 @@ review of the retire, credit, write-back hold, timing and scrub changes added ro
 top-level test of forwards at one per cycle added row 68, a read of every port that a stream of
 operations can hold off added row 69, and a review of the fix for row 68 added row 70. Rows 71
 and 72 are the refused writes and the fills with bad words that left lines to memory, rows 73 to
-75 were found while fixing them, and a review of those fixes added rows 76 to 79. The
+75 were found while fixing them, and a review of those fixes added rows 76 to 79. Row 80 came
+from a top-level test of resets of one edge. The
 table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
@@ -678,3 +679,13 @@ exist yet says so.
      - The Specification, the Microarchitecture and the README give them. A write landing in the
        cycle of a raise is added after it.
      - none needed (documents only). No directed test lands a write in the cycle of a clean raise.
+   * - 80
+     - After a reset with ``rst_n`` low at one edge, an APB read whose setup phase is sampled at the
+       release edge returns the registers' contents from before the reset (GMASK0 0x1 instead of
+       0x3), and a MAINT_CMD write there is refused because the engine still reads busy. akg_regs
+       takes its reset from a registered copy, which resets the registers one edge after the read
+       data is taken.
+     - wrong response
+     - While the copy is low, the read data of the registers behind it is their reset value, and a
+       command is judged against an idle engine and a zero MAINT_SETWAY. No wait state is added.
+     - ``reset_apb_first`` in both builds; the port checker's ``a_plain_value``
