@@ -349,6 +349,7 @@ module akg_data #(
   wire merge_scrub;
   wire [WQ_W-1:0] merge_idx;
   wire [ROW_W-1:0] merge_row;
+  wire [TAG_W-1:0] merge_tag;
   wire [1:0] merge_halves;
   wire [575:0] merge_row_code;
   wire apply_valid;
@@ -454,6 +455,7 @@ module akg_data #(
       .merge_scrub(merge_scrub),
       .merge_idx(merge_idx),
       .merge_row(merge_row),
+      .merge_tag(merge_tag),
       .merge_halves(merge_halves),
       .merge_row_code(merge_row_code),
       .apply_valid(apply_valid),
@@ -534,6 +536,7 @@ module akg_data #(
       .query_row(ext_row),
       .query_write_hit(wq_query_write_hit),
       .check_row(merge_row),
+      .check_tag(merge_tag),
       .check_hit(wq_check_hit),
       .check_rows(wq_check_rows),
       .upd_valid(wq_upd_valid),
@@ -586,6 +589,7 @@ module akg_data #(
       .cap_tag(d2_tag),
       .write_valid(apply_valid),
       .write_row(merge_row),
+      .write_tag(merge_tag),
       .write_words(apply_words),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),

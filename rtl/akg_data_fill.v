@@ -26,6 +26,7 @@ module akg_data_fill #(
 
     input wire             write_valid,
     input wire [ROW_W-1:0] write_row,
+    input wire [TAG_W-1:0] write_tag,
     input wire [      7:0] write_words,
 
     output wire                      wdb_req,
@@ -382,8 +383,8 @@ module akg_data_fill #(
       !(retire_reg && !rt_grant) && !(finish && head_retire);
 
   // Retire a line that kept uncorrectable words or whose every write was refused
-  // Such a line is retired at once with the words that applied merges and later writes to its
-  // row changed, so memory keeps its good copy of every other word. A line whose writes were all
+  // Such a line is retired at once with the words that applied merges and later writes to the
+  // line changed, so memory keeps its good copy of every other word. A line whose writes were all
   // refused is marked dirty in its tag although nothing changed it, and the retire drops it. The
   // request is registered after the finish, which keeps the finish decision off the retire
   // queue's row match.
@@ -513,13 +514,16 @@ module akg_data_fill #(
     if (merge_apply) bad_reg[head_index] <= bad_merged;
   end
 
-  // Collect the words that applied merges and writes to the row changed
+  // Collect the words that applied merges and writes to the line changed
+  // A write to the way's previous line can land after the capture, when it waited behind another
+  // write to the row, so a write counts only when its tag is the line's.
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (cap_valid && (tail_reg == i[DEPTH_W-1:0])) words_reg[i] <= 8'h00;
       else
         words_reg[i] <= words_reg[i] | ((merge_apply && head_sel_reg[i]) ? touched : 8'h00) |
-            ((write_valid && (write_row == row_reg[i])) ? write_words : 8'h00);
+            ((write_valid && (write_row == row_reg[i]) && (write_tag == tag_reg[i])) ?
+            write_words : 8'h00);
     end
   end
 

@@ -3,6 +3,7 @@
 
 module akg_data_merge #(
     parameter ROW_W = 15,
+    parameter TAG_W = 23,
     parameter WQ_W  = 4
 ) (
     input wire clk,
@@ -13,6 +14,7 @@ module akg_data_merge #(
     input wire                      d2_fail,
     input wire [          WQ_W-1:0] d2_land_idx,
     input wire [         ROW_W-1:0] d2_row,
+    input wire [         TAG_W-1:0] d2_tag,
     input wire [               1:0] rewrite_halves,
     input wire [`AKG_LINE_BITS-1:0] corr_line,
     input wire [`AKG_LINE_BITS-1:0] wdb_data,
@@ -24,6 +26,7 @@ module akg_data_merge #(
     output wire             merge_scrub,
     output wire [ WQ_W-1:0] merge_idx,
     output wire [ROW_W-1:0] merge_row,
+    output wire [TAG_W-1:0] merge_tag,
     output wire [      1:0] merge_halves,
     output wire [    575:0] merge_code
 );
@@ -36,6 +39,7 @@ module akg_data_merge #(
   reg scrub_reg;
   reg [WQ_W-1:0] idx_reg;
   reg [ROW_W-1:0] row_reg;
+  reg [TAG_W-1:0] tag_reg;
   reg [1:0] halves_reg;
   reg [`AKG_LINE_BITS-1:0] data_reg;
   reg [`AKG_LINE_BITS-1:0] merged;
@@ -59,6 +63,7 @@ module akg_data_merge #(
     scrub_reg <= d2_scrub;
     idx_reg <= d2_land_idx;
     row_reg <= d2_row;
+    tag_reg <= d2_tag;
     halves_reg <= rewrite_halves;
     data_reg <= merged;
   end
@@ -80,6 +85,7 @@ module akg_data_merge #(
   assign merge_scrub = scrub_reg;
   assign merge_idx = idx_reg;
   assign merge_row = row_reg;
+  assign merge_tag = tag_reg;
   assign merge_halves = halves_reg;
 
 endmodule

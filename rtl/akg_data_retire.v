@@ -33,6 +33,8 @@ module akg_data_retire #(
     input wire                apply_valid,
     input wire [   ROW_W-1:0] apply_row,
     input wire [   ROW_W-1:0] apply_row_next,
+    input wire [   TAG_W-1:0] apply_tag,
+    input wire [   TAG_W-1:0] apply_tag_next,
     input wire [         7:0] apply_words,
     input wire [WQ_DEPTH-1:0] apply_slots,
 
@@ -155,8 +157,10 @@ module akg_data_retire #(
   // or a fill) overwrites the mask of the entries for its line. Other raises start from the head
   // when it holds the same line and from all ones otherwise, and leave a merged entry of the same
   // line as it was. A fill replaces the line, so an entry for its row that is not the head is
-  // voided. The raised fields come in as arguments, because an always @* block that calls the
-  // function does not wake on module signals read inside it.
+  // voided. An entry that a raise takes over for another line drops the write landing now, which
+  // was matched against the old tag, because the raised mask already holds the new line's write.
+  // The raised fields come in as arguments, because an always @* block that calls the function
+  // does not wake on module signals read inside it.
   function automatic [ENTRY_W-1:0] update_entry;
     input [ENTRY_W-1:0] entry;
     input [ENTRY_W-1:0] raised;
@@ -178,8 +182,10 @@ module akg_data_retire #(
         if (entry[FIELD_VOID] ||
             (!raised[FIELD_ANY] && (entry[TAG_W-1:0] != raised[TAG_W-1:0])))
           update_entry[FIELD_WORDS+:8] = raised[FIELD_WORDS+:8];
-        else if (known) update_entry[FIELD_WORDS+:8] = known_words;
-        update_entry[FIELD_WORDS+:8] = update_entry[FIELD_WORDS+:8] | applied;
+        else begin
+          if (known) update_entry[FIELD_WORDS+:8] = known_words;
+          update_entry[FIELD_WORDS+:8] = update_entry[FIELD_WORDS+:8] | applied;
+        end
       end else begin
         update_entry[FIELD_WORDS+:8] = entry[FIELD_WORDS+:8] | applied;
         if (overwrite) update_entry[FIELD_WORDS+:8] = known_words;
@@ -189,23 +195,31 @@ module akg_data_retire #(
     end
   endfunction
 
-  // Test rows against the write landing now
-  // The raise's and the head's rows are compared a cycle ahead with the row that lands next,
-  // which keeps the compares off the paths into every entry's mask.
+  // Test lines against the write landing now
+  // A write counts only for the line that it was committed to. A write to the way's previous line
+  // that waited behind another write to its row can land after a fill has put a new line in the
+  // way, so the tag is compared as well as the row. The raise's line and the head's row are
+  // compared a cycle ahead with the write that lands next, which keeps the compares off the paths
+  // into every entry's mask. The head's tag is compared in the cycle itself, because a raise that
+  // merges into the entry that becomes the head can change its tag.
   reg raise_same_reg;
   reg head_same_row_reg;
   wire [ROW_W-1:0] head_row_next;
 
   always @(posedge clk) begin
-    raise_same_reg <= (apply_row_next == fail_row);
+    raise_same_reg <= (apply_row_next == fail_row) && (apply_tag_next == fail_tag);
     head_same_row_reg <= (apply_row_next == head_row_next);
   end
 
-  assign fail_applied  = (apply_valid && (apply_row == fail_row)) ? apply_words : 8'h00;
+  assign fail_applied = (apply_valid && (apply_row == fail_row) && (apply_tag == fail_tag)) ?
+      apply_words : 8'h00;
   assign raise_applied = (apply_valid && raise_same_reg) ? apply_words : 8'h00;
-  assign snap_applied  = (apply_valid && (apply_row == snap_row_reg[1])) ? apply_words : 8'h00;
-  assign evict_applied = (apply_valid && (apply_row == evict_row)) ? apply_words : 8'h00;
-  assign head_applied  = (apply_valid && head_same_row_reg) ? apply_words : 8'h00;
+  assign snap_applied = (apply_valid && (apply_row == snap_row_reg[1]) &&
+      (apply_tag == snap_tag_reg[1])) ? apply_words : 8'h00;
+  assign evict_applied = (apply_valid && (apply_row == evict_row) && (apply_tag == evict_tag)) ?
+      apply_words : 8'h00;
+  assign head_applied = (apply_valid && head_same_row_reg && (apply_tag == head_tag)) ?
+      apply_words : 8'h00;
 
   // Register a failed read at D3
   always @(posedge clk) begin
@@ -246,7 +260,8 @@ module akg_data_retire #(
     snap_queued = 8'h00;
     for (i = 0; i < DEPTH; i = i + 1) begin
       fail_match[i] = valid_reg[i] && (row_reg[i] == fail_row);
-      write_match[i] = valid_reg[i] && apply_valid && (row_reg[i] == apply_row);
+      write_match[i] = valid_reg[i] && apply_valid && (row_reg[i] == apply_row) &&
+          (tag_reg[i] == apply_tag);
       fill_match[i] = valid_reg[i] && fill_valid && (row_reg[i] == fill_row);
       evict_match[i] = valid_reg[i] && !void_reg[i] && !head_sel[i] &&
           !(any_reg[i] && (words_reg[i] == ALL_WORDS)) && (row_reg[i] == evict_row) &&
@@ -311,8 +326,8 @@ module akg_data_retire #(
   wire [7:0] evict_found;
   wire [7:0] snap_found;
 
-  assign fill_raised = fill_raise_words |
-      ((apply_valid && (apply_row == fill_raise_row)) ? apply_words : 8'h00);
+  assign fill_raised = fill_raise_words | ((apply_valid && (apply_row == fill_raise_row) &&
+      (apply_tag == fill_raise_tag)) ? apply_words : 8'h00);
   assign evict_raise_hit = raise_valid && !raise_any_reg && (raise_row_reg == evict_row) &&
       (raise_tag_reg == evict_tag);
   assign snap_raise_hit = raise_valid && !raise_any_reg && (raise_row_reg == snap_row_reg[1]) &&
@@ -504,8 +519,9 @@ module akg_data_retire #(
     else if (pop)
       head_entry_reg <= update_entry(succ_entry, raise_entry, raise_known_reg, raise_words,
           raise_valid && merge_sel[succ_idx], succ_place,
-          (valid_reg[succ_idx] && apply_valid && (apply_row == row_reg[succ_idx])) ?
-          apply_words : 8'h00, succ_filled, succ_filled, 1'b0);
+          (valid_reg[succ_idx] && apply_valid && (apply_row == row_reg[succ_idx]) &&
+          (apply_tag == tag_reg[succ_idx])) ? apply_words : 8'h00, succ_filled, succ_filled,
+          1'b0);
     else
       head_entry_reg <= update_entry(head_entry_reg, raise_entry, raise_known_reg, raise_words,
           1'b0, head_place, head_valid_reg ? head_applied : 8'h00, 1'b0,

@@ -94,6 +94,7 @@ module akg_data_stage #(
     output wire merge_scrub,
     output wire [WQ_W-1:0] merge_idx,
     output wire [ROW_W-1:0] merge_row,
+    output wire [TAG_W-1:0] merge_tag,
     output wire [1:0] merge_halves,
     output wire [575:0] merge_row_code,
     output wire apply_valid,
@@ -384,6 +385,7 @@ module akg_data_stage #(
   // Merge write data at D3
   akg_data_merge #(
       .ROW_W(ROW_W),
+      .TAG_W(TAG_W),
       .WQ_W (WQ_W)
   ) u_merge (
       .clk(clk),
@@ -393,6 +395,7 @@ module akg_data_stage #(
       .d2_fail(write_fail),
       .d2_land_idx(d2_land_idx_reg),
       .d2_row(d2_row_reg),
+      .d2_tag(d2_tag_reg),
       .rewrite_halves(rewrite_halves),
       .corr_line(corr_line),
       .wdb_data(fe_wdb_rd_data),
@@ -403,6 +406,7 @@ module akg_data_stage #(
       .merge_scrub(merge_scrub),
       .merge_idx(merge_idx),
       .merge_row(merge_row),
+      .merge_tag(merge_tag),
       .merge_halves(merge_halves),
       .merge_code(merge_row_code)
   );
@@ -489,6 +493,8 @@ module akg_data_stage #(
       .apply_valid(apply_valid),
       .apply_row(merge_row),
       .apply_row_next(d2_row_reg),
+      .apply_tag(merge_tag),
+      .apply_tag_next(d2_tag_reg),
       .apply_words(apply_words_reg),
       .apply_slots(wq_check_rows),
       .evict_row(d2_row_reg),

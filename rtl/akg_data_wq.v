@@ -30,6 +30,7 @@ module akg_data_wq #(
     input  wire [ROW_W-1:0] query_row,
     output wire             query_write_hit,
     input  wire [ROW_W-1:0] check_row,
+    input  wire [TAG_W-1:0] check_tag,
     output wire             check_hit,
     output wire [DEPTH-1:0] check_rows,
 
@@ -207,11 +208,13 @@ module akg_data_wq #(
     end
   end
 
-  // Find entries of a row
+  // Find the entries of a line
   // The match leaves out the entry pushed in the last cycle, which keeps it off the push
-  // register's fan-out.
+  // register's fan-out. The tag keeps a write to a way's previous line out of the deferred ops of
+  // a line that a fill has since put in the way.
   always @* begin
-    for (i = 0; i < DEPTH; i = i + 1) check_same[i] = valid_reg[i] && (row_reg[i] == check_row);
+    for (i = 0; i < DEPTH; i = i + 1)
+      check_same[i] = valid_reg[i] && (row_reg[i] == check_row) && (tag_reg[i] == check_tag);
   end
 
   assign check_rows = check_same;

@@ -80,6 +80,7 @@ bind akg_data akg_data_chk #(
     .fail_words(u_stage.u_retire.fail_mask),
     .apply_valid(apply_valid),
     .apply_row(merge_row),
+    .apply_tag(merge_tag),
     .apply_words(apply_words),
     .dt_wb_valid(dt_wb_valid),
     .dt_wb_drop(dt_wb_drop),

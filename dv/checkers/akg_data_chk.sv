@@ -83,6 +83,7 @@ module akg_data_chk #(
     input wire [7:0] fail_words,
     input wire apply_valid,
     input wire [ROW_W-1:0] apply_row,
+    input wire [TAG_W-1:0] apply_tag,
     input wire [7:0] apply_words,
     input wire dt_wb_valid,
     input wire dt_wb_drop,
@@ -214,7 +215,7 @@ module akg_data_chk #(
 
   // Check dropped and strobed evictions against the writes that landed
   // A shadow per line is seeded by every raise that knows the line's state and collects the words
-  // of the writes that land on the row after it. Only strobed evictions are checked against it,
+  // of the writes to that line that land after it, whatever line the way holds by then. Only strobed evictions are checked against it,
   // because a full eviction may follow a read's raise that knows nothing. A fill of the row
   // clears the row's shadows at its D2, because the writes to the new line are younger than
   // every eviction of the old one. A reissued eviction of the old line is then left unchecked.
@@ -232,13 +233,14 @@ module akg_data_chk #(
       shadow_hit = 1'b1;
       shadow_now = shadow[int'(d2_row)][longint'(d2_tag)];
     end
-    if (apply_valid && (apply_row == d2_row)) shadow_now = shadow_now | apply_words;
+    if (apply_valid && (apply_row == d2_row) && (apply_tag == d2_tag))
+      shadow_now = shadow_now | apply_words;
   end
 
   // Follow deferred evictions
   // A deferred eviction takes its shadow in the cycle it would have reached D2. Until it reissues,
-  // every write that lands on its row may add words, but only the writes committed before it must,
-  // because younger writes land in the array after it has read the row.
+  // every write to its line that lands may add words, but only the writes committed before it
+  // must, because younger writes land in the array after it has read the row.
   longint unsigned cycle;
   longint unsigned entry_seq[WQ_DEPTH];
   bit defer_live[WQ_DEPTH];
@@ -270,7 +272,8 @@ module akg_data_chk #(
     defer_now = d2_evict && d2_reissue && defer_live[d2_land_idx];
     upper_now = defer_upper[d2_land_idx];
     lower_now = defer_lower[d2_land_idx];
-    if (apply_valid && (int'(apply_row) == defer_row_of[d2_land_idx])) begin
+    if (apply_valid && (int'(apply_row) == defer_row_of[d2_land_idx]) &&
+        (longint'(apply_tag) == defer_tag_of[d2_land_idx])) begin
       upper_now = upper_now | apply_words;
       if (entry_seq[apply_idx] < defer_seq[d2_land_idx]) lower_now = lower_now | apply_words;
     end
@@ -307,7 +310,8 @@ module akg_data_chk #(
           defer_upper[k] = fail_words;
           defer_lower[k] = fail_words;
         end
-        if (apply_valid && (int'(apply_row) == defer_row_of[k])) begin
+        if (apply_valid && (int'(apply_row) == defer_row_of[k]) &&
+            (longint'(apply_tag) == defer_tag_of[k])) begin
           defer_upper[k] |= apply_words;
           if (entry_seq[apply_idx] < defer_seq[k]) defer_lower[k] |= apply_words;
         end
@@ -317,7 +321,9 @@ module akg_data_chk #(
         bit [7:0] found;
         k = snap_slot[cycle];
         defer_hit[k] = shadow_find(defer_row_of[k], defer_tag_of[k], found);
-        if (apply_valid && (int'(apply_row) == defer_row_of[k])) found = found | apply_words;
+        if (apply_valid && (int'(apply_row) == defer_row_of[k]) &&
+            (longint'(apply_tag) == defer_tag_of[k]))
+          found = found | apply_words;
         defer_upper[k] = found;
         defer_lower[k] = found;
         defer_live[k] = 1'b1;
@@ -330,11 +336,9 @@ module akg_data_chk #(
         defer_seq[wq_tail_idx] = cycle;
         snap_slot[cycle + 2] = int'(wq_tail_idx);
       end
-      if (apply_valid && shadow.exists(int'(apply_row))) begin
-        longint tag;
-        if (shadow[int'(apply_row)].first(tag))
-          do shadow[int'(apply_row)][tag] |= apply_words; while (shadow[int'(apply_row)].next(tag));
-      end
+      if (apply_valid && shadow.exists(int'(apply_row)) &&
+          shadow[int'(apply_row)].exists(longint'(apply_tag)))
+        shadow[int'(apply_row)][longint'(apply_tag)] |= apply_words;
       if ($past(fill_d0, 2)) shadow.delete(int'($past(evict_d0_row, 2)));
       if (fail_valid && fail_known) shadow[int'(fail_row)][longint'(fail_tag)] = fail_words;
     end

@@ -463,6 +463,73 @@ module tb_data;
     $display("[%0d] %s done: %0d passed, %0d failed", env.cycle, name, env.passed, env.failed);
   endtask
 
+  // Watch a write to a way's previous line
+  // It must reach the array's masks only after the fill of the new line has captured its data.
+  int watch_row = -1;
+  bit [TAG_W-1:0] watch_tag;
+  bit watch_captured;
+  bit watch_reached;
+
+  always @(posedge clk) begin
+    if (watch_row >= 0) begin
+      if (u_dut.fill_cap && (u_dut.d2_row == watch_row)) watch_captured <= 1;
+      if (watch_captured && u_dut.apply_valid && (u_dut.merge_row == watch_row) &&
+          (u_dut.merge_tag == watch_tag))
+        watch_reached <= 1;
+    end
+  end
+
+  // Test a write to the previous line that lands after the fill of a new line
+  // A partial write waits behind a full-half write to its row and reissues after the fill of the
+  // next line has captured its data. The fill's only write target is refused, so its retire must
+  // find the new line unchanged and drop its eviction. The testbench top holds the scrubber off.
+  task automatic test_old_line_write();
+    spec_t ops[$];
+    spec_t s;
+    int row = -1;
+
+    env.rt_auto = 0;
+    env.flush_retires();
+
+    // Pick a row without flips
+    for (int r = ROWS - 1; r >= 0 && row < 0; r--) begin
+      row = r;
+      for (int w = 0; w < 8; w++) if (env.flips[r][w] != 0) row = -1;
+    end
+    if (row < 0) begin
+      env.fail("old line write: no row without flips");
+      return;
+    end
+
+    // Make the old line dirty and forget its mask
+    ops.push_back(make_spec(WRITE, row, 3, 3));
+    env.run_ops("old line setup", ops);
+    env.flush_retires();
+    env.mask_known[row] = 0;
+
+    // Queue the old line's writes and eviction ahead of the new line's fill
+    watch_row = row;
+    watch_tag = env.row_tag[row];
+    watch_captured = 0;
+    watch_reached = 0;
+    ops.delete();
+    ops.push_back(make_spec(WRITE, row, 1, 1));
+    ops.push_back(make_spec(WRITE, row, 2, 0));
+    ops.push_back(make_spec(EVICT, row));
+    s = make_spec(FILL, row);
+    s.nofetch = 1;
+    s.ntgt = 2;
+    s.nwr = 1;
+    s.tgt_wdb_ue = 4'b0001;
+    ops.push_back(s);
+    env.run_ops("write to the previous line lands after the fill", ops);
+    if (!watch_reached) env.fail("old line write: the write landed before the fill's capture");
+    watch_row = -1;
+    env.expect_retire("the fill's retire leaves out the previous line's write", row, 1);
+    env.flush_retires();
+    env.rt_auto = 1;
+  endtask
+
   // Fill the retire queue and meet a pop with a raise
   // The tag pipe holds every retire until the queue is full. The testbench top holds the
   // scrubber off.
@@ -542,6 +609,9 @@ module tb_data;
     errors = check_array("after random traffic");
     env.failed += errors;
     if (errors == 0) env.passed++;
+    force u_dut.u_scrub.enable = 1'b0;
+    test_old_line_write();
+    release u_dut.u_scrub.enable;
     $display("%0d CE events, %0d UE events, worst write completion %0d cycles", env.ce_events,
              env.ue_events, env.worst_write);
     $display("%0d retires (%0d from the scrubber, %0d written back, %0d retried), %0d write-backs dropped",
