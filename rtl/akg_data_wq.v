@@ -211,10 +211,21 @@ module akg_data_wq #(
   // Find the entries of a line
   // The match leaves out the entry pushed in the last cycle, which keeps it off the push
   // register's fan-out. The tag keeps a write to a way's previous line out of the deferred ops of
-  // a line that a fill has since put in the way.
+  // a line that a fill has since put in the way. The entry popped in the last cycle still matches,
+  // because a reissued read left the queue at its D0 and raises at D2, and a younger write
+  // decided at its D1 lands after its read. The entry keeps its row and tag until a push after
+  // that cycle.
+  reg [DEPTH-1:0] popped_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) popped_reg <= {DEPTH{1'b0}};
+    else popped_reg <= head_sel_reg & {DEPTH{pop}};
+  end
+
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1)
-      check_same[i] = valid_reg[i] && (row_reg[i] == check_row) && (tag_reg[i] == check_tag);
+      check_same[i] = (valid_reg[i] || popped_reg[i]) && (row_reg[i] == check_row) &&
+          (tag_reg[i] == check_tag);
   end
 
   assign check_rows = check_same;
