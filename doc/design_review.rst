@@ -15,8 +15,8 @@ review of the retire, credit, write-back hold, timing and scrub changes added ro
 top-level test of forwards at one per cycle added row 68, a read of every port that a stream of
 operations can hold off added row 69, and a review of the fix for row 68 added row 70. Rows 71
 and 72 are the refused writes and the fills with bad words that left lines to memory, rows 73 to
-75 were found while fixing them, and a review of those fixes added rows 76 to 79. The
-table keeps each finding, its fix and the test or run that covers it. A row whose test does not
+75 were found while fixing them, and a review of those fixes added rows 76 to 79. The data unit
+testbench found row 80 while row 75 was fixed. The table keeps each finding, its fix and the test or run that covers it. A row whose test does not
 exist yet says so.
 
 .. list-table::
@@ -642,9 +642,15 @@ exist yet says so.
        Its words go to memory with the new line's retire, with poison if one of them holds an
        uncorrectable word of the new line.
      - wrong write
-     - None yet. It is a known issue in the README. A fix would mark the writes older than the fill
-       in its row by their work queue slots, or carry each write's tag to the masks.
-     - the data unit testbench with seed 4 fails ``a_wb_words_applied``; no top-level test
+     - A write counts only for the line that it was committed to. The merge stage carries each
+       write's tag, and the retire queue's entries and lookups, the fill entries and the work
+       queue's match for deferred ops compare it as well as the row. The tag was chosen over
+       marking older writes by their work queue slots, because a slot mark cannot tell a fill that
+       still collects words for the previous line from the fill of the new one.
+     - the data unit testbench: a partial write to the previous line reissues after the new line's
+       fill has captured its data, and the fill's retire must drop the line (fails on the earlier
+       RTL with a write-back that is not dropped). The data checker's shadows count a write only
+       for its own line. No top-level test
    * - 76
      - A scrubber's retire waits at the head, and a refused write of the clean line then raises a
        second retire with an empty mask. The review expected the head's eviction to take the
@@ -678,3 +684,12 @@ exist yet says so.
      - The Specification, the Microarchitecture and the README give them. A write landing in the
        cycle of a raise is added after it.
      - none needed (documents only). No directed test lands a write in the cycle of a clean raise.
+   * - 80
+     - A read of a clean line deferred behind a pending write leaves the work queue at its reissue.
+       A younger write to the line decided in the reissue's D1 cycle was left out of the read's
+       retire mask, so the retire could drop a write answered OKAY.
+     - data corruption
+     - The work queue still matches the entry that it popped in the last cycle, so the retire unit
+       adds that write to the reissued op's words.
+     - the data unit testbench in random traffic (simulator seed 8, found by
+       ``a_wb_words_applied``)

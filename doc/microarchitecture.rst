@@ -310,33 +310,39 @@ failed READ or WRITE of a clean line                      the words of the write
                                                           for every entry of that row and tag,
                                                           the head included
 FILL raise                                                the words its applied targets and the
-                                                          writes landing on the row before the
+                                                          writes to its line landing before the
                                                           raise touched, for every entry of
                                                           that row and tag
 other raise creating an entry                             the head's mask when the head holds
                                                           the same row and tag, else all ones
 other raise merging into an entry of the same tag         unchanged (a scrub raise never widens)
 other raise merging into an entry of another tag          as for a new entry
-WRITE landing (merge stage, not cancelled)                OR of the words with a strobe set
+WRITE of the entry's tag landing (not cancelled)          OR of the words with a strobe set
 WRITE that fails                                          unchanged
 FILL of the row at D0                                     the entry is voided and set to all
                                                           ones, the head is set to all ones
 =======================================================  ======================================
 
-A write landing in the cycle of a raise is added after the raise. A line is clean when
+A write counts only for the line that it was committed to. The merge stage carries the write's
+tag, and every mask, lookup and fill entry compares it as well as the row, because a write to the
+way's previous line that waited behind another write to its row can land after a fill has put a
+new line in the way. A write landing in the cycle of a raise is added after the raise. A line is
+clean when
 ``tp_dop_dirty`` (the hit way's dirty bit at T4) is clear. A deferred READ or WRITE keeps that flag
 in its work queue entry and raises at its reissue as it would have raised undeferred. The retire
-unit collects, for every deferred op, the words of the writes that land on its row from the cycle
-the op would have reached D2, and a clean raise at the reissue starts from them, because those
-writes are younger and changed the line after the op found it clean. An entry that the scrubber
+unit collects, for every deferred op, the words of the writes to its line that land from the cycle
+the op would have reached D2 until the reissue's D1, and a clean raise at the reissue starts from
+them, because those writes are younger and changed the line after the op found it clean. A
+reissued READ leaves the work queue at its D0, so the queue still matches its entry in the next
+cycle. An entry that the scrubber
 raised and that still holds all ones says nothing about a line, and every lookup skips it. The
 lookup for an
 EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a
 FILL raising in the same cycle, the head that left at ``tp_rt_done_valid`` in the cycle before,
 the head, the other entry of the row and tag, and a raise creating an entry in the same cycle.
-Without a match the mask is all ones. A write landing on the row in the same cycle adds its words.
-An EVICT deferred behind a pending write takes its mask in the cycle it would have reached D2,
-and the words of writes that land on its row before it reissues are added. An EVICT deferred
+Without a match the mask is all ones. A write to the line landing in the same cycle adds its
+words. An EVICT deferred behind a pending write takes its mask in the cycle it would have reached
+D2, and the words of writes to its line that land before it reissues are added. An EVICT deferred
 while a landing FILL of its row and tag has not decided whether to raise waits for that fill's
 mask, which arrives by the EVICT's reissue.
 

@@ -440,9 +440,12 @@ clean flag that it had when the tag pipe committed it, so it raises as it would 
 undeferred. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
 64-bit words that applied writes changed since then, including writes that landed while the
 operation was deferred and a write that lands in the cycle of the raise. A write is applied when it
-lands in the array. A write that fails (another read-modify-write of a poisoned half, or a write
-whose buffered data is uncorrectable) is not applied and changes nothing, and a failed write of a
-line whose retire is pending joins that retire. A write merged into the failed read-modify-write
+lands in the array, and it counts only for the line that it was committed to. A write to a way's
+previous line that waited behind another write to its row and lands after a fill has put a new
+line in the way therefore changes no mask of the new line. A write that fails (another
+read-modify-write of a poisoned half, or a write whose buffered data is uncorrectable) is not
+applied and changes nothing, and a failed write of a line whose retire is pending joins that
+retire. A write merged into the failed read-modify-write
 is answered SLVERR too. A retire raised by the scrubber says nothing about the line's words, so an
 eviction of the line, the scrubber's own retire included, takes the mask of a retire of the same
 line that an access raised, when there is one. The retire then acts on a dirty line as follows:
@@ -487,9 +490,7 @@ uncorrectable write data buffer row is logged once, as WDB_UE from the front wri
 source, and an uncorrectable line buffer word as MLB_UE. A read of the line before the retire
 commits finds the uncorrectable words in the array and logs DATA_UE as any read does. An eviction
 of the line before the retire commits takes the retire's decision, even when it commits before
-the fill has merged its writes. Note that a write to the way's previous line that waited behind
-another write to its row and lands after the fill's data has arrived counts as a change of the new
-line, so its words are written back too, with poison if one of them reads uncorrectable.
+the fill has merged its writes.
 
 Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
 A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble

@@ -229,14 +229,6 @@ review, with its reason.
   `miss_unique` and `pipe_unique` both reached the 480-second limit (19 of 32 and 12 of 15 steps),
   which counts as a failure. The run times in Formal verification (Results) were measured with
   less load.
-- **A write to a way's previous line can count as a change of its new line.** When a write hit
-  waits behind another write to its row and lands only after a fill of a new line into that way
-  has delivered its data, its words count as changed in the new line (review row 75). They then go
-  to memory with the new line's retire, with poison if one of them holds an uncorrectable word of
-  the new line. At the top level this needs a full-line write miss that is refused right after
-  such a write hit to the victim. The data unit testbench reaches it in random traffic with seed
-  4, where the data checker reports the extra words (`a_wb_words_applied`). Seeds 1 and 2, which
-  `make test` runs, pass.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
 - **The soak of `hostile_mix` ran 100 seeds per build on an earlier RTL, not on the final one.**
