@@ -689,7 +689,7 @@ exist yet says so.
        A younger write to the line decided in the reissue's D1 cycle was left out of the read's
        retire mask, so the retire could drop a write answered OKAY.
      - data corruption
-     - The work queue still matches the entry that it popped in the last cycle, so the retire unit
-       adds that write to the reissued op's words.
+     - The work queue matches the line of the op at D2 and registers the match for its D3, so an
+       entry that a reissue pops in that cycle still collects the write decided at its D1.
      - the data unit testbench in random traffic (simulator seed 8, found by
        ``a_wb_words_applied``)

@@ -332,9 +332,10 @@ clean when
 in its work queue entry and raises at its reissue as it would have raised undeferred. The retire
 unit collects, for every deferred op, the words of the writes to its line that land from the cycle
 the op would have reached D2 until the reissue's D1, and a clean raise at the reissue starts from
-them, because those writes are younger and changed the line after the op found it clean. A
-reissued READ leaves the work queue at its D0, so the queue still matches its entry in the next
-cycle. An entry that the scrubber
+them, because those writes are younger and changed the line after the op found it clean. The
+work queue matches the line of the op at D2 against its entries and registers the result for the
+write's D3, so a reissued READ, which leaves the queue at its D0, still collects a write decided
+at its D1. An entry that the scrubber
 raised and that still holds all ones says nothing about a line, and every lookup skips it. The
 lookup for an
 EVICT at D2 takes, in this order, a raise with a known mask in the same cycle, a

@@ -126,7 +126,7 @@ module akg_data #(
   wire [WQ_W:0] wq_count;
   wire wq_query_write_hit;
   wire wq_check_hit;
-  wire [WQ_DEPTH-1:0] wq_check_rows;
+  wire [WQ_DEPTH-1:0] wq_line_slots;
   wire [ROW_W-1:0] rt_row;
   wire wq_upd_valid;
   wire wq_head_valid;
@@ -429,7 +429,7 @@ module akg_data #(
       .rt_take_fill(fill_cap && d2_land),
       .ext_defer(ext_defer),
       .ext_row(ext_row),
-      .wq_check_rows(wq_check_rows),
+      .wq_line_slots(wq_line_slots),
       .wq_tail_idx(wq_tail_idx),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
@@ -536,9 +536,10 @@ module akg_data #(
       .query_row(ext_row),
       .query_write_hit(wq_query_write_hit),
       .check_row(merge_row),
-      .check_tag(merge_tag),
+      .line_row(d2_row),
+      .line_tag(d2_tag),
       .check_hit(wq_check_hit),
-      .check_rows(wq_check_rows),
+      .line_slots(wq_line_slots),
       .upd_valid(wq_upd_valid),
       .upd_idx(merge_idx),
       .upd_cancel(merge_cancel),

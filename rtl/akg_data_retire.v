@@ -200,22 +200,24 @@ module akg_data_retire #(
   // that waited behind another write to its row can land after a fill has put a new line in the
   // way, so the tag is compared as well as the row. The raise's line and the head's row are
   // compared a cycle ahead with the write that lands next, which keeps the compares off the paths
-  // into every entry's mask. The head's tag is compared in the cycle itself, because a raise that
-  // merges into the entry that becomes the head can change its tag.
+  // into every entry's mask. The line of a deferred op's snapshot is compared a cycle ahead too.
+  // The head's tag is compared in the cycle itself, because a raise that merges into the entry
+  // that becomes the head can change its tag.
   reg raise_same_reg;
+  reg snap_same_reg;
   reg head_same_row_reg;
   wire [ROW_W-1:0] head_row_next;
 
   always @(posedge clk) begin
     raise_same_reg <= (apply_row_next == fail_row) && (apply_tag_next == fail_tag);
+    snap_same_reg <= (apply_row_next == snap_row_reg[0]) && (apply_tag_next == snap_tag_reg[0]);
     head_same_row_reg <= (apply_row_next == head_row_next);
   end
 
   assign fail_applied = (apply_valid && (apply_row == fail_row) && (apply_tag == fail_tag)) ?
       apply_words : 8'h00;
   assign raise_applied = (apply_valid && raise_same_reg) ? apply_words : 8'h00;
-  assign snap_applied = (apply_valid && (apply_row == snap_row_reg[1]) &&
-      (apply_tag == snap_tag_reg[1])) ? apply_words : 8'h00;
+  assign snap_applied = (apply_valid && snap_same_reg) ? apply_words : 8'h00;
   assign evict_applied = (apply_valid && (apply_row == evict_row) && (apply_tag == evict_tag)) ?
       apply_words : 8'h00;
   assign head_applied = (apply_valid && head_same_row_reg && (apply_tag == head_tag)) ?

@@ -30,9 +30,10 @@ module akg_data_wq #(
     input  wire [ROW_W-1:0] query_row,
     output wire             query_write_hit,
     input  wire [ROW_W-1:0] check_row,
-    input  wire [TAG_W-1:0] check_tag,
+    input  wire [ROW_W-1:0] line_row,
+    input  wire [TAG_W-1:0] line_tag,
     output wire             check_hit,
-    output wire [DEPTH-1:0] check_rows,
+    output wire [DEPTH-1:0] line_slots,
 
     input wire               upd_valid,
     input wire [DEPTH_W-1:0] upd_idx,
@@ -208,27 +209,23 @@ module akg_data_wq #(
     end
   end
 
-  // Find the entries of a line
-  // The match leaves out the entry pushed in the last cycle, which keeps it off the push
-  // register's fan-out. The tag keeps a write to a way's previous line out of the deferred ops of
-  // a line that a fill has since put in the way. The entry popped in the last cycle still matches,
-  // because a reissued read left the queue at its D0 and raises at D2, and a younger write
-  // decided at its D1 lands after its read. The entry keeps its row and tag until a push after
-  // that cycle.
-  reg [DEPTH-1:0] popped_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) popped_reg <= {DEPTH{1'b0}};
-    else popped_reg <= head_sel_reg & {DEPTH{pop}};
-  end
+  // Find the entries of the line that lands next
+  // The line at D2 is matched and registered for the write's D3, which keeps the compares off the
+  // retire unit's mask updates. The tag keeps a write to a way's previous line out of the deferred
+  // ops of a line that a fill has since put in the way. An entry pushed in the last cycle is left
+  // out, because its snapshot a cycle later takes the write itself. A read that reissues in the
+  // cycle of the match leaves the queue, but it still matches at its D1, because a younger write
+  // decided then lands after its read.
+  reg [DEPTH-1:0] line_slots_reg;
 
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1)
-      check_same[i] = (valid_reg[i] || popped_reg[i]) && (row_reg[i] == check_row) &&
-          (tag_reg[i] == check_tag);
+      check_same[i] = valid_reg[i] && (row_reg[i] == line_row) && (tag_reg[i] == line_tag);
   end
 
-  assign check_rows = check_same;
+  always @(posedge clk) line_slots_reg <= check_same;
+
+  assign line_slots = line_slots_reg;
 
   assign query_write_hit = |query_match;
   assign check_hit = |check_match;
