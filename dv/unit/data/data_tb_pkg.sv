@@ -557,9 +557,13 @@ package data_tb_pkg;
               wdb_strb[slots[t]] = {$urandom, $urandom};
               if ($urandom_range(3) == 0) wdb_strb[slots[t]][$urandom_range(7)*8+:8] = 8'hff;
               if (s.nofetch && (t == 0 || s.full == 3)) wdb_strb[slots[t]] = '1;
-              if (s.nofetch && t > 0 && s.full == 1)
+              if (s.nofetch && t > 0 && s.full == 1) begin
                 for (int w = 0; w < 8; w++)
                 wdb_strb[slots[t]][w*8+:8] = {8{wdb_strb[slots[t]][w*8]}};
+                // Keep one word at least, because the directed tests expect the merge to change
+                // the line
+                if (wdb_strb[slots[t]] == '0) wdb_strb[slots[t]][7:0] = 8'hff;
+              end
               wdb_ue[slots[t]] = {1'b0, s.tgt_wdb_ue[t]};
               f.tgt_write[t]   = 1;
               for (int w = 0; w < 8; w++) begin
