@@ -126,7 +126,7 @@ module akg_data #(
   wire [WQ_W:0] wq_count;
   wire wq_query_write_hit;
   wire wq_check_hit;
-  wire [WQ_DEPTH-1:0] wq_check_rows;
+  wire [WQ_DEPTH-1:0] wq_line_slots;
   wire [ROW_W-1:0] rt_row;
   wire wq_upd_valid;
   wire wq_head_valid;
@@ -349,6 +349,7 @@ module akg_data #(
   wire merge_scrub;
   wire [WQ_W-1:0] merge_idx;
   wire [ROW_W-1:0] merge_row;
+  wire [TAG_W-1:0] merge_tag;
   wire [1:0] merge_halves;
   wire [575:0] merge_row_code;
   wire apply_valid;
@@ -428,7 +429,7 @@ module akg_data #(
       .rt_take_fill(fill_cap && d2_land),
       .ext_defer(ext_defer),
       .ext_row(ext_row),
-      .wq_check_rows(wq_check_rows),
+      .wq_line_slots(wq_line_slots),
       .wq_tail_idx(wq_tail_idx),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
@@ -454,6 +455,7 @@ module akg_data #(
       .merge_scrub(merge_scrub),
       .merge_idx(merge_idx),
       .merge_row(merge_row),
+      .merge_tag(merge_tag),
       .merge_halves(merge_halves),
       .merge_row_code(merge_row_code),
       .apply_valid(apply_valid),
@@ -534,8 +536,10 @@ module akg_data #(
       .query_row(ext_row),
       .query_write_hit(wq_query_write_hit),
       .check_row(merge_row),
+      .line_row(d2_row),
+      .line_tag(d2_tag),
       .check_hit(wq_check_hit),
-      .check_rows(wq_check_rows),
+      .line_slots(wq_line_slots),
       .upd_valid(wq_upd_valid),
       .upd_idx(merge_idx),
       .upd_cancel(merge_cancel),
@@ -586,6 +590,7 @@ module akg_data #(
       .cap_tag(d2_tag),
       .write_valid(apply_valid),
       .write_row(merge_row),
+      .write_tag(merge_tag),
       .write_words(apply_words),
       .wdb_req(fill_wdb_req),
       .wdb_slot(fill_wdb_slot),
