@@ -694,6 +694,7 @@ test does not exist yet says so.
        entry that a reissue pops in that cycle still collects the write decided at its D1.
      - the data unit testbench in random traffic (simulator seed 8, found by
        ``a_wb_words_applied``)
+   * - 81
      - After a reset with ``rst_n`` low at one edge, an APB read whose setup phase is sampled at the
        release edge returns the registers' contents from before the reset (GMASK0 0x1 instead of
        0x3), and a MAINT_CMD write there is refused because the engine still reads busy. akg_regs
