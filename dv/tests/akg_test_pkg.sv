@@ -31,6 +31,9 @@ package akg_test_pkg;
   `include "directed/akg_meet2_tests.svh"
   `include "errors/akg_log_latency_tests.svh"
 
+  // Write-back progress and retires of refused writes
+  `include "directed/akg_wbuf_starve_tests.svh"
+
   // Many sources at once
   `include "hostile/akg_hostile_tests.svh"
 

@@ -227,6 +227,10 @@ review, with its reason.
   uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
   own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
   for this, because the specification lets such a write send nothing to memory.
+- **Forwarded reads starve the write-back buffer.** A read forwarded from the buffer takes its
+  data RAM's read port in the cycle it commits, and a waiting row is read only in a cycle without
+  one, so reads of an evicted line at one per cycle keep other evicted lines, and a clean that
+  waits for them, from ever reaching memory. `wbuf_forward_starve` fails for this in both builds.
 - **A fetched fill with an uncorrectable line buffer word raises no retire.** Such a line keeps the
   word flagged, and a later read retires it with a full mask, so if the line is dirty by then it
   is written back whole with poison over memory's good copy of that word.
