@@ -630,6 +630,7 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       if (test == null) test = akg_create_log_latency_test(name, env);
       if (test == null) test = akg_create_hostile_test(name, env);
       if (test == null) test = akg_create_wbuf_starve_test(name, env);
+      if (test == null) test = akg_create_retire_write_test(name, env);
       return test;
     end
   endcase

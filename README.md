@@ -225,15 +225,19 @@ review, with its reason.
   less load.
 - **A refused write leaves a clean line dirty.** A write hit whose write data buffer row is
   uncorrectable is answered SLVERR, but the line is later written back unpoisoned with memory's
-  own data. A one-beat write that misses after a retire does the same. `retire_bad_writes` fails
-  for this, because the specification lets such a write send nothing to memory.
+  own data. A one-beat write that misses after a retire does the same, and so does a write miss
+  that is refused when its fill merges it. `retire_bad_writes` and `refused_write_merge` fail for
+  this in both builds, because the specification lets such a write send nothing to memory.
+  `refused_hit_then_write` fails too, because a write applied after the refused one then sends
+  the whole line to memory instead of its own word.
 - **Forwarded reads starve the write-back buffer.** A read forwarded from the buffer takes its
   data RAM's read port in the cycle it commits, and a waiting row is read only in a cycle without
   one, so reads of an evicted line at one per cycle keep other evicted lines, and a clean that
   waits for them, from ever reaching memory. `wbuf_forward_starve` fails for this in both builds.
 - **A fetched fill with an uncorrectable line buffer word raises no retire.** Such a line keeps the
   word flagged, and a later read retires it with a full mask, so if the line is dirty by then it
-  is written back whole with poison over memory's good copy of that word.
+  is written back whole with poison over memory's good copy of that word. An eviction of the
+  dirty line does the same. `fill_bad_word_write` fails for this in both builds.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
 - **The soak of `hostile_mix` ran 100 seeds per build on an earlier RTL, not on the final one.**
