@@ -43,8 +43,8 @@ class akg_test_wbuf_forward_starve extends akg_directed_test;
     expect_true(!slverr, $sformatf("%s: APB read of %03h answered PSLVERR", name, addr));
   endtask
 
-  // The progress rule leaves out cycles in which memory owes an answer or either side holds off
-  // a handshake
+  // Tell whether the progress rule leaves the cycle out, because memory owes an answer or either
+  // side holds off a handshake
   function bit stalled();
     return !env.mem.idle() || (env.mem.vif.arvalid && !env.mem.vif.arready) ||
            (env.mem.vif.awvalid && !env.mem.vif.awready) || (env.mem.vif.wvalid && !env.mem.vif.wready) ||
@@ -156,7 +156,7 @@ class akg_test_wbuf_forward_starve extends akg_directed_test;
     env.mem.max_latency = 40;
     watch_memory();
 
-    // Partition 0 allocates in group 0 only
+    // Let partition 0 allocate in group 0 only
     apb_write(AKG_SLC_GMASK_OFFSET(0), 1);
 
     // Hold WREADY low, AWREADY random
@@ -212,12 +212,12 @@ class akg_test_wbuf_forward_starve extends akg_directed_test;
     foreach (reads[i])
       if (!reads[i].done) akg_report::fail($sformatf("%s: read never completed: %s", name, reads[i].describe()));
 
-    // Lines held back by the reads still have to leave once the reads stop
+    // Wait for lines that the reads held back
     for (int k = 0; k < 5000 && landed_count < lines.size(); k++) idle(1);
     expect_true(landed_count == lines.size(), $sformatf("%s: %0d lines (%s) still unsent 5000 cycles after the reads stopped",
                                                         name, lines.size() - landed_count, unsent()));
 
-    // A clean that was late still has to end once the reads stop
+    // Wait for a late clean once the reads have stopped
     if (with_clean && !clean_done) begin
       for (int k = 0; k < 200 && !clean_done; k++) begin
         apb_read(AKG_SLC_MAINT_STATUS_OFFSET, status);
@@ -229,7 +229,7 @@ class akg_test_wbuf_forward_starve extends akg_directed_test;
       expect_true(clean_done, $sformatf("%s: clean still busy after the reads stopped", name));
     end
 
-    // Every evicted line went to memory once, whole, without poison and with its written data
+    // Check that every evicted line went to memory once, whole, unpoisoned and with its data
     foreach (lines[i]) begin
       written = 0;
       for (int unsigned k = since_write; k < env.mem.writes.size(); k++) begin
@@ -251,7 +251,7 @@ class akg_test_wbuf_forward_starve extends akg_directed_test;
       if (landed[i] && landed_at[i] <= env.scoreboard.bound) akg_report::pass();
     end
 
-    // Every line reads back its written data
+    // Read every line back
     for (int unsigned i = 0; i < count; i++) check_line(env.line_addr(64'h100 + i, set), name);
     apb_write(AKG_SLC_GMASK_OFFSET(0), (1 << (env.ways / 4)) - 1);
     akg_report::info($sformatf("%s: %0d reads of L%0d, last line in memory at %0d counted cycles, bound %0d%s", name,

@@ -161,15 +161,15 @@ class akg_test_fill_bad_word_write extends akg_retire_write_test;
     akg_report::fail($sformatf("%s: first beat of %010h not found in the line buffer", what, addr));
   endtask
 
-  // One write of other words than the bad one: one 8-byte word or the whole high half
+  // Build a write of other words than the bad one, either one 8-byte word or the whole high half
   function akg_axi_burst other_words(bit [39:0] addr);
     if ($urandom_range(1)) return make(1, {addr[39:6], 6'd32} + 40'(8 * $urandom_range(3)), 0, 3, BURST_INCR, -1, 0);
     return make(1, {addr[39:6], 6'd32}, 0, 5, BURST_INCR, -1, 0);
   endfunction
 
-  // Kinds: 0 a write miss merged into the fill, then the retire; 1 the same with the line evicted
-  // at the given spacing after the write's B; 2 a read miss, then a write hit at the given spacing
-  // after the read's last beat, then the retire
+  // Run one round. Kind 0 merges a write miss into the fill and leaves the line to its retire,
+  // kind 1 also evicts the line the given number of cycles after the write's B, and kind 2 sends a
+  // read miss and then a write hit the given number of cycles after the read's last beat.
   task round(int unsigned kind, int unsigned spacing, bit flip);
     akg_axi_burst read;
     akg_axi_burst write;
@@ -240,7 +240,7 @@ class akg_test_fill_bad_word_write extends akg_retire_write_test;
     idle(300);
     env.scoreboard.may_fail.delete(addr[39:6]);
 
-    // Memory keeps its word and takes the written words, without poison
+    // Check that memory kept its word and took the written words without poison
     refetched = fetch_count(addr, since_fetch) > 1;
     taken = check_line_writes(addr, since_aw, since_write, written_words(write, addr), flip ? 8'b1 << word : 8'b0,
                               flip && !refetched, what);
@@ -277,8 +277,8 @@ class akg_test_refused_write_merge extends akg_retire_write_test;
     name = "refused_write_merge";
   endfunction
 
-  // Kinds: 0 the write alone, then the set evicted; 1 a read of the line merged behind it; 2 the
-  // line evicted at the given spacing after the write's B
+  // Run one round. Kind 0 sends the write alone, kind 1 merges a read of the line behind it, and
+  // kind 2 evicts the line the given number of cycles after the write's B.
   task round(int unsigned kind, int unsigned spacing, bit flip);
     akg_axi_burst write;
     akg_axi_burst read;
@@ -383,8 +383,8 @@ class akg_test_refused_hit_then_write extends akg_retire_write_test;
     name = "refused_hit_then_write";
   endfunction
 
-  // Kinds of the refused write: 0 one half, 1 the whole line. The applied write is one 8-byte
-  // word anywhere in the line, sent the given number of cycles after the refused one.
+  // Run one round. The refused write covers one half (kind 0) or the whole line (kind 1), and the
+  // applied write is one 8-byte word anywhere in the line, sent the given number of cycles later.
   task round(int unsigned kind, int unsigned spacing, bit flip);
     akg_axi_burst refused;
     akg_axi_burst applied;
@@ -411,7 +411,7 @@ class akg_test_refused_hit_then_write extends akg_retire_write_test;
     since_fetch = env.mem.fetches.size();
     since_cycle = env.sys.cycle;
 
-    // Refused write hit, then the applied write
+    // Send the refused write hit, then the applied write
     if (kind == 0) refused = make(1, {addr[39:6], 6'd0} + 40'(32 * $urandom_range(1)), 0, 5, BURST_INCR, -1, 0);
     else refused = line_op(1, addr, -1, 0);
     applied = make(1, {addr[39:6], 6'd0} + 40'(8 * $urandom_range(7)), 0, 3, BURST_INCR, -1, 0);
