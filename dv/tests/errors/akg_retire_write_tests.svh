@@ -161,6 +161,22 @@ class akg_test_fill_bad_word_write extends akg_retire_write_test;
     akg_report::fail($sformatf("%s: first beat of %010h not found in the line buffer", what, addr));
   endtask
 
+  // Wait for the last beat of the line's fetch on the manager port
+  task wait_last_beat(bit [39:0] addr);
+    bit [511:0] whole;
+    int unsigned waited;
+    whole = env.mem.peek(addr[39:6]);
+    waited = 0;
+    while (waited < 5000) begin
+      @(negedge env.mem.vif.clk);
+      waited++;
+      if (env.mem.vif.rvalid === 1'b1 && env.mem.vif.rready === 1'b1 && env.mem.vif.rlast === 1'b1 &&
+          env.mem.vif.rdata === whole[511:256])
+        return;
+    end
+    akg_report::fail($sformatf("%s: last beat of the fetch of %010h not seen", name, addr));
+  endtask
+
   // Build a write of other words than the bad one, either one 8-byte word or the whole high half
   function akg_axi_burst other_words(bit [39:0] addr);
     if ($urandom_range(1)) return make(1, {addr[39:6], 6'd32} + 40'(8 * $urandom_range(3)), 0, 3, BURST_INCR, -1, 0);
@@ -169,7 +185,8 @@ class akg_test_fill_bad_word_write extends akg_retire_write_test;
 
   // Run one round. Kind 0 merges a write miss into the fill and leaves the line to its retire,
   // kind 1 also evicts the line the given number of cycles after the write's B, and kind 2 sends a
-  // read miss and then a write hit the given number of cycles after the read's last beat.
+  // read miss and then a write the given number of cycles after the fetch's last beat, which
+  // replays until the fill and then hits the line.
   task round(int unsigned kind, int unsigned spacing, bit flip);
     akg_axi_burst read;
     akg_axi_burst write;
@@ -213,15 +230,14 @@ class akg_test_fill_bad_word_write extends akg_retire_write_test;
     end
     if (flip) break_first_beat(addr, word, what);
     if (kind == 2) begin
-      env.axi.wait_done(read, 20000);
-      expect_true(read.done && read.rresp[0] == (flip ? RESP_SLVERR : RESP_OKAY) && read.rresp[1] == RESP_OKAY,
-                  $sformatf("%s: read answered %p", what, read.rresp));
-      env.mem.fixed_latency = 0;
-      env.mem.r_beat_gap = 0;
+      wait_last_beat(addr);
       idle(spacing);
       write = other_words(addr);
       note_write(write);
       send(write);
+      env.axi.wait_done(read, 20000);
+      expect_true(read.done && read.rresp[0] == (flip ? RESP_SLVERR : RESP_OKAY) && read.rresp[1] == RESP_OKAY,
+                  $sformatf("%s: read answered %p", what, read.rresp));
     end
     env.axi.wait_done(write, 20000);
     env.mem.fixed_latency = 0;
@@ -260,10 +276,8 @@ class akg_test_fill_bad_word_write extends akg_retire_write_test;
     watch_writes();
     for (int unsigned kind = 0; kind < 3; kind++) round(kind, 0, 0);
     round(0, 0, 1);
-    for (int unsigned spacing = 0; spacing <= 8; spacing++) begin
-      round(1, spacing, 1);
-      round(2, spacing, 1);
-    end
+    for (int unsigned spacing = 0; spacing <= 8; spacing++) round(1, spacing, 1);
+    for (int unsigned spacing = 0; spacing <= 16; spacing++) round(2, spacing, 1);
     start_scrubber();
     akg_report::info($sformatf("%s: %0d rounds done", name, rounds_done));
   endtask
@@ -383,8 +397,9 @@ class akg_test_refused_hit_then_write extends akg_retire_write_test;
     name = "refused_hit_then_write";
   endfunction
 
-  // Run one round. The refused write covers one half (kind 0) or the whole line (kind 1), and the
-  // applied write is one 8-byte word anywhere in the line, sent the given number of cycles later.
+  // Run one round. The refused write covers one half (kinds 0 and 2) or the whole line (kind 1).
+  // The applied write is one 8-byte word anywhere in the line, or for kind 2 the whole other half,
+  // sent the given number of cycles later.
   task round(int unsigned kind, int unsigned spacing, bit flip);
     akg_axi_burst refused;
     akg_axi_burst applied;
@@ -398,8 +413,8 @@ class akg_test_refused_hit_then_write extends akg_retire_write_test;
 
     set = fresh_set();
     addr = fresh_line(set);
-    what = $sformatf("%s: %s refused, applied word %0d cycles later%s", name, kind == 0 ? "half write" : "line write",
-                     spacing, flip ? "" : ", control");
+    what = $sformatf("%s: %s refused, applied %s %0d cycles later%s", name, kind == 1 ? "line write" : "half write",
+                     kind == 2 ? "other half" : "word", spacing, flip ? "" : ", control");
     akg_report::info(what);
 
     // Bring the line in clean
@@ -412,9 +427,10 @@ class akg_test_refused_hit_then_write extends akg_retire_write_test;
     since_cycle = env.sys.cycle;
 
     // Send the refused write hit, then the applied write
-    if (kind == 0) refused = make(1, {addr[39:6], 6'd0} + 40'(32 * $urandom_range(1)), 0, 5, BURST_INCR, -1, 0);
-    else refused = line_op(1, addr, -1, 0);
-    applied = make(1, {addr[39:6], 6'd0} + 40'(8 * $urandom_range(7)), 0, 3, BURST_INCR, -1, 0);
+    if (kind == 1) refused = line_op(1, addr, -1, 0);
+    else refused = make(1, {addr[39:6], 6'd0} + 40'(32 * $urandom_range(1)), 0, 5, BURST_INCR, -1, 0);
+    if (kind == 2) applied = make(1, {addr[39:6], 6'd0} + 40'(32 * (1 - refused.addr[5])), 0, 5, BURST_INCR, -1, 0);
+    else applied = make(1, {addr[39:6], 6'd0} + 40'(8 * $urandom_range(7)), 0, 3, BURST_INCR, -1, 0);
     if (flip) env.scoreboard.expect_write_refused(refused);
     else note_write(refused);
     note_write(applied);
@@ -459,9 +475,11 @@ class akg_test_refused_hit_then_write extends akg_retire_write_test;
     stop_scrubber();
     clear_log();
     watch_writes();
-    for (int unsigned kind = 0; kind < 2; kind++) round(kind, 4, 0);
-    for (int unsigned spacing = 0; spacing <= 20; spacing += 2)
-      for (int unsigned kind = 0; kind < 2; kind++) round(kind, spacing, 1);
+    for (int unsigned kind = 0; kind < 3; kind++) round(kind, 4, 0);
+    for (int unsigned spacing = 0; spacing <= 20; spacing++) begin
+      if (spacing % 2 == 0) for (int unsigned kind = 0; kind < 2; kind++) round(kind, spacing, 1);
+      round(2, spacing, 1);
+    end
     start_scrubber();
     akg_report::info($sformatf("%s: %0d rounds done", name, rounds_done));
   endtask
