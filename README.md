@@ -232,8 +232,9 @@ review, with its reason.
   the whole line to memory instead of its own word.
 - **Forwarded reads starve the write-back buffer.** A read forwarded from the buffer takes its
   data RAM's read port in the cycle it commits, and a waiting row is read only in a cycle without
-  one, so reads of an evicted line at one per cycle keep other evicted lines, and a clean that
-  waits for them, from ever reaching memory. `wbuf_forward_starve` fails for this in both builds.
+  one. Reads of an evicted line at one per cycle therefore keep other evicted lines from reaching
+  memory, and a clean that waits for them from completing, for as long as the reads go on.
+  `wbuf_forward_starve` fails for this in both builds.
 - **A fetched fill with an uncorrectable line buffer word raises no retire.** Such a line keeps the
   word flagged, and a later read retires it with a full mask, so if the line is dirty by then it
   is written back whole with poison over memory's good copy of that word. An eviction of the
