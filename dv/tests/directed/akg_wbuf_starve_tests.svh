@@ -54,7 +54,11 @@ class akg_test_wbuf_forward_starve extends akg_directed_test;
   function string unsent();
     string text;
     text = "";
-    foreach (lines[i]) if (!landed[i]) text = {text, text == "" ? "" : " ", $sformatf("L%0d", i)};
+    foreach (lines[i]) begin
+      if (landed[i]) continue;
+      if (text != "") text = {text, " "};
+      text = {text, $sformatf("L%0d", i)};
+    end
     return text;
   endfunction
 

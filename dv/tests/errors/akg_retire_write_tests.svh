@@ -24,6 +24,11 @@ class akg_retire_write_test extends akg_integrity_test;
     end
   endfunction
 
+  // Pick one of two texts, as a string so that no simulator pads the shorter one
+  function string pick(bit condition, string when_true, string when_false);
+    return condition ? when_true : when_false;
+  endfunction
+
   function bit [63:0] word_strobes(bit [7:0] words);
     for (int w = 0; w < 8; w++) word_strobes[8*w+:8] = {8{words[w]}};
   endfunction
@@ -205,9 +210,9 @@ class akg_test_fill_bad_word_write extends akg_retire_write_test;
     addr = fresh_line(set);
     word = $urandom_range(3);
     what = $sformatf("%s: %s, spacing %0d%s", name,
-                     kind == 0 ? "write merged into the fill" : kind == 1 ? "write merged, line evicted" :
-                                                                            "read miss, then write hit",
-                     spacing, flip ? $sformatf(", word %0d bad", word) : ", control");
+                     pick(kind == 0, "write merged into the fill",
+                          pick(kind == 1, "write merged, line evicted", "read miss, then write hit")),
+                     spacing, pick(flip, $sformatf(", word %0d bad", word), ", control"));
     akg_report::info(what);
     if (kind == 1) group_zero(1);
     clear_log();
@@ -309,8 +314,8 @@ class akg_test_refused_write_merge extends akg_retire_write_test;
     addr = fresh_line(set);
     half = $urandom_range(1);
     what = $sformatf("%s: %s, half %0d, spacing %0d%s", name,
-                     kind == 0 ? "write alone" : kind == 1 ? "read merged behind" : "line evicted", half, spacing,
-                     flip ? "" : ", control");
+                     pick(kind == 0, "write alone", pick(kind == 1, "read merged behind", "line evicted")), half,
+                     spacing, pick(flip, "", ", control"));
     akg_report::info(what);
     if (kind == 2) group_zero(1);
     clear_log();
@@ -413,8 +418,8 @@ class akg_test_refused_hit_then_write extends akg_retire_write_test;
 
     set = fresh_set();
     addr = fresh_line(set);
-    what = $sformatf("%s: %s refused, applied %s %0d cycles later%s", name, kind == 1 ? "line write" : "half write",
-                     kind == 2 ? "other half" : "word", spacing, flip ? "" : ", control");
+    what = $sformatf("%s: %s refused, applied %s %0d cycles later%s", name, pick(kind == 1, "line write", "half write"),
+                     pick(kind == 2, "other half", "word"), spacing, pick(flip, "", ", control"));
     akg_report::info(what);
 
     // Bring the line in clean
