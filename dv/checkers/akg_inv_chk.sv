@@ -300,6 +300,7 @@ module akg_inv_chk #(
           (tp_ms_alloc_valid && tp_ms_alloc_idx == e && !tp_ms_alloc_fetch);
 
       always_ff @(posedge clk) begin
+        waited <= ms_rst_n && waiting;
         if (!ms_rst_n) begin
           waiting <= 1'b0;
           grants  <= '0;
