@@ -239,6 +239,11 @@ review, with its reason.
   less load.
 - **Review finding 21 is checked from the ports only.** `merge_sweep` sweeps merges around a
   fill's grant, but the test sees the fetch beats, not the grant.
+- **Three fixes are reached below the top level only.** No top-level test holds a deferred data
+  operation off with a data op in every cycle (review row 69, checked by `a_reissue_bound` and
+  `make formal-data_land`), lands a write to a way's previous line after the new line's fill has
+  delivered its data (row 75), or decides a younger write in a deferred read's reissue cycle
+  (row 80). The data unit testbench reaches the last two.
 - **The soak of `hostile_mix` ran 100 seeds per build on an earlier RTL, not on the final one.**
   `make soak` with seeds 1 to 100 passed 199 of 200 runs on the RTL before the write-back buffer
   and front changes of this release (the failure, large seed 61, was the scoreboard fault below),
