@@ -242,12 +242,21 @@ review, with its reason.
 - **The soak of `hostile_mix` ran 100 seeds per build on an earlier RTL, not on the final one.**
   `make soak` with seeds 1 to 100 passed 199 of 200 runs on the RTL before the write-back buffer
   and front changes of this release (the failure, large seed 61, was the scoreboard fault below),
-  and seeds 41 to 80 passed 79 of 80 after the MSHR changes. Seed 44 of the large build failed
-  there: a write of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) read back at cycle
-  164189 with its bytes in the second half of line 0x180023a and not in the first, although a line
-  operation takes effect wholly or not at all. The cause was not found. The seed passes on the
-  final RTL, whose timing differs, so that run says nothing about the cause, and the seed stays in
-  `dv/tests/known_failures.txt`. `make soak` was not rerun on the final RTL.
+  and seeds 41 to 80 passed 79 of 80 after the MSHR changes. The failure there, large seed 44, was
+  the scoreboard's write order below and not a fault of the slice. The seed passes on the final
+  RTL because the timing moved, and it stays in `dv/tests/known_failures.txt`. `make soak` was not
+  rerun on the final RTL.
+- **The scoreboard can apply a refused burst after a later write.** When it checks a read, it
+  applies every write answered with an error after the writes that surely took effect, even after
+  one that began after that error's B. A write of several lines is answered SLVERR when one line
+  fails while the others are applied, so a later write over part of an applied line leaves the
+  true image (the refused burst, then the later write) out of those allowed. This shows only while
+  an older read is still open, because the scoreboard otherwise folds the refused burst into its
+  image in order. `refused_line_order` fails this way in both builds and is listed in
+  `dv/tests/known_failures.txt`, although its own check of the line against the specification
+  passes. Seed 44 of the soak above failed in the same way. Its write of ID 0x41 covered lines
+  0x1800238 to 0x180023c, memory answered the fetch of line 0x180023c with SLVERR, and a stash
+  write of ID 0x43 then rewrote the first half of line 0x180023a.
 - **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
   write as a write's own write-through when every byte it carries matches that write, so a refused
   one-byte write-through of another write whose byte happens to hold the same value makes it expect
