@@ -12,7 +12,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # nearly the whole tree.
 create_clock -name clk_ports -period $clk_period
 
-# Port budgets as shares of the period
+# Slice port budgets as shares of the period
 set input_max [expr {0.20 * $clk_period}]
 set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.20 * $clk_period}]
@@ -26,3 +26,31 @@ set_input_delay -clock clk_ports -min $input_min $data_inputs
 
 set_output_delay -clock clk_ports -max $output_max [all_outputs]
 set_output_delay -clock clk_ports -min $output_min [all_outputs]
+
+# Budgets between units
+# Each net between units is due at one share of the period, and the ports
+# that a unit of the slice has give it that budget in place of the slice's.
+# An output must also hold its value until unit_min after the edge, since the
+# receiving input is timed for hold from then.
+set unit_min [expr {0.01 * $clk_period}]
+
+proc port_budget {share outputs inputs} {
+  global clk_period unit_min
+  set arrival [expr {$share * $clk_period}]
+  foreach name $outputs {
+    set ports [get_ports -quiet -filter "direction == output" $name]
+    if {[llength $ports] > 0} {
+      set_output_delay -clock clk_ports -max [expr {$clk_period - $arrival}] $ports
+      set_output_delay -clock clk_ports -min [expr {-$unit_min}] $ports
+    }
+  }
+  foreach name $inputs {
+    set ports [get_ports -quiet -filter "direction == input" $name]
+    if {[llength $ports] > 0} {
+      set_input_delay -clock clk_ports -max $arrival $ports
+      set_input_delay -clock clk_ports -min $unit_min $ports
+    }
+  }
+}
+
+source [file join [file dirname [info script]] akg_ports.sdc]
