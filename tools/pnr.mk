@@ -2,7 +2,9 @@
 
 LAYOUT_TOOL ?= laypnr
 PNR_BUILD ?= small
-PNR_UNITS ?= akg_front akg_tagpipe akg_repl akg_mshr akg_wbuf akg_data akg_regs
+PNR_ALL_UNITS = akg_front akg_tagpipe akg_repl akg_mshr akg_wbuf akg_data akg_regs
+PNR_UNITS ?= $(PNR_ALL_UNITS)
+PNR_BUDGET_DIR = $(OUT)/pnr-budgets
 PNR_DIR = $(OUT)/pnr
 PNR_CORES ?= 3
 PNR_EQUIV_DIR = $(OUT)/pnr-equiv
@@ -27,7 +29,7 @@ pnr_synth_dir = $(OUT)/synth/$(1)_$(PNR_BUILD)
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))
 
-.PHONY: pnr pnr-check pnr-equiv gls gls-netlist gls-test gls-reset
+.PHONY: pnr pnr-check pnr-budgets pnr-equiv gls gls-netlist gls-test gls-reset
 
 # Lay out every unit, then read the reports
 # A unit whose flow fails does not stop the others, and the target fails at the end.
@@ -44,6 +46,28 @@ pnr:
 
 pnr-check:
 	@python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+# Time the ports of every unit's netlist, then split the period at each net between units
+pnr-budgets:
+	@command -v $(LAYOUT_TOOL) >/dev/null || { echo "pnr-budgets: $(LAYOUT_TOOL) is not on PATH"; exit 1; }
+	@rm -rf $(PNR_BUDGET_DIR)
+	@mkdir -p $(PNR_BUDGET_DIR)
+	@for unit in $(PNR_ALL_UNITS); do \
+	  echo "pnr-budgets $$unit: synthesis, build $(PNR_BUILD)"; \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit BUILD=$(PNR_BUILD) >$(PNR_BUDGET_DIR)/$$unit-synth.log 2>&1 \
+	    || { grep -q '^result: ' $(OUT)/synth/$${unit}_$(PNR_BUILD)/summary.txt 2>/dev/null \
+	         && test -s $(OUT)/synth/$${unit}_$(PNR_BUILD)/$$unit.v \
+	         && echo "pnr-budgets $$unit: synthesis missed the clock, timing the netlist's ports anyway"; } \
+	    || { tail -n 20 $(PNR_BUDGET_DIR)/$$unit-synth.log; echo "pnr-budgets $$unit: FAIL: synthesis"; exit 1; }; \
+	  echo "pnr-budgets $$unit: port paths with $(LAYOUT_TOOL)"; \
+	  PORT_PATHS_UNIT=$$unit PORT_PATHS_NETLIST=$(OUT)/synth/$${unit}_$(PNR_BUILD)/$$unit.v \
+	    PORT_PATHS_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" PORT_PATHS_OUT=$(PNR_BUDGET_DIR)/$$unit.paths \
+	    $(LAYOUT_TOOL) -exit syn/port_paths.tcl >$(PNR_BUDGET_DIR)/$$unit-paths.log 2>&1 \
+	    || { tail -n 20 $(PNR_BUDGET_DIR)/$$unit-paths.log; echo "pnr-budgets $$unit: FAIL: port paths"; exit 1; }; \
+	done
+	@python3 syn/port_budgets.py --sdc syn/akg_slc.sdc --top rtl/akg_slc.v --out syn/akg_ports.sdc \
+	  $(addprefix $(PNR_BUDGET_DIR)/,$(addsuffix .paths,$(PNR_ALL_UNITS))) | tee $(PNR_BUDGET_DIR)/budgets.txt; \
+	  exit $${PIPESTATUS[0]}
 
 # Synthesize one unit with its stages, then run the stock flow on its netlist
 # A netlist that misses the clock in synthesis is still laid out, since the layout's own repair and
