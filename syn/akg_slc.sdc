@@ -53,4 +53,11 @@ proc port_budget {share outputs inputs} {
   }
 }
 
-source [file join [file dirname [info script]] akg_ports.sdc]
+# Read the budgets from beside this file
+# The layout reads its first copy of this file from its results folder, so
+# there the budgets are found beside the layout settings instead.
+set budget_file [file join [file dirname [info script]] akg_ports.sdc]
+if {![file exists $budget_file] && [info exists ::env(DESIGN_DIR)]} {
+  set budget_file [file join $::env(DESIGN_DIR) akg_ports.sdc]
+}
+source $budget_file
