@@ -4,9 +4,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
-if {[info exists ::env(PRE_SIGNOFF_TCL)]} {
-  source $::env(PRE_SIGNOFF_TCL)
-}
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set signoff_file $::env(REPORTS_DIR)/akg_signoff.rpt
