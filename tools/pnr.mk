@@ -13,14 +13,8 @@ GLS_BUILD ?= small
 GLS_TEST ?= smoke
 GLS_SEED ?= 1
 
-# Hooks of the stock flow
-PNR_ALIGN_HOOK = $(abspath tools/pnr_align.tcl)
-PNR_HOOKS = POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) PRE_GLOBAL_PLACE_SKIP_IO_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_GLOBAL_PLACE_TCL=$(PNR_ALIGN_HOOK) PRE_RESIZE_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_DETAIL_PLACE_TCL=$(PNR_ALIGN_HOOK) PRE_REPAIR_TIMING_POST_PLACE_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_CTS_TCL=$(PNR_ALIGN_HOOK) PRE_GLOBAL_ROUTE_TCL=$(PNR_ALIGN_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_FILLCELL_TCL=$(PNR_ALIGN_HOOK) PRE_DENSITY_FILL_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_FINAL_REPORT_TCL=$(abspath tools/pnr_final_report.tcl)
+# Hook of the stock flow
+PNR_HOOKS = PRE_FINAL_REPORT_TCL=$(abspath tools/pnr_final_report.tcl)
 
 # Synthesis folder of a unit in the layout build
 pnr_synth_dir = $(OUT)/synth/$(1)_$(PNR_BUILD)
@@ -105,7 +99,7 @@ pnr-signoff-%:
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  PRE_SIGNOFF_TCL=$(PNR_ALIGN_HOOK) RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
+	  RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
 	  >$(PNR_DIR)/$*/signoff.log 2>&1
 
 # Prove each routed netlist equal to its RTL

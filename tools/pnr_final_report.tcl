@@ -1,7 +1,5 @@
 # Extraction in the final report
 
-source [file join [file dirname [info script]] pnr_align.tcl]
-
 # Keep the parasitics of a layout with shorts
 # The router leaves a few shorts at macro pins, and extraction would then stop the final
 # report with RCX-0577 and no netlist, DEF or timing. The sign-off step still counts them.
