@@ -84,7 +84,9 @@ make pnr pnr-equiv gls
 
 `make pnr` synthesizes each unit at the small build's parameters, places and routes it at the slow
 (WC) and fast (BC) corners and fails unless every unit is fully routed, free of rule violations and
-without negative setup or hold slack at both corners. `make pnr-check` reads the reports of the
+without negative setup or hold slack at both corners. The ports between units carry budgets that
+add up to one period, from `syn/akg_ports.sdc`, which `make pnr-budgets` makes again after an RTL
+change. `make pnr-check` reads the reports of the
 last run again. `make pnr-equiv` proves each routed netlist equal to its RTL, and `make gls` runs
 `smoke` on the synthesized slice (small build) with the testbench, then a run from an unknown
 state that fails if any control output of `akg_slc` is unknown after reset. `syn/README.rst`
@@ -246,11 +248,16 @@ review, with its reason.
   one-byte write-through of another write whose byte happens to hold the same value makes it expect
   that error on the B of a write that hit. This failed the one run of the 100-seed soak above
   (large build, seed 61), which passes on the current RTL because the timing moved.
-- **The slice is laid out one unit at a time.** Each unit is its own top at the small build's
-  parameters, with its ports timed against a virtual clock that follows its own clock tree. The
-  wires between the units, one clock tree for the whole slice and the large build are not laid
-  out. The virtual clock takes one insertion delay for both corners, from the earliest arrival at
-  BC to the latest at WC, so port paths are timed more pessimistically than either corner's tree.
+- **The slice is laid out and timed one unit at a time, not flat.** Each unit is its own top at
+  the small build's parameters. Every net between two units has one arrival time that the
+  receiving inputs take as their maximum delay and the sending outputs as the period less that
+  time, and every sending output must hold its value as long as the receiving input's minimum delay
+  assumes, so a path between two units that both meet their budgets meets the period
+  (`syn/README.rst`). The budgets leave out the wires between the units and the top's AND gate
+  that joins the two initialization flags, which are not laid out. They hold only if a clock tree
+  for the whole slice brings the clock to the reference register of every unit, against which that
+  unit's ports are timed, at the same time, and that tree is not built. The large build is not
+  laid out.
 - **The synthesis figures above predate the port clock.** Since the ports are timed against
   `clk_ports`, synthesis counts their budgets from the registers' clock edge, so input paths no
   longer gain the estimated depth of the clock tree and output paths no longer lose it.
