@@ -30,7 +30,8 @@ Results
 -------
 
 The run times are those of one ``make formal`` run on an otherwise idle 8-core machine, two proofs
-at a time.
+at a time, except for ``wbuf_live`` and ``data_land``, whose times are from runs of those proofs
+alone at a load average between 25 and 30.
 
 .. list-table::
    :header-rows: 1
@@ -66,20 +67,22 @@ at a time.
      - pass
      - 1 s
      - ``make formal-mshr_live``
-   * - A write-back entry sends its address within 12 cycles and its last data beat within 21 of
-       its data arriving
+   * - A write-back row that waits with room in the hold is read within 7 cycles, and an entry
+       sends its address within 22 cycles and its last data beat within 25 of its data arriving
      - akg_wbuf
      - BMC
      - 40
      - pass
-     - 76 s
+     - 160 s
      - ``make formal-wbuf_live``
-   * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order
+   * - A ready write lands within 6 cycles of waiting, the writes to a row land in commit order,
+       a deferred head is reissued within 6 cycles of waiting, and a cycle without a forward
+       follows within 6 cycles of ``wb_dt_rd_wait``
      - akg_data
      - k-induction
      - unbounded
      - pass
-     - 33 s
+     - 153 s
      - ``make formal-data_land``
    * - Every front op is reported at T4 four cycles after its grant with its queue ID, unless an
        older op's replay cancels it, and every report is exactly one of commit, replay and kill
@@ -220,11 +223,15 @@ count of the cycles left to the watched entry. A wait of 11 cycles without a req
 so the request bound is exact.
 
 The write-back proof drives ``akg_wbuf`` alone under a fair memory: AWREADY and WREADY are each
-held low for at most two cycles while the valid is high, and forward reads, which take the data
-RAM port ahead of the W channel, come at most two cycles in a row. An entry whose data has
-arrived, or whose write has been answered with an error for its one retry, sends its AW within 7
-cycles and its last W beat within 18. A bound of 17 for the last beat fails at cycle 28, which is
-why the depth is 40.
+held low for at most two cycles while the valid is high. Forward reads, which take the data RAM
+port ahead of the W channel, come in any pattern, except that a cycle without one follows within
+six cycles of ``wb_dt_rd_wait``. The write landing proof shows that akg_data keeps that rule under
+the tag pipe's bubble rule, and every top-level test checks the whole path through
+``akg_wbuf_chk.a_row_read_bound``. Under these rules a row that waits with room in the hold is
+read within 7 cycles, and an entry whose data has arrived, or whose write has been answered with
+an error for its one retry, sends its AW within 22 cycles and its last W beat within 25. Bounds
+of 6, 21 and 24 fail at steps 10, 25 and 28, so all three are exact, and the depth of 40 leaves
+room beyond the last of them.
 
 The three-cycle grant wait is an assumption that the tag pipeline does not keep, because bubbles
 requested by ``akg_data`` can hold a fill longer. The simulator therefore checks the part that
@@ -256,7 +263,10 @@ The proof asserts the two properties that ``akg_data_chk`` checks in the simulat
 work queue that is ready to land waits at most 6 cycles, so the wait count of ``a_land_bound``
 stays below 7. A blocked head raises ``dt_hold_req`` in the next cycle unless a bubble is already
 owed, and a bubble arrives five cycles after its request. A wait of 6 cycles is reached, so the
-bound is exact, and the checker's ``LAND_BOUND`` is set to it.
+bound is exact, and the checker's ``LAND_BOUND`` is set to it. The same reasoning bounds a
+deferred head, which waits at most 6 cycles for its reissue (``a_reissue_bound``), and a run of
+forwards that starts in a cycle with ``wb_dt_rd_wait`` set, which lasts at most 6 cycles whatever
+that input does. These two bounds are shown to hold, but no proof shows that they are reached.
 
 For the order, each entry pushed into the work queue carries its commit cycle, which is the push
 cycle for an op at D0 and the cycle of the read three cycles earlier for a rewrite. Writes that

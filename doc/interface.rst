@@ -122,8 +122,9 @@ of such a line with SLVERR, which the slice returns to the reader. A write of th
 64 strobes set) replaces the poison bit with its own ``m_axi_awuser[0]``. A partial write keeps the
 poison bit of a poisoned line, because the bytes it leaves untouched are still bad, so later reads
 of the line are still answered SLVERR. A partial write is a write-through or a strobed eviction.
-A strobed eviction writes back a retired line that memory held good before a read-modify-write
-failed on it, and carries the strobes of the 64-bit words that applied writes changed since. It
+A strobed eviction writes back a retired line that memory held good when a failed access found it
+or a fill installed it, and carries the strobes of the 64-bit words that applied writes changed
+since. It
 is poisoned only when one of those words reads uncorrectable, and memory then treats the whole
 line as poisoned, as for a partial write-through. Words outside the strobes are not written and
 carry no poison, because memory holds their good copy. The W beats of a write
@@ -172,7 +173,8 @@ Accepted bursts
 
 The slice takes INCR, WRAP and FIXED bursts of every size from 1 to 32 bytes, narrow and
 unaligned. It accepts up to 64 read bursts and 32 write bursts at a time and lowers ARREADY or
-AWREADY while its trackers are full. WREADY is never high before the cycle in which the AW of
+AWREADY while its trackers are full. ARREADY can also be low while the line operations of
+accepted reads wait to issue. WREADY is never high before the cycle in which the AW of
 the burst that the beat belongs to is accepted, so W beats never run ahead of their address. A write burst can hold
 up to 64 lines, which is the largest legal burst.
 
@@ -215,9 +217,9 @@ IDs may interleave at any beat. The data of a beat whose RRESP is not OKAY is un
      - response
    * - read of a line the slice holds or fetches without error
      - OKAY
-   * - fetch of a line answered SLVERR or DECERR
-     - that code on every beat of every read that waited for the line, and on B of every write
-       that did
+   * - fetch with SLVERR or DECERR on either beat
+     - the higher of its codes (DECERR over SLVERR) on every beat of every read that waited for
+       the line, and on B of every write that did
    * - uncorrectable data in the array
      - SLVERR on each beat of the affected half-line
    * - write whose line is written through and answered with an error
@@ -271,8 +273,9 @@ two reads, or two writes, with the same ID             take effect in request or
 read and write outstanding together, any IDs           order is free; each line operation of the read
                                                        returns the bytes of its line either wholly before
                                                        or wholly after the write's change to that line
-two writes with different IDs outstanding together,    order is free per line; the line ends with the
-to the same bytes                                      bytes of whichever took effect last
+two writes with different IDs outstanding together,    take effect per line in the order of their WLAST,
+to the same bytes                                      so the line ends with the bytes of the write whose
+                                                       WLAST came last
 malformed request among others                         has no effect on them
 group mask written while misses are in flight          applies to misses that commit after the APB write
                                                        completes; a way already reserved is filled as
@@ -287,6 +290,12 @@ held in the failed-line table                          counted as a MISS of the 
                                                        not a HIT. The way, its tag, the replacement
                                                        state and the array are left untouched, and no
                                                        tag error is repaired or logged
+read of a line whose retire is pending                 a HIT with the array's data and SLVERR on each
+                                                       half-line that holds an uncorrectable word while
+                                                       the line stays, and a MISS answered OKAY with
+                                                       memory's copy once the retire has committed.
+                                                       Which of the two a read gets around the commit is
+                                                       free (Specification, Retired lines)
 SCRUB_CTRL written while the scrubber runs             a scrub read that has started completes; reads
                                                        that start from the second cycle after the access
                                                        phase follow the new value, and the wait after a

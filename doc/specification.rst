@@ -139,9 +139,9 @@ entry takes no more merges, and operations behind the fill that match its line r
 
 The fill writes its tag in its own T0 cycle, where the tag port would otherwise be idle because a
 fill looks up nothing. It writes the new tag, or an invalid entry after an error response, so the
-victim's old tag can never come back. The dirty bit is set when the entry holds a write target or
-when an older front write to the same line is still between T1 and T4. A line marked dirty in this
-way without a write only costs an extra write-back. The way stays reserved until the fill commits
+victim's old tag can never come back. The dirty bit is set when the entry holds a write target.
+A front write to the line that is between T1 and T4 when the fill is granted either replays or has
+merged into the entry, which is then already dirty. The way stays reserved until the fill commits
 at T4, where the MSHR entry is freed, so nothing can match the new tag earlier. From the next
 cycle on the way is free for every operation that reaches T4, even one whose MSHR lookup at T1
 still found the entry: such an operation read its tags after the fill's own tag write, so it can
@@ -166,8 +166,9 @@ reads its row and writes it three cycles later, and a fully strobed write waits 
 data from the write data buffer. T0 stays empty in the cycle after every write hit, and akg_data
 spends the cycle this frees on its oldest pending write. akg_data can also ask the tag pipe for an
 empty T0 cycle whenever queued work (a write, a fill's array write, a row rewrite after a
-corrected error, a queued return) needs a cycle that the operations in flight will not leave free,
-so a stream of read hits cannot starve it.
+corrected error, a queued return, the reissue of an operation deferred behind a pending write, or
+a write-back row that waits behind forwards) needs a cycle that the operations in flight will not
+leave free, so a stream of read hits or forwards cannot starve it.
 
 akg_data owns the single return port into the front, for read data and write completions. Fills,
 forwards and the completions of write-throughs all reach the front through it.
@@ -227,19 +228,25 @@ where T0 is left empty, so they take at most two T0 cycles in five, which scales
 The figure holds while fewer than four retires wait, because a longer retire queue asks for an
 empty T0 cycle in every other cycle until it drains. It also holds only while the retire credit
 leaves room, because a hit is replayed without room as often as the credit stays high. The
-figure has not been derived for that case. Last, the request's 256 R beats can wait
-behind the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles
-take the last commit to the B or to the first R beat.
+figure has not been derived for that case. Last, a read's 256 R beats can wait behind
+the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take
+its last commit to its first R beat, which gives the 394 cycles. A write has no R beats and
+needs fewer cycles after its last commit while no other write is in flight: 9 to the B of a write
+hit, and 24 counted cycles for a write-through, which presents its last W beat 9 cycles after its
+commit and whose B is valid 15 cycles after memory's B handshake. The figure has not been derived
+for a write whose completion waits behind other completions.
 
-While read hits arrive at every cycle, a write still completes within a fixed time:
+While read hits arrive at every cycle and no other write is in flight, a write still completes
+within a fixed time. With another write in flight its B can come later.
 
-- The B of a write hit is valid at most 9 cycles after the write commits at T4 (cycle c). T0 is
-  empty in cycle c+1, that empty cycle reaches D3 in cycle c+8 and carries the completion, and the
-  front presents B in the next cycle.
-- The B of a write-through is valid at most 11 cycles after memory's B handshake (cycle m). The
-  write-back buffer offers the completion in cycle m+1, akg_data asks for an empty T0 cycle in
-  cycle m+2, that cycle enters T0 in cycle m+3 and reaches D3 seven cycles later, and the front
-  presents B in the next cycle.
+- The B of a write hit is valid at most 9 cycles after the write commits at T4 (cycle c). akg_data
+  presents the completion on the return port in cycle c+3, when the write is at D3, and the front
+  presents B three cycles later, in cycle c+6.
+- The B of a write-through is valid at most 15 cycles after memory's B handshake (cycle m). The
+  write-back buffer offers the completion in cycle m+3, akg_data asks for an empty T0 cycle in
+  cycle m+4, and T0 is empty in cycle m+5. akg_data takes the completion in cycle m+11 and
+  presents it on the return port in cycle m+12, and the front presents B three cycles later, in
+  cycle m+15.
 
 Replacement
 -----------
@@ -295,8 +302,9 @@ Errors
    * - malformed request (see the Interface chapter)
      - SLVERR on every R beat or on B, in per-ID order
      - no line operation commits; W beats are discarded up to WLAST; logged
-   * - fill answered SLVERR or DECERR
-     - that code to every merged requester
+   * - fill answered SLVERR or DECERR on either beat
+     - the higher of its two codes (DECERR over SLVERR) to every merged requester, as the
+       Interface chapter gives it under Responses
      - nothing allocated; the reserved way is written invalid; logged
    * - eviction write-back answered with an error
      - none, the writer has its answer
@@ -314,8 +322,8 @@ Errors
      - write not applied, SLVERR on B, also for a write merged into it
      - line retired; logged
    * - data double-bit error on an eviction
-     - written back with ``m_axi_awuser[0]`` set, or, if the line failed a read-modify-write
-       while it was clean, only the words that applied writes changed or nothing (see Retired
+     - written back with ``m_axi_awuser[0]`` set, or, if a retire of the line knows that memory
+       held the line good, only the words that applied writes changed or nothing (see Retired
        lines)
      - logged
    * - data single-bit error found by the scrubber
@@ -338,7 +346,8 @@ Errors
      - logged
    * - uncorrectable word in the write data buffer (data or strobes)
      - write not applied, SLVERR on B; a write merged into a fill gets SLVERR and the fill goes on
-     - nothing written to the array or to memory; logged. A full-line write that allocated
+     - nothing written to the array or to memory; logged. A write hit on a clean line, or a fill
+       whose every write is refused, retires the line, and a full-line write that allocated
        without a fetch still installs its line, with uncorrectable words, and the line is retired
        (see Retired lines)
    * - uncorrectable word in the write-back buffer, eviction
@@ -354,7 +363,8 @@ Errors
    * - uncorrectable word in the MSHR line buffer
      - SLVERR on the affected half-line to every read target of the fill, and SLVERR on B to a
        write merged into the fill that writes only part of the word, which is then not applied
-     - line filled, with each bad word stored as an uncorrectable codeword; logged
+     - line filled, with each bad word stored as an uncorrectable codeword, and retired unless a
+       merged write covered every bad word; logged
 
 Every buffer RAM (the read data buffer, the write data buffer, the write-back data and strobe
 RAMs and the MSHR line buffer) stores each 64-bit word with the same (72,64) code as the data
@@ -365,14 +375,16 @@ eviction has no effect and is not logged. One read
 of a buffer row is one logged event, and a read that finds both kinds of error logs only the
 uncorrectable one.
 
-The write-back buffer reads and checks an entry's row as soon as the line has arrived, and sends
-the write address only after that check, so the address carries the poison bit of what the W
-beats will hold. Up to four checked lines wait ahead of the W channel, and an entry's row stays in
-the RAM until one of them has room. An eviction with an uncorrectable word among the words it
-writes goes to memory once, with ``m_axi_awuser[0]`` set. A write-through with an uncorrectable
-data or strobe word sends no write at all and completes with SLVERR. An entry logs WBUF_UE once,
-on the first read that finds the bad word (a forward or the check before the address), so the
-second attempt after a failed write-back, or a later forward, logs nothing more.
+The write-back buffer reads and checks an entry's row as soon as the line has arrived, and sends the
+write address only after that check, so the address carries the poison bit of what the W beats will
+hold. Up to four checked lines wait ahead of the W channel, and an entry's row stays in the RAM
+until one of them has room. A forward takes the RAM port ahead of that read, but a row with room
+waits behind forwards for at most seven cycles, because the buffer then has akg_data ask for an
+empty T0 cycle, which reaches the port with no forward. An eviction with an uncorrectable word among
+the words it writes goes to memory once, with ``m_axi_awuser[0]`` set. A write-through with an
+uncorrectable data or strobe word sends no write at all and completes with SLVERR. An entry logs
+WBUF_UE once, on the first read that finds the bad word (a forward or the check before the address),
+so the second attempt after a failed write-back, or a later forward, logs nothing more.
 
 A lookup logs at most one tag error. If any way has both copies bad, the event is TAG_UE with the
 lowest such way; otherwise it is TAG_CE with the lowest way that has one bad copy. Only that way is
@@ -414,14 +426,26 @@ and a dirty line is read again and written back, with poison if that read is unc
 retire operation carries the tag it was raised for and does nothing if the way now holds another
 line. A retire raised by the scrubber acts on whatever line the way holds.
 
-A retire raised by a read or a failed read-modify-write also says whether the line was clean at
-that access. An operation deferred behind a pending write to its row keeps the clean flag that it
-had when the tag pipe committed it, so it raises as it would have raised undeferred. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
-64-bit words that applied writes changed since then. A write is applied when it lands in the array. A
-write that fails (another read-modify-write of a poisoned half, or a write whose buffered data is
-uncorrectable) is not applied and changes nothing, and a failed read-modify-write of a line whose
-retire is pending joins that retire. A write merged into the failed read-modify-write is answered
-SLVERR too. The retire then acts on a dirty line as follows:
+Two more cases raise a retire although the array holds no bad word that an access found. A write
+hit that is refused for its write data buffer row raises one when the line was clean at the
+write's commit, because the tag pipe has already marked the line dirty. A landing fill raises one
+once it has merged its writes, when its line keeps an uncorrectable word or when every write
+target it held was refused, because its tag is then dirty although nothing changed the line. A
+write refused on a line that was already dirty raises nothing, because the line holds applied data
+or a retire already covers it, but a failed read-modify-write raises one in every case.
+
+A retire raised by a read, a failed read-modify-write or a refused write also says whether the
+line was clean at that access. An operation deferred behind a pending write to its row keeps the
+clean flag that it had when the tag pipe committed it, so it raises as it would have raised
+undeferred. If it was, memory holds a good copy of every word, and the retire keeps a mask of the
+64-bit words that applied writes changed since then, including writes that landed while the
+operation was deferred and a write that lands in the cycle of the raise. A write is applied when it
+lands in the array. A write that fails (another read-modify-write of a poisoned half, or a write
+whose buffered data is uncorrectable) is not applied and changes nothing, and a failed write of a
+line whose retire is pending joins that retire. A write merged into the failed read-modify-write
+is answered SLVERR too. A retire raised by the scrubber says nothing about the line's words, so an
+eviction of the line, the scrubber's own retire included, takes the mask of a retire of the same
+line that an access raised, when there is one. The retire then acts on a dirty line as follows:
 
 - With no word changed, the line is invalidated without a write-back.
 - With some words changed, the line is invalidated and written back with the strobes of those
@@ -434,42 +458,52 @@ write committed before the retire has been decided, so a write counts exactly wh
 whatever the order in which the writes are decided. An eviction of the line that commits before
 the retire, in any cycle, takes the same decision. A retire that the tag pipe cannot carry out
 for want of a write-back entry is offered again. Note that a retire whose eviction is dropped
-still reads the line, and logs DATA_UE for its uncorrectable words as any read does.
+still reads the line, and logs DATA_UE for its uncorrectable words as any read does, so a dirty
+line retired after its fill kept a bad word logs DATA_UE as well as MLB_UE.
+
+A read of the line before its retire commits hits and gets the data the array holds, with SLVERR
+on each R beat whose half-line holds an uncorrectable word, and counts a HIT. A read after the
+commit misses, fetches memory's copy, gets OKAY and counts a MISS. The retire of a clean line
+commits a few cycles after its raise, and a dirty line's retire waits for a free write-back entry,
+so which of the two outcomes a read gets around that time is free.
 
 A full-line write to a line that is not in the cache allocates its MSHR without a fetch, so the
 MSHR line buffer holds nothing of that line. When the write data buffer row of such a write is
 uncorrectable, the write is not applied and gets SLVERR on B. The fill still installs the line,
 but it stores every 64-bit word that no applied write of the fill covers as an uncorrectable
-codeword. A read target of the fill, and any later read, therefore gets SLVERR on each R beat
-whose half-line holds such a word. A write merged into the fill is applied when its own row is
-good, unless it writes only part of such a word. That write gets SLVERR and changes nothing, not
-even the bytes it writes in other words, because the rest of the word cannot be read back. The
-line keeps its uncorrectable words, and the write does not count as applied below. Once the fill
-has merged its writes, akg_data raises a retire for the line as for a failed read-modify-write
-on a clean line, with the words that its applied writes changed. The line is invalidated without
-a write-back unless a write merged into the fill or another write to the line was applied before
-the retire commits, and in that case only the words those writes changed are written back,
-without poison. A write to the line that fails changes nothing. Memory therefore keeps its old
-copy of every other word, and a later read of the line fetches memory's merged copy and is
-answered OKAY. The event is logged once, as WDB_UE from the front write data buffer source, like
-any uncorrectable write data buffer row. A read of the line before the retire commits finds the
-uncorrectable words in the array and logs DATA_UE as any read does. An eviction of the line
-before the retire commits takes the retire's decision, even when it commits before the fill has
-merged its writes.
+codeword. A fetched fill stores a word that its line buffer holds uncorrectable in the same way. A
+read target of the fill, and any later read, therefore gets SLVERR on each R beat whose half-line
+holds such a word. A write merged into the fill is applied when its own row is good, unless it
+writes only part of such a word. That write gets SLVERR and changes nothing, not even the bytes it
+writes in other words, because the rest of the word cannot be read back. The line keeps its
+uncorrectable words, and the write does not count as applied below. Once the fill has merged its
+writes, akg_data raises a retire for the line as for a failed read-modify-write on a clean line,
+with the words that its applied writes changed. The line is invalidated without a write-back
+unless a write merged into the fill or another write to the line was applied before the retire
+commits, and in that case only the words those writes changed are written back, without poison.
+A write to the line that fails changes nothing. Memory therefore keeps its old copy of every other
+word, and a later read of the line fetches memory's merged copy and is answered OKAY. An
+uncorrectable write data buffer row is logged once, as WDB_UE from the front write data buffer
+source, and an uncorrectable line buffer word as MLB_UE. A read of the line before the retire
+commits finds the uncorrectable words in the array and logs DATA_UE as any read does. An eviction
+of the line before the retire commits takes the retire's decision, even when it commits before
+the fill has merged its writes. Note that a write to the way's previous line that waited behind
+another write to its row and lands after the fill's data has arrived counts as a change of the new
+line, so its words are written back too, with poison if one of them reads uncorrectable.
 
 Retires wait in a queue of 16 entries in akg_data, and retires for the same row share an entry.
 A retire never gets lost. When four or more are waiting, akg_data asks the tag pipe for a bubble
 in every other cycle until the queue drains below four. akg_data also counts the retires that
-operations already accepted may still raise (reads, read-modify-writes, scrub reads and fills
-without a fetch), and keeps the queue entries and these credits together within the queue with a
-margin of 8. While the margin is used up, a read or write that hits is replayed and no fill enters
-the tag pipe. The scrubber starts a read only while the margin and one more entry are free, so a
-scrub read never uses up the margin. A replayed operation is answered later with the
-same response, and the counters count it once. With no retire waiting, this happens only while
-more than 8 such operations are accepted and not yet decided, which needs reads or
-read-modify-writes deferred behind pending writes to their rows, or several full-line writes
-without a fetch. Read hits are then replayed, and their latency and bandwidth figures do not hold
-under such traffic.
+operations already accepted may still raise (reads, writes that read a half or find their line
+clean, scrub reads and fills that write the array), and keeps the queue entries and these credits
+together within the queue with a margin of 8. While the margin is used up, a read or write that
+hits is replayed and no fill enters the tag pipe. The scrubber starts a read only while the margin
+and one more entry are free, so a scrub read never uses up the margin. A replayed operation is
+answered later with the same response, and the counters count it once. With no retire waiting,
+this happens only while more than 8 such operations are accepted and not yet decided, which needs
+reads or writes deferred behind pending writes to their rows, or several fills waiting in akg_data
+for their write targets' data. Read hits are then replayed, and their latency and bandwidth
+figures do not hold under such traffic.
 
 Patrol scrubber
 ~~~~~~~~~~~~~~~
@@ -515,8 +549,8 @@ class  name       raised when                                                   
 =====  =========  ==================================================================  ==========================================
 1      MALFORMED  a request fails a protocol check                                    AxADDR of the burst
 2      FILL       a fetch is answered SLVERR or DECERR (one event per fetch)          line address
-3      WBACK      an eviction's write-back fails twice, and the line enters the       line address
-                  failed-line table
+3      WBACK      an eviction's write-back fails twice (the line enters the           line address
+                  failed-line table, or is dropped when it is full)
 4      WTHRU      a write-through is answered with an error                           line address
 5      DATA_CE    the data array corrects a single-bit error (read, read-modify-      set in bits [6 +: SET_W], way in bits
                   write, eviction or scrub)                                           [6 + SET_W +: WAY_W]
@@ -582,8 +616,9 @@ A refused MAINT_CMD write changes nothing, not even the value that MAINT_CMD rea
 The engine breaks a command into steps and sends them to the tag pipe one at a time.
 A step names one set, the ways it may act on and, for a range, the line addresses it may act on.
 The tag pipe grants steps at T0 like any other operation, and a step gets at least one T0 slot in
-every four cycles in which front operations also wait. At T4 a step acts on at most one way, so
-it needs at most one write-back entry.
+every four cycles in which front operations also wait. The engine offers the next step in the
+cycle after the last one reaches T4, unless the last one has to wait for MSHRs as described below.
+At T4 a step acts on at most one way, so it needs at most one write-back entry.
 
 =================  ============================================================================
 scope              steps

@@ -7,7 +7,9 @@ module akg_data_formal #(
     parameter MSHRS = 4,
     parameter WBUFS = 2,
     parameter BUBBLE_DELAY = 5,
-    parameter LAND_BOUND = 7
+    parameter LAND_BOUND = 7,
+    parameter REISSUE_BOUND = 7,
+    parameter FREE_WAIT = 6
 ) (
     input wire clk,
     input wire [`AKG_LINE_BITS-1:0] fe_wdb_rd_data,
@@ -37,6 +39,7 @@ module akg_data_formal #(
     input wire tp_dop_dirty,
     input wire [`AKG_LINE_BITS-1:0] wb_dt_rd_data,
     input wire [1:0] wb_dt_rd_ue,
+    input wire wb_dt_rd_wait,
     input wire wb_dt_cmp_valid,
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
     input wire [1:0] wb_dt_cmp_resp,
@@ -121,6 +124,7 @@ module akg_data_formal #(
       .dt_wb_rd_idx(),
       .wb_dt_rd_data(wb_dt_rd_data),
       .wb_dt_rd_ue(wb_dt_rd_ue),
+      .wb_dt_rd_wait(wb_dt_rd_wait),
       .wb_dt_cmp_valid(wb_dt_cmp_valid),
       .wb_dt_cmp_slot(wb_dt_cmp_slot),
       .wb_dt_cmp_resp(wb_dt_cmp_resp),
@@ -162,6 +166,26 @@ module akg_data_formal #(
   always @(posedge clk) begin
     if (!rst_n || !head_ready || land) wait_reg <= 4'd0;
     else if (wait_reg != 4'hf) wait_reg <= wait_reg + 4'd1;
+  end
+
+  // Count the cycles a deferred head waits
+  wire head_deferred = u_data.wq_head_valid && u_data.wq_head_defer;
+  reg [3:0] defer_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !head_deferred || u_data.reissue) defer_wait_reg <= 4'd0;
+    else if (defer_wait_reg != 4'hf) defer_wait_reg <= defer_wait_reg + 4'd1;
+  end
+
+  // Count the forwards since a write-back row reported its wait
+  wire forward = u_data.dt_wb_rd_valid;
+  reg [3:0] fwd_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) fwd_run_reg <= 4'd0;
+    else if (forward && (wb_dt_rd_wait || fwd_run_reg != 4'd0) && fwd_run_reg != 4'hf)
+      fwd_run_reg <= fwd_run_reg + 4'd1;
+    else if (!forward) fwd_run_reg <= 4'd0;
   end
 
   // Follow two pushes to one row
@@ -394,6 +418,8 @@ module akg_data_formal #(
   always @* begin
     if (rst_n) begin
       assert (wait_reg < LAND_BOUND);
+      assert (defer_wait_reg < REISSUE_BOUND);
+      if (forward) assert (fwd_run_reg < FREE_WAIT);
       if (first_lands) begin
         assert (land_row == pair_row_reg);
         assert (!first_landed_reg);
