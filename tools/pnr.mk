@@ -16,6 +16,12 @@ GLS_SEED ?= 1
 # Hook of the stock flow
 PNR_HOOKS = PRE_FINAL_REPORT_TCL=$(abspath tools/pnr_final_report.tcl)
 
+# Clock tree skew bound
+# The ports are timed against the clock at one register, so a tree that spends skew on its own
+# paths moves that register away from the rest. Unbounded, akg_front's tree spread 241 ps and its
+# macros saw the clock 166 ps before the reference register.
+PNR_CTS_ARGS ?= -max_skew 80
+
 # Synthesis folder of a unit in the layout build
 pnr_synth_dir = $(OUT)/synth/$(1)_$(PNR_BUILD)
 
@@ -85,7 +91,7 @@ pnr-unit-%:
 	  AKG_PARAMS="$$(cat $(call pnr_synth_dir,$*)/params.txt)" \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  $(PNR_HOOKS) finish >$(PNR_DIR)/$*/flow.log 2>&1; \
+	  CTS_ARGS="$(PNR_CTS_ARGS)" $(PNR_HOOKS) finish >$(PNR_DIR)/$*/flow.log 2>&1; \
 	status=$$?; \
 	echo "pnr $*: flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr $*: FAIL: the flow did not finish"; exit 1; fi
