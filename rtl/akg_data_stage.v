@@ -69,7 +69,7 @@ module akg_data_stage #(
     input wire rt_take_fill,
     input wire ext_defer,
     input wire [ROW_W-1:0] ext_row,
-    input wire [WQ_DEPTH-1:0] wq_check_rows,
+    input wire [WQ_DEPTH-1:0] wq_line_slots,
     input wire [WQ_W-1:0] wq_tail_idx,
     input wire wb_dt_cmp_valid,
     input wire [`AKG_SLOT_W-1:0] wb_dt_cmp_slot,
@@ -94,6 +94,7 @@ module akg_data_stage #(
     output wire merge_scrub,
     output wire [WQ_W-1:0] merge_idx,
     output wire [ROW_W-1:0] merge_row,
+    output wire [TAG_W-1:0] merge_tag,
     output wire [1:0] merge_halves,
     output wire [575:0] merge_row_code,
     output wire apply_valid,
@@ -384,6 +385,7 @@ module akg_data_stage #(
   // Merge write data at D3
   akg_data_merge #(
       .ROW_W(ROW_W),
+      .TAG_W(TAG_W),
       .WQ_W (WQ_W)
   ) u_merge (
       .clk(clk),
@@ -393,6 +395,7 @@ module akg_data_stage #(
       .d2_fail(write_fail),
       .d2_land_idx(d2_land_idx_reg),
       .d2_row(d2_row_reg),
+      .d2_tag(d2_tag_reg),
       .rewrite_halves(rewrite_halves),
       .corr_line(corr_line),
       .wdb_data(fe_wdb_rd_data),
@@ -403,6 +406,7 @@ module akg_data_stage #(
       .merge_scrub(merge_scrub),
       .merge_idx(merge_idx),
       .merge_row(merge_row),
+      .merge_tag(merge_tag),
       .merge_halves(merge_halves),
       .merge_code(merge_row_code)
   );
@@ -489,8 +493,10 @@ module akg_data_stage #(
       .apply_valid(apply_valid),
       .apply_row(merge_row),
       .apply_row_next(d2_row_reg),
+      .apply_tag(merge_tag),
+      .apply_tag_next(d2_tag_reg),
       .apply_words(apply_words_reg),
-      .apply_slots(wq_check_rows),
+      .apply_slots(wq_line_slots),
       .evict_row(d2_row_reg),
       .evict_tag(d2_tag_reg),
       .evict_words(evict_words),

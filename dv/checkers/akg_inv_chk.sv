@@ -16,6 +16,7 @@ module akg_inv_chk #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire ms_rst_n,
 
     input wire rp_t3_valid,
     input wire [SET_W-1:0] rp_t3_set,
@@ -77,6 +78,7 @@ module akg_inv_chk #(
     input wire dt_wb_valid,
     input wire [WBUF_W-1:0] dt_wb_idx,
     input wire dt_wb_drop,
+    input wire wb_row_read,
     input wire m_axi_awvalid,
     input wire m_axi_awready,
     input wire [`AKG_MID_W-1:0] m_axi_awid
@@ -163,13 +165,13 @@ module akg_inv_chk #(
 
   // Check that lines and reserved ways have one holder
   a_mshr_line_once :
-  assert property (!ms_line_twice);
+  assert property (disable iff (!ms_rst_n) !ms_line_twice);
   a_mshr_way_once :
-  assert property (!ms_way_twice);
+  assert property (disable iff (!ms_rst_n) !ms_way_twice);
   a_wbuf_line_once :
   assert property (!wb_line_twice);
   a_line_one_unit :
-  assert property (!both_held);
+  assert property (disable iff (!ms_rst_n) !both_held);
 
   // Keep the last three commits
   wire t4_line_cmt = (tp_ms_alloc_valid || tp_ms_merge_valid || (tp_wb_alloc_valid && tp_wb_alloc_wthru));
@@ -264,13 +266,27 @@ module akg_inv_chk #(
   a_tp_victim_hazard :
   assert property (t4_new |-> !victim_hazard);
   a_tp_way_free :
-  assert property (t4_rsv |-> !way_held && !way_taken);
+  assert property (disable iff (!ms_rst_n) t4_rsv |-> !way_held && !way_taken);
   a_tp_evict_free :
-  assert property (t4_evict |-> !evict_held && (!tp_ms_alloc_valid ||
+  assert property (disable iff (!ms_rst_n) t4_evict |-> !evict_held && (!tp_ms_alloc_valid ||
       (tp_wb_alloc_line != tp_ms_alloc_line &&
        tp_wb_alloc_line[SET_W-1:0] == tp_ms_alloc_line[SET_W-1:0])));
   a_write_not_held :
   assert property (tp_dop_valid && tp_dop_kind == `AKG_DOP_WRITE |-> !write_held);
+
+  // Count the rows read for the W channel whose address has not gone out
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  reg [WBUF_W+3:0] rows_unsent;
+  wire [WBUF_W+3:0] rows_unsent_now = rows_unsent + wb_row_read - aw_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rows_unsent <= '0;
+    else rows_unsent <= rows_unsent_now;
+  end
+
+  // An address goes out only for a row read in an earlier cycle, so the count never wraps
+  a_aw_after_read :
+  assert property (aw_take |-> rows_unsent != '0);
 
   // Bound the wait of answered MSHRs and of written-back entries
   genvar e;
@@ -284,7 +300,7 @@ module akg_inv_chk #(
           (tp_ms_alloc_valid && tp_ms_alloc_idx == e && !tp_ms_alloc_fetch);
 
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
+        if (!ms_rst_n) begin
           waiting <= 1'b0;
           grants  <= '0;
         end else if (answered) begin
@@ -297,25 +313,28 @@ module akg_inv_chk #(
       end
 
       a_fill_order :
-      assert property (waiting |-> grants < MSHRS);
+      assert property (disable iff (!ms_rst_n) waiting |-> grants < MSHRS);
       a_fill_busy :
-      assert property (waiting && waited |-> ms_fill_valid);
+      assert property (disable iff (!ms_rst_n) waiting && waited |-> ms_fill_valid);
       a_free_at_commit :
-      assert property ($fell(ms_valid[e]) |-> $past(tp_fill_cmt_valid && tp_fill_cmt_idx == e));
+      assert property (disable iff (!ms_rst_n) $past(ms_rst_n) && $fell(ms_valid[e]) |->
+          $past(tp_fill_cmt_valid && tp_fill_cmt_idx == e));
     end
 
     for (e = 0; e < WBUFS; e = e + 1) begin : g_wbuf
       reg waiting;
-      reg [WBUF_W:0] others;
-      wire aw_take = m_axi_awvalid && m_axi_awready;
+      reg [WBUF_W+3:0] others;
+      reg [WBUF_W+3:0] ahead;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           waiting <= 1'b0;
           others  <= '0;
+          ahead   <= '0;
         end else if (dt_wb_valid && dt_wb_idx == e && !dt_wb_drop) begin
           waiting <= 1'b1;
           others  <= '0;
+          ahead   <= rows_unsent_now;
         end else if (wb_refused[e]) begin
           waiting <= 1'b0;
         end else if (waiting && aw_take) begin
@@ -324,11 +343,10 @@ module akg_inv_chk #(
         end
       end
 
-      // An entry's row is read and decoded before its address goes out, so the wait depends on
-      // the hold and on forward reads. The write-back buffer checker bounds the last step, and
-      // the order here bounds how many other addresses may pass.
+      // Rows read before the data arrived leave first, in hold order, and round robin then
+      // reads each other waiting entry at most once before this one
       a_aw_order :
-      assert property (waiting |-> others < WBUFS);
+      assert property (waiting |-> others < ahead + WBUFS);
     end
   endgenerate
 
