@@ -119,11 +119,14 @@ build with the same seed.
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 98.8 %, branches 99.9 %; 55 of 55 required cover points, 1 more reported only | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 | `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 1 to 100: 99 of 100 pass; seeds 41 to 80 after the MSHR changes: 39 of 40 (known issues); not rerun on the final RTL | seeds 1 to 100: 100 of 100; seeds 41 to 80: 40 of 40 | `make soak` |
-| layout of each unit: nets without wire | none | | 0 in each of the 7 units | `make pnr` |
-| layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units | `make pnr` |
-| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +78.34 ps (`akg_data`, WC), worst hold +12.90 ps (`akg_front`, BC), on an earlier RTL (known issues) | `make pnr` |
-| routed netlist of each unit equal to its RTL | proved | | 7 of 7 units | `make pnr-equiv` |
-| synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles | `make gls` |
+| layout of each unit: nets without wire | none | | 0 in each of the 7 units (RTL 5871406) | `make pnr` |
+| layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units (RTL 5871406) | `make pnr` |
+| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +16.92 ps (`akg_front`, WC), worst hold +8.89 ps (`akg_front`, BC), RTL 5871406 | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | | 7 of 7 units (RTL 5871406) | `make pnr-equiv` |
+| synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles (RTL 5871406) | `make gls` |
+
+The layout rows come from the layout results in `syn/README.rst`. Five units
+were laid out on RTL commit f5eaaf6, whose RTL of these units is that of 5871406.
 
 The 60-cycle memory of these tests counts its latency from the AR handshake of a fetch to the
 first R beat. A handshake in cycle a gives the first beat in cycle a+60, or later while the R
@@ -143,43 +146,56 @@ consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 re
 while no other write is in flight (9 cycles after a write hit commits, 15 after memory's B for a
 write-through) are checked by `write_among_hits`.
 
-Synthesis of the large build at the slow corner (`make synth BUILD=large`, one run on the final
-RTL): no stage misses the 1,667 ps clock, but stages still have less than the 167 ps (10 % of the
-clock) that the timing target asks for. The summary step of that run was not waited for, so the
-figures below were grouped from its endpoint reports by the summary's rule, which reproduced the
-summary exactly on an earlier run. Stages below 167 ps:
+Synthesis at the slow corner, one run of each build on RTL commit 5871406: `make synth BUILD=small`
+meets the 1,667 ps clock in every stage, the worst with +6.3 ps (237,319 cells), and `make synth
+BUILD=large` misses it in one stage by 281.1 ps (270,634 cells, known issues). Stages below the
+167 ps (10 % of the clock) that the timing target asks for, named by unit path and register
+prefix, with the slack of the same stage in the other build:
 
-| stage | slack |
-| --- | --- |
-| maintenance step, T4 registers (`u_tagpipe` `u_sysop t4`) | +57.6 ps |
-| retire queue EVICT drop flags (`u_data` `u_retire defer`) | +65.4 ps |
-| AR skid buffer head and spare (`u_front` `u_ar_skid`) | +71.2 and +78.1 ps |
-| read data buffer head flags (`u_front` `u_rdata head`) | +83.5 ps |
-| write-back hold rows (`u_wbuf` `u_wbeat hold`) | +86.4 ps |
-| MSHR fill pipe (`u_mshr fill`) | +106.6 ps |
-| tag RAM address | +110.4 ps |
-| data bubble credit (`u_data` `u_hold credit`) | +151.3 ps |
-| read return register (`u_front` `u_rdata r`) | +158.3 ps |
+| stage | large | small |
+| --- | --- | --- |
+| `u_front` `u_rdata next` | -281.1 ps | +601.4 ps |
+| `u_data` `u_retire scrub` | +60.2 ps | +387.2 ps |
+| `u_data` `u_retire room` | +71.4 ps | +358.9 ps |
+| `u_tagpipe` `u_sysop t4` | +89.4 ps | +6.3 ps |
+| `u_wbuf` `u_wbeat hold` | +93.1 ps | +51.3 ps |
+| `u_front` `u_rdata head` | +106.7 ps | +329.8 ps |
+| `u_data` `u_retire head` | +120.5 ps | +192.5 ps |
+| tag RAM macro pins (`u_tagpipe` `u_array.u_ram macro`) | +124.2 ps | +151.7 ps |
+| `u_mshr` `fill` | +125.5 ps | +423.7 ps |
+| `u_front` `u_write w` | +139.4 ps | +443.8 ps |
+| `u_wbuf` `u_strb_dec data` | +142.1 ps | +354.2 ps |
+| `u_data` `u_wq data` | +153.5 ps | +120.3 ps |
+| `u_data` `u_retire words` | +163.2 ps | +203.1 ps |
+| `u_wbuf` `u_strb_ram mem` | +163.2 ps | +484.5 ps |
+| `u_data` `u_retire late` | +179.1 ps | +103.2 ps |
+| `u_wbuf` `u_strb_ram array` | +243.4 ps | +121.3 ps |
+| `u_data` `u_fill head` | +273.8 ps | +141.9 ps |
+| `u_data` `u_retire defer` | +249.8 ps | +162.2 ps |
 
-The stages that the timing work of this release started from now have room: the arbiter's fill
-hold (+7.6 ps before), the maintenance engine state (+66.5 ps), the write queue head (+74.1 ps), the
-MSHR flags from the reset (+98.5 ps), the error log capture, the one-ID read return, the issue
-queue offer and the APB read data (+403.9 ps). The slack of a stage moves by up to about 80 ps
-between runs when unrelated logic changes, because the synthesis tool's buffering and sizing follow
-the whole design, while two runs of the same RTL give the same result.
+The slack of a stage moves between runs when other logic or the constraints change, because the
+synthesis tool's buffering and sizing follow the whole design, while two runs of the same RTL and
+constraints give the same result.
 
 ## Known issues
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness found by
 review, with its reason.
 
-- **Timing margin target missed.** `make synth BUILD=large` meets 600 MHz at the slow corner in
-  every stage in the last run on the final RTL, but ten stages (listed with the synthesis results)
-  have less than the 167 ps that the target asks for, the worst +57.6 ps (the maintenance step's
-  T4 registers, behind the late choice between the two tag copies). Three designers worked on the
-  stages over this release. The target was met in no run, so the best figure is the list above.
-  Because stages move by up to about 80 ps when unrelated logic changes, a later run can also
-  miss the clock.
+- **Timing margin target missed.** The target asks every stage for 167 ps (10 % of the clock) at
+  the slow corner. In the synthesis runs on RTL commit 5871406, 14 stages of the large build and 8
+  of the small build have less (listed with the synthesis results). The target was met in no run,
+  so the best figures are those of the list. Because a stage moves by up to about 300 ps between
+  runs when other logic or the constraints change, a later run can also miss the clock.
+- **`make synth BUILD=large` misses the clock in one stage.** On RTL commit 5871406 the read data
+  buffer's beat counts (`u_front` `u_rdata next`) miss by 281.1 ps, on the path from
+  `u_front.u_rsplit.check_len_reg[0]` to `u_front.u_rdata.next_beats_reg[11][1]`. The path has 9
+  levels of logic, but the synthesis tool drove its 896 loads through a chain of x1 inverters with
+  22 to 29 loads each. The same RTL with the constraints from before the port budgets between
+  units, synthesized once by `tools/synth.sh` with `SYNTH_SDC` pointing at them, met the clock in
+  every stage (worst +14.9 ps), and `make synth SYNTH_TOP=akg_front BUILD=large` meets it in that
+  stage with either constraints (+672.3 ps with the current ones, +607.2 ps with the earlier). The
+  large build is not laid out, and `make gls` uses the small build.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69.16 cycles (large)
   and 69.04 cycles (small) per MSHR against the design budget of 68, so the test fails in both
   builds and is listed in `dv/tests/known_failures.txt`. A listed run counts as a known issue
@@ -265,25 +281,10 @@ review, with its reason.
   for the whole slice brings the clock to the reference register of every unit, against which that
   unit's ports are timed, at the same time, and that tree is not built. The large build is not
   laid out.
-- **The synthesis figures above predate the port clock.** Since the ports are timed against
-  `clk_ports`, synthesis counts their budgets from the registers' clock edge, so input paths no
-  longer gain the estimated depth of the clock tree and output paths no longer lose it.
-  `akg_front`, whose RTL did not change, went from +67.6 to +141.0 ps in `make synth
-  SYNTH_TOP=akg_front BUILD=small`. On the RTL of this release, `make synth BUILD=small` misses
-  the clock by 6.4 ps from the `s_axi_arsize` port into the AR skid buffer's head (its internal
-  paths have +356.6 ps), and `akg_data` alone misses by 1.6 ps. `make pnr` and `make gls` go on
-  with such a netlist and say so.
 - **Equivalence lets the reference's unknown values pass.** Where the RTL reference holds x (reads
   past the end of a vector, the read data of the RAM models), the check takes any value as equal
   (`golden_x: dont_care`), and registers are matched freely after power-up (`mode: replace`). A
   changed gate in a copy of the `akg_mshr` netlist was reported not equivalent.
-- **The layout was not rerun on the final RTL.** The layout figures in the results are from a run
-  on the RTL before the last timing, retire and write-back changes of this release.
-- **`akg_data` misses hold at BC on a later RTL.** A `make pnr` run on the RTL after the last
-  timing changes met every rule in `akg_front`, `akg_tagpipe`, `akg_repl`, `akg_mshr` and
-  `akg_regs`, but left `akg_data` with a worst hold slack of -5.52 ps at BC (setup +114.42 ps at
-  WC, no rule violation, no unrouted net), although hold is repaired to a 10 ps margin. The table
-  above is from the run before those changes. `akg_wbuf` had not finished in that run.
 - **Macro pins need clear M5 tracks.** The router leaves spacing faults and shorts at macro pins
   that an M5 track crosses, because the pins lie 24 nm from the ends of the macros' M4 supply
   straps. `akg_repl` had 54 to 904 such violations in five runs. After macro placement, every
