@@ -2,7 +2,9 @@
 
 LAYOUT_TOOL ?= laypnr
 PNR_BUILD ?= small
-PNR_UNITS ?= akg_front akg_tagpipe akg_repl akg_mshr akg_wbuf akg_data akg_regs
+PNR_ALL_UNITS = akg_front akg_tagpipe akg_repl akg_mshr akg_wbuf akg_data akg_regs
+PNR_UNITS ?= $(PNR_ALL_UNITS)
+PNR_BUDGET_DIR = $(OUT)/pnr-budgets
 PNR_DIR = $(OUT)/pnr
 PNR_CORES ?= 3
 PNR_EQUIV_DIR = $(OUT)/pnr-equiv
@@ -11,14 +13,14 @@ GLS_BUILD ?= small
 GLS_TEST ?= smoke
 GLS_SEED ?= 1
 
-# Hooks of the stock flow
-PNR_ALIGN_HOOK = $(abspath tools/pnr_align.tcl)
-PNR_HOOKS = POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) PRE_GLOBAL_PLACE_SKIP_IO_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_GLOBAL_PLACE_TCL=$(PNR_ALIGN_HOOK) PRE_RESIZE_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_DETAIL_PLACE_TCL=$(PNR_ALIGN_HOOK) PRE_REPAIR_TIMING_POST_PLACE_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_CTS_TCL=$(PNR_ALIGN_HOOK) PRE_GLOBAL_ROUTE_TCL=$(PNR_ALIGN_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_FILLCELL_TCL=$(PNR_ALIGN_HOOK) PRE_DENSITY_FILL_TCL=$(PNR_ALIGN_HOOK) \
-  PRE_FINAL_REPORT_TCL=$(abspath tools/pnr_final_report.tcl)
+# Hook of the stock flow
+PNR_HOOKS = PRE_FINAL_REPORT_TCL=$(abspath tools/pnr_final_report.tcl)
+
+# Clock tree skew bound
+# The ports are timed against the clock at one register, so a tree that spends skew on its own
+# paths moves that register away from the rest. Unbounded, akg_front's tree spread 241 ps and its
+# macros saw the clock 166 ps before the reference register.
+PNR_CTS_ARGS ?= -max_skew 80
 
 # Synthesis folder of a unit in the layout build
 pnr_synth_dir = $(OUT)/synth/$(1)_$(PNR_BUILD)
@@ -27,7 +29,7 @@ pnr_synth_dir = $(OUT)/synth/$(1)_$(PNR_BUILD)
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))
 
-.PHONY: pnr pnr-check pnr-equiv gls gls-netlist gls-test gls-reset
+.PHONY: pnr pnr-check pnr-budgets pnr-equiv gls gls-netlist gls-test gls-reset
 
 # Lay out every unit, then read the reports
 # A unit whose flow fails does not stop the others, and the target fails at the end.
@@ -44,6 +46,28 @@ pnr:
 
 pnr-check:
 	@python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+# Time the ports of every unit's netlist, then split the period at each net between units
+pnr-budgets:
+	@command -v $(LAYOUT_TOOL) >/dev/null || { echo "pnr-budgets: $(LAYOUT_TOOL) is not on PATH"; exit 1; }
+	@rm -rf $(PNR_BUDGET_DIR)
+	@mkdir -p $(PNR_BUDGET_DIR)
+	@for unit in $(PNR_ALL_UNITS); do \
+	  echo "pnr-budgets $$unit: synthesis, build $(PNR_BUILD)"; \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit BUILD=$(PNR_BUILD) >$(PNR_BUDGET_DIR)/$$unit-synth.log 2>&1 \
+	    || { grep -q '^result: ' $(OUT)/synth/$${unit}_$(PNR_BUILD)/summary.txt 2>/dev/null \
+	         && test -s $(OUT)/synth/$${unit}_$(PNR_BUILD)/$$unit.v \
+	         && echo "pnr-budgets $$unit: synthesis missed the clock, timing the netlist's ports anyway"; } \
+	    || { tail -n 20 $(PNR_BUDGET_DIR)/$$unit-synth.log; echo "pnr-budgets $$unit: FAIL: synthesis"; exit 1; }; \
+	  echo "pnr-budgets $$unit: port paths with $(LAYOUT_TOOL)"; \
+	  PORT_PATHS_UNIT=$$unit PORT_PATHS_NETLIST=$(OUT)/synth/$${unit}_$(PNR_BUILD)/$$unit.v \
+	    PORT_PATHS_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" PORT_PATHS_OUT=$(PNR_BUDGET_DIR)/$$unit.paths \
+	    $(LAYOUT_TOOL) -exit syn/port_paths.tcl >$(PNR_BUDGET_DIR)/$$unit-paths.log 2>&1 \
+	    || { tail -n 20 $(PNR_BUDGET_DIR)/$$unit-paths.log; echo "pnr-budgets $$unit: FAIL: port paths"; exit 1; }; \
+	done
+	@python3 syn/port_budgets.py --sdc syn/akg_slc.sdc --top rtl/akg_slc.v --out syn/akg_ports.sdc \
+	  $(addprefix $(PNR_BUDGET_DIR)/,$(addsuffix .paths,$(PNR_ALL_UNITS))) | tee $(PNR_BUDGET_DIR)/budgets.txt; \
+	  exit $${PIPESTATUS[0]}
 
 # Synthesize one unit with its stages, then run the stock flow on its netlist
 # A netlist that misses the clock in synthesis is still laid out, since the layout's own repair and
@@ -67,7 +91,7 @@ pnr-unit-%:
 	  AKG_PARAMS="$$(cat $(call pnr_synth_dir,$*)/params.txt)" \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  $(PNR_HOOKS) finish >$(PNR_DIR)/$*/flow.log 2>&1; \
+	  CTS_ARGS="$(PNR_CTS_ARGS)" $(PNR_HOOKS) finish >$(PNR_DIR)/$*/flow.log 2>&1; \
 	status=$$?; \
 	echo "pnr $*: flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr $*: FAIL: the flow did not finish"; exit 1; fi
@@ -81,7 +105,7 @@ pnr-signoff-%:
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/$*.v) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  PRE_SIGNOFF_TCL=$(PNR_ALIGN_HOOK) RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
+	  RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
 	  >$(PNR_DIR)/$*/signoff.log 2>&1
 
 # Prove each routed netlist equal to its RTL
