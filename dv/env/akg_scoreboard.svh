@@ -638,9 +638,16 @@ class akg_scoreboard extends akg_axi_listener;
     foreach (definite[j]) partners.push_back(definite[j]);
     foreach (optional[j]) partners.push_back(optional[j]);
 
+    // Apply them in request order, because a write whose B carried an error may still have
+    // changed some of its lines before a later write of the same ID changed them again.
     base_images(line, images);
-    foreach (definite[j]) take_effect(images, definite[j], line, partners);
-    foreach (optional[j]) maybe_effect(images, optional[j], line, partners);
+    foreach (write_log[j]) begin
+      w = write_log[j];
+      if (w.addr_cycle > r.done_cycle) break;
+      if (w.bad != BAD_NONE || refused(w) || !touches(w, line)) continue;
+      if (w.resolved && w.done_cycle < r.addr_cycle && w.applied && !w.uncertain) take_effect(images, w, line, partners);
+      else maybe_effect(images, w, line, partners);
+    end
     foreach (optional[j]) maybe_effect(images, optional[j], line, partners);
 
     // Find an image that every beat agrees with
