@@ -34,6 +34,7 @@ package akg_test_pkg;
   // Write-back progress and retires of refused writes
   `include "directed/akg_wbuf_starve_tests.svh"
   `include "errors/akg_retire_write_tests.svh"
+  `include "errors/akg_refused_burst_tests.svh"
 
   // Many sources at once
   `include "hostile/akg_hostile_tests.svh"

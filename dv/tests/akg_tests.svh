@@ -632,6 +632,7 @@ function automatic akg_test akg_create_test(string name, akg_env env);
       if (test == null) test = akg_create_legal_reset_test(name, env);
       if (test == null) test = akg_create_wbuf_starve_test(name, env);
       if (test == null) test = akg_create_retire_write_test(name, env);
+      if (test == null) test = akg_create_refused_burst_test(name, env);
       return test;
     end
   endcase
