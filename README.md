@@ -247,12 +247,11 @@ review, with its reason.
 - **The soak of `hostile_mix` ran 100 seeds per build on an earlier RTL, not on the final one.**
   `make soak` with seeds 1 to 100 passed 199 of 200 runs on the RTL before the write-back buffer
   and front changes of this release (the failure, large seed 61, was the scoreboard fault below),
-  and seeds 41 to 80 passed 79 of 80 after the MSHR changes. Seed 44 of the large build failed
-  there: a write of partition 2 answered SLVERR (ID 0x41, B at cycle 164051) read back at cycle
-  164189 with its bytes in the second half of line 0x180023a and not in the first, although a line
-  operation takes effect wholly or not at all. The cause was not found. The seed passes on the
-  final RTL, whose timing differs, so that run says nothing about the cause, and the seed stays in
-  `dv/tests/known_failures.txt`. `make soak` was not rerun on the final RTL.
+  and seeds 41 to 80 passed 79 of 80 after the MSHR changes. The failing run, large seed 44, came
+  from a scoreboard fault. The scoreboard applied a later write before an earlier one that was
+  answered SLVERR but had still changed the same line, as the Interface chapter allows, and the
+  seed passes on that RTL with the scoreboard as it is now. `make soak` was not rerun on the final
+  RTL.
 - **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
   write as a write's own write-through when every byte it carries matches that write, so a refused
   one-byte write-through of another write whose byte happens to hold the same value makes it expect
