@@ -35,6 +35,7 @@ package akg_test_pkg;
   `include "directed/akg_wbuf_starve_tests.svh"
   `include "errors/akg_retire_write_tests.svh"
   `include "errors/akg_burst_order_tests.svh"
+  `include "errors/akg_refused_burst_tests.svh"
 
   // Many sources at once
   `include "hostile/akg_hostile_tests.svh"
