@@ -114,7 +114,7 @@ build with the same seed.
 | read-hit bandwidth, one ID, 32-byte reads | at least 28 bytes per cycle | 32.00 | 32.00 | `make test` (`read_hit_one_id`) |
 | streaming read misses, 60-cycle memory | at least 85 % (large), 45 % (small) of 32 bytes per cycle | 91.3 % (29.20 bytes per cycle) | 46.2 % (14.77 bytes per cycle) | `make test` (`stream_miss`) |
 | scan resistance, working-set accesses hitting after warm-up, one request outstanding | at least 95 % | 100.00 % | 100.00 % | `make test` (`scan_resist`) |
-| scan resistance, many requests outstanding | at least 95 % | 98.03 % | 98.61 % | `make test` (`scan_resist_pipelined`) |
+| scan resistance, many requests outstanding | at least 95 % | 97.69 % | 98.26 % | `make test` (`scan_resist_pipelined`) |
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 98.8 %, branches 99.9 %; 55 of 55 required cover points, 1 more reported only | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
@@ -137,7 +137,7 @@ in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 %
 89.1 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
 changes. The scan pattern runs 48 passes and the first 24 are the
 warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
-outstanding, and pass 23 and 17 with many, because a working-set line that misses while every
+outstanding, and pass 24 and 28 with many, because a working-set line that misses while every
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
