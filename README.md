@@ -132,9 +132,9 @@ The 60-cycle memory of these tests counts its latency from the AR handshake of a
 first R beat. A handshake in cycle a gives the first beat in cycle a+60, or later while the R
 channel still carries the beats of an earlier fetch.
 
-Figures reported without a target: in the same `make soak` run the working set of `hostile_mix` hit
-in 79.0 % to 94.3 % of its line operations (large, 90.6 % on average) and 82.0 % to 95.4 % (small,
-89.1 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
+Figures reported without a target: in the 40-seed `make soak` run on RTL 5871406 the working set
+of `hostile_mix` hit in 79.4 % to 95.3 % of its line operations (large, 90.9 % on average) and
+83.1 % to 93.8 % (small, 89.0 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
 changes. The scan pattern runs 48 passes and the first 24 are the
 warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
 outstanding, and pass 24 and 28 with many, because a working-set line that misses while every
