@@ -593,6 +593,8 @@ class akg_scoreboard extends akg_axi_listener;
     akg_line_t images[$];
     akg_axi_burst definite[$];
     akg_axi_burst optional[$];
+    akg_axi_burst ordered[$];
+    bit sure[$];
     akg_axi_burst partners[$];
     akg_axi_burst w;
     bit [39:0] a;
@@ -631,7 +633,9 @@ class akg_scoreboard extends akg_axi_listener;
       w = write_log[j];
       if (w.addr_cycle > r.done_cycle) break;
       if (w.bad != BAD_NONE || refused(w) || !touches(w, line)) continue;
-      if (w.resolved && w.done_cycle < r.addr_cycle && w.applied && !w.uncertain) definite.push_back(w);
+      ordered.push_back(w);
+      sure.push_back(w.resolved && w.done_cycle < r.addr_cycle && w.applied && !w.uncertain);
+      if (sure[$]) definite.push_back(w);
       else optional.push_back(w);
     end
     partners = folded;
@@ -641,12 +645,9 @@ class akg_scoreboard extends akg_axi_listener;
     // Apply them in request order, because a write whose B carried an error may still have
     // changed some of its lines before a later write of the same ID changed them again.
     base_images(line, images);
-    foreach (write_log[j]) begin
-      w = write_log[j];
-      if (w.addr_cycle > r.done_cycle) break;
-      if (w.bad != BAD_NONE || refused(w) || !touches(w, line)) continue;
-      if (w.resolved && w.done_cycle < r.addr_cycle && w.applied && !w.uncertain) take_effect(images, w, line, partners);
-      else maybe_effect(images, w, line, partners);
+    foreach (ordered[j]) begin
+      if (sure[j]) take_effect(images, ordered[j], line, partners);
+      else maybe_effect(images, ordered[j], line, partners);
     end
     foreach (optional[j]) maybe_effect(images, optional[j], line, partners);
 
