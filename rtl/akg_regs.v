@@ -109,6 +109,7 @@ module akg_regs #(
   localparam integer COUNT_WORDS = 8;
   localparam integer SCRUB_W = `AKG_SCRUB_INTERVAL_W;
   localparam [SCRUB_W-1:0] SCRUB_INTERVAL_RESET = `AKG_SCRUB_INTERVAL_MIN;
+  localparam [0:0] SCRUB_ENABLE_RESET = 1'b1;
 
   // Interrupt causes
   localparam integer IRQ_ERROR = 0;
@@ -262,7 +263,7 @@ module akg_regs #(
   // the copy have reset, so their reset values are returned instead of their contents.
   wire own_word = !fixed_word && word[9:4] != WORD_FLT_STATUS[9:4];
   wire [31:0] reset_data = ({32{gmask_word}} & {{(32 - GROUPS) {1'b0}}, ALL_GROUPS}) |
-      ({32{scrub_word}} & {SCRUB_INTERVAL_RESET, 7'd0, 1'b1});
+      ({32{scrub_word}} & {SCRUB_INTERVAL_RESET, 7'd0, SCRUB_ENABLE_RESET});
   wire [31:0] read_value = reset_n_reg || !own_word ? read_data : reset_data;
 
   // Check a command in the setup phase
@@ -352,7 +353,7 @@ module akg_regs #(
 
   always @(posedge clk) begin
     if (!reset_n_reg) begin
-      scrub_enable_reg   <= 1'b1;
+      scrub_enable_reg   <= SCRUB_ENABLE_RESET;
       scrub_interval_reg <= SCRUB_INTERVAL_RESET;
     end else if (write_access && scrub_word) begin
       scrub_enable_reg   <= scrub_next[0];
