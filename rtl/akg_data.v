@@ -100,16 +100,23 @@ module akg_data #(
   localparam CREDIT_W = 4;
 
   // Walk the rows after reset
+  // The bank write data takes its own copy of the done flag, so that the 576 data gates do not
+  // load the flag that starts the D0 decode.
   reg [ROW_W-1:0] init_row_reg;
   reg init_done_reg;
+  reg init_done_wdata_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       init_row_reg  <= {ROW_W{1'b0}};
       init_done_reg <= 1'b0;
+      init_done_wdata_reg <= 1'b0;
     end else if (!init_done_reg) begin
       init_row_reg <= init_row_reg + 1'b1;
-      if (init_row_reg == ROWS[ROW_W-1:0] - 1'b1) init_done_reg <= 1'b1;
+      if (init_row_reg == ROWS[ROW_W-1:0] - 1'b1) begin
+        init_done_reg <= 1'b1;
+        init_done_wdata_reg <= 1'b1;
+      end
     end
   end
 
@@ -294,7 +301,8 @@ module akg_data #(
       assign bank_we[g] = !init_done_reg || (land_go && wq_head_halves[g]);
       assign bank_addr[g] = !init_done_reg ? init_row_reg :
           ((tp_dop_sys || (tp_dop_cmt_valid && ext_banks[g])) ? ext_row : idle_row);
-      assign bank_wdata[g] = init_done_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b0}};
+      assign bank_wdata[g] = init_done_wdata_reg ? wq_head_data[g*ROW_BITS+:ROW_BITS] :
+          {ROW_BITS{1'b0}};
     end
   endgenerate
 
