@@ -339,11 +339,12 @@ module akg_data_fill #(
     end
   end
 
+  // Load the encoded line in every cycle
+  // The queue reads it only with done_valid, a cycle after the finish, so the finish decode
+  // enables only the narrow registers and not the 576 data bits.
   always @(posedge clk) begin
-    if (finish) begin
-      done_idx_reg  <= head_land_idx_sel;
-      done_data_reg <= bad_code;
-    end
+    if (finish) done_idx_reg <= head_land_idx_sel;
+    done_data_reg <= bad_code;
   end
 
   assign done_valid = done_valid_reg;
