@@ -68,6 +68,8 @@ module akg_data_fill #(
   localparam TGT_W = 3;
   localparam CTRL_W = 3 + 4 + 2 + 1;
   localparam LINE_BYTES = `AKG_LINE_BITS / 8;
+  localparam LINE_COPIES = 4;
+  localparam COPY_BITS = `AKG_LINE_BITS / LINE_COPIES;
 
   wire [`AKG_LINE_BITS-1:0] entry_line[0:DEPTH-1];
   reg land_reg[0:DEPTH-1];
@@ -86,7 +88,7 @@ module akg_data_fill #(
   reg [TAG_W-1:0] rt_tag_reg;
 
   reg [DEPTH-1:0] head_sel_reg;
-  reg [DEPTH-1:0] line_sel_reg;
+  reg [LINE_COPIES*DEPTH-1:0] line_sel_reg;
   reg [DEPTH_W-1:0] tail_reg;
   reg tail_wrap_reg;
   reg head_wrap_reg;
@@ -138,7 +140,9 @@ module akg_data_fill #(
   integer b;
 
   // Select the head line and fields
-  // The line select has its own copy of the pointer to keep its fan-out off the control fields.
+  // The line select has its own copies of the pointer to keep its fan-out off the control fields.
+  // Each copy selects a quarter of the line, so that no pointer bit drives all 512 bits. The
+  // first copy also enables the merges.
   reg [`AKG_LINE_BITS-1:0] head_line_sel;
   reg head_land_sel;
   reg [WQ_W-1:0] head_land_idx_sel;
@@ -148,6 +152,7 @@ module akg_data_fill #(
   reg [ROW_W-1:0] head_row_sel;
   reg [TAG_W-1:0] head_tag_sel;
   integer i;
+  integer c;
 
   always @* begin
     head_line_sel = {`AKG_LINE_BITS{1'b0}};
@@ -162,7 +167,10 @@ module akg_data_fill #(
       head_words_sel = head_words_sel | (words_reg[i] & {8{head_sel_reg[i]}});
       head_row_sel = head_row_sel | (row_reg[i] & {ROW_W{head_sel_reg[i]}});
       head_tag_sel = head_tag_sel | (tag_reg[i] & {TAG_W{head_sel_reg[i]}});
-      head_line_sel = head_line_sel | (entry_line[i] & {`AKG_LINE_BITS{line_sel_reg[i]}});
+      for (c = 0; c < LINE_COPIES; c = c + 1) begin
+        head_line_sel[c*COPY_BITS+:COPY_BITS] = head_line_sel[c*COPY_BITS+:COPY_BITS] |
+            (entry_line[i][c*COPY_BITS+:COPY_BITS] & {COPY_BITS{line_sel_reg[c*DEPTH+i]}});
+      end
       head_bad_sel = head_bad_sel | (bad_reg[i] & {8{head_sel_reg[i]}});
       head_land_sel = head_land_sel | (land_reg[i] & head_sel_reg[i]);
       head_land_idx_sel = head_land_idx_sel | (land_idx_reg[i] & {WQ_W{head_sel_reg[i]}});
@@ -463,7 +471,7 @@ module akg_data_fill #(
   always @(posedge clk) begin
     if (!rst_n) begin
       head_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
-      line_sel_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      line_sel_reg <= {LINE_COPIES{{(DEPTH - 1) {1'b0}}, 1'b1}};
       tail_reg <= {DEPTH_W{1'b0}};
       tail_wrap_reg <= 1'b0;
       head_wrap_reg <= 1'b0;
@@ -477,7 +485,10 @@ module akg_data_fill #(
     end else begin
       if (pop) begin
         head_sel_reg <= {head_sel_reg[DEPTH-2:0], head_sel_reg[DEPTH-1]};
-        line_sel_reg <= {line_sel_reg[DEPTH-2:0], line_sel_reg[DEPTH-1]};
+        for (c = 0; c < LINE_COPIES; c = c + 1) begin
+          line_sel_reg[c*DEPTH+:DEPTH] <=
+              {line_sel_reg[c*DEPTH+:DEPTH-1], line_sel_reg[c*DEPTH+DEPTH-1]};
+        end
       end
       if (cap_valid) {tail_wrap_reg, tail_reg} <= {tail_wrap_reg, tail_reg} + 1'b1;
       if (pop && head_sel_reg[DEPTH-1]) head_wrap_reg <= !head_wrap_reg;
