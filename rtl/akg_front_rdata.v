@@ -409,6 +409,15 @@ module akg_front_rdata (
     end
   end
 
+  // Fold a burst fix into the count fields
+  // The fix of a malformed burst's first op is registered from the same grant as that op's
+  // descriptor, so it always comes with the descriptor write to the same slot. The fixed count is
+  // chosen once ahead of the slot decode, which leaves each count table a single write and keeps
+  // the fix's count off the 64 slot enables.
+  wire [7:0] store_beats = sd_fix_valid ? sd_fix_beats : sd_beats_reg;
+  wire [7:0] store_next_beats = sd_fix_valid ? (sd_fix_beats - 8'd1) : (sd_beats_reg - 8'd1);
+  wire store_single = sd_fix_valid ? (sd_fix_beats == 8'd0) : (sd_beats_reg == 8'd0);
+
   // Store descriptors
   // The second offset and the count after the first beat are stored too, so that a returning
   // line is stepped without an adder behind the slot lookup.
@@ -423,16 +432,13 @@ module akg_front_rdata (
       next_off_reg[sd_slot_reg] <= step_off(sd_off_reg, sd_size_reg, sd_mask_reg);
       size_reg[sd_slot_reg] <= sd_size_reg;
       mask_reg[sd_slot_reg] <= sd_mask_reg;
-      beats_reg[sd_slot_reg] <= sd_beats_reg;
-      next_beats_reg[sd_slot_reg] <= sd_beats_reg - 8'd1;
-      single_reg[sd_slot_reg] <= (sd_beats_reg == 8'd0);
+      beats_reg[sd_slot_reg] <= store_beats;
+      next_beats_reg[sd_slot_reg] <= store_next_beats;
+      single_reg[sd_slot_reg] <= store_single;
       last_reg[sd_slot_reg] <= sd_last_reg;
       err_reg[sd_slot_reg] <= 1'b0;
     end
     if (sd_fix_valid) begin
-      beats_reg[sd_fix_slot] <= sd_fix_beats;
-      next_beats_reg[sd_fix_slot] <= sd_fix_beats - 8'd1;
-      single_reg[sd_fix_slot] <= (sd_fix_beats == 8'd0);
       last_reg[sd_fix_slot] <= 1'b1;
       err_reg[sd_fix_slot] <= 1'b1;
     end
