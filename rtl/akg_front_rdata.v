@@ -95,6 +95,7 @@ module akg_front_rdata (
 
   // Read pipeline and line queue
   reg ram1_valid_reg;
+  (* keep *) reg ram1_load_reg;
   reg ram2_valid_reg;
   reg ram2_desc_valid_reg;
   reg ram2_data_valid_reg;
@@ -504,24 +505,29 @@ module akg_front_rdata (
       .WORDS(WORDS)
   ) u_dec (
       .clk(clk),
-      .load(ram1_valid_reg),
+      .load(ram1_load_reg),
       .row(ram_row),
       .data(ram_rd_data),
       .single_error(ram_single),
       .double_error(ram_double)
   );
 
-  // Keep copies of the second-cycle flag for the wide selects
-  // The descriptor and the line each take their own copy, so that neither select sits behind the
-  // buffering of the other or of the control logic.
+  // Keep copies of the read flags for the wide selects
+  // The check register's load enable spans the whole corrected row, so it takes its own copy of
+  // the first-cycle flag, marked keep so that synthesis does not join it back, and the control
+  // logic keeps the original. In the second cycle the descriptor and the line each take their
+  // own copy, so that neither select sits behind the buffering of the other or of the control
+  // logic.
   always @(posedge clk) begin
     if (!rst_n) begin
       ram1_valid_reg <= 1'b0;
+      ram1_load_reg <= 1'b0;
       ram2_valid_reg <= 1'b0;
       ram2_desc_valid_reg <= 1'b0;
       ram2_data_valid_reg <= 1'b0;
     end else begin
       ram1_valid_reg <= ram_read;
+      ram1_load_reg <= ram_read;
       ram2_valid_reg <= ram1_valid_reg;
       ram2_desc_valid_reg <= ram1_valid_reg;
       ram2_data_valid_reg <= ram1_valid_reg;
