@@ -48,6 +48,8 @@ module akg_front_rdata (
   localparam [3:0] RAM_ID = 4'd1;
   localparam LQ_DEPTH = 4;
   localparam LQ_W = 2;
+  localparam LINK_COPIES = 4;
+  localparam LINK_SPAN = SLOTS / LINK_COPIES;
   // Descriptor: id, offset, size, step mask, beats - 1, last, error, response
   localparam DESC_W = SID_W + 6 + 3 + 6 + 8 + 1 + 1 + 4;
   localparam P_RESP = 0;
@@ -87,6 +89,7 @@ module akg_front_rdata (
   reg sd_valid_reg;
   reg [SLOT_W-1:0] sd_slot_reg;
   reg [SID_W-1:0] sd_id_reg;
+  (* keep *) reg [SID_W-1:0] sd_link_id_reg[0:LINK_COPIES-1];
   reg [5:0] sd_off_reg;
   reg [2:0] sd_size_reg;
   reg [5:0] sd_mask_reg;
@@ -331,11 +334,19 @@ module akg_front_rdata (
     sd_last_reg  <= sd_wr_last;
   end
 
+  // Keep copies of the ID for the link compare
+  // Each copy serves a quarter of the slots, so the compare against every tail does not wait on
+  // one register driving all of them beside the ID table's write. The copies are marked keep,
+  // because synthesis otherwise joins registers that are equal from reset on.
+  always @(posedge clk) begin
+    for (i = 0; i < LINK_COPIES; i = i + 1) sd_link_id_reg[i] <= sd_wr_id;
+  end
+
   // Link new slots per ID
   reg [SLOTS-1:0] link_match;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_id_reg);
+      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_link_id_reg[i/LINK_SPAN]);
     end
   end
   wire link_any = |link_match;
