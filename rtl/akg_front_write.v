@@ -116,6 +116,8 @@ module akg_front_write #(
   reg asm_valid_reg;
   reg asm_complete_reg;
   reg [TRK_W-1:0] asm_trk_reg;
+  (* keep *) reg [TRK_W-1:0] asm_trk_stage_reg;
+  (* keep *) reg [TRK_W-1:0] asm_trk_slot_reg;
   reg [SLOT_W-1:0] asm_slot_reg;
   reg [LINE_W-1:0] asm_line_reg;
   reg [LINE_BITS-1:0] asm_data_reg;
@@ -642,12 +644,25 @@ module akg_front_write #(
     end
   end
 
+  // Keep copies of the assembly tracker for the table writes
+  // The staged table and the slot table each take their own copy, so that the release and count
+  // compares on the original do not sit behind the buffering of 128 table entries. The copies are
+  // marked keep, because synthesis otherwise joins registers that are equal from reset on.
+  always @(posedge clk) begin
+    if (new_op) begin
+      asm_trk_stage_reg <= w_trk_reg;
+      asm_trk_slot_reg  <= w_trk_reg;
+    end
+  end
+
   // Stage flushed ops
   // The head's tracker is a register loaded from the entry behind it. While the head would be empty
   // it loads the assembly tracker in every cycle, flushed or not, so the late flush stays off its
   // select. The empty and one-entry flags are registers, because comparing the pointers there would
   // fan out behind an incrementer.
-  wire [STG_W-1:0] stg_entry = {asm_trk_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full};
+  wire [STG_W-1:0] stg_entry = {
+    asm_trk_stage_reg, asm_slot_reg, asm_line_reg, flush_half, flush_full
+  };
   wire [SLOT_W:0] stg_rd_inc = stg_rd_reg + 1'b1;
   wire [TRK_W-1:0] stg_trk_cur = stg_empty_reg ? asm_trk_reg : stg_head_trk_reg;
   wire [TRK_W-1:0] stg_trk_inc = stg_one_reg ? asm_trk_reg :
@@ -678,7 +693,7 @@ module akg_front_write #(
     stg_head_trk_reg <= stg_pop ? stg_trk_inc : stg_trk_cur;
     if (flush) begin
       stg_reg[stg_wr_reg[SLOT_W-1:0]] <= stg_entry;
-      slot_trk_reg[asm_slot_reg] <= asm_trk_reg;
+      slot_trk_reg[asm_slot_reg] <= asm_trk_slot_reg;
     end
   end
 
