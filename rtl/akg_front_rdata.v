@@ -48,6 +48,8 @@ module akg_front_rdata (
   localparam [3:0] RAM_ID = 4'd1;
   localparam LQ_DEPTH = 4;
   localparam LQ_W = 2;
+  localparam LINK_COPIES = 4;
+  localparam LINK_SPAN = SLOTS / LINK_COPIES;
   // Descriptor: id, offset, size, step mask, beats - 1, last, error, response
   localparam DESC_W = SID_W + 6 + 3 + 6 + 8 + 1 + 1 + 4;
   localparam P_RESP = 0;
@@ -87,6 +89,7 @@ module akg_front_rdata (
   reg sd_valid_reg;
   reg [SLOT_W-1:0] sd_slot_reg;
   reg [SID_W-1:0] sd_id_reg;
+  (* keep *) reg [SID_W-1:0] sd_link_id_reg[0:LINK_COPIES-1];
   reg [5:0] sd_off_reg;
   reg [2:0] sd_size_reg;
   reg [5:0] sd_mask_reg;
@@ -95,6 +98,7 @@ module akg_front_rdata (
 
   // Read pipeline and line queue
   reg ram1_valid_reg;
+  (* keep *) reg ram1_load_reg;
   reg ram2_valid_reg;
   reg ram2_desc_valid_reg;
   reg ram2_data_valid_reg;
@@ -330,11 +334,19 @@ module akg_front_rdata (
     sd_last_reg  <= sd_wr_last;
   end
 
+  // Keep copies of the ID for the link compare
+  // Each copy serves a quarter of the slots, so the compare against every tail does not wait on
+  // one register driving all of them beside the ID table's write. The copies are marked keep,
+  // because synthesis otherwise joins registers that are equal from reset on.
+  always @(posedge clk) begin
+    for (i = 0; i < LINK_COPIES; i = i + 1) sd_link_id_reg[i] <= sd_wr_id;
+  end
+
   // Link new slots per ID
   reg [SLOTS-1:0] link_match;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_id_reg);
+      link_match[i] = valid_reg[i] && tail_reg[i] && (id_reg[i] == sd_link_id_reg[i/LINK_SPAN]);
     end
   end
   wire link_any = |link_match;
@@ -409,6 +421,15 @@ module akg_front_rdata (
     end
   end
 
+  // Fold a burst fix into the count fields
+  // The fix of a malformed burst's first op is registered from the same grant as that op's
+  // descriptor, so it always comes with the descriptor write to the same slot. The fixed count is
+  // chosen once ahead of the slot decode, which leaves each count table a single write and keeps
+  // the fix's count off the 64 slot enables.
+  wire [7:0] store_beats = sd_fix_valid ? sd_fix_beats : sd_beats_reg;
+  wire [7:0] store_next_beats = sd_fix_valid ? (sd_fix_beats - 8'd1) : (sd_beats_reg - 8'd1);
+  wire store_single = sd_fix_valid ? (sd_fix_beats == 8'd0) : (sd_beats_reg == 8'd0);
+
   // Store descriptors
   // The second offset and the count after the first beat are stored too, so that a returning
   // line is stepped without an adder behind the slot lookup.
@@ -423,16 +444,13 @@ module akg_front_rdata (
       next_off_reg[sd_slot_reg] <= step_off(sd_off_reg, sd_size_reg, sd_mask_reg);
       size_reg[sd_slot_reg] <= sd_size_reg;
       mask_reg[sd_slot_reg] <= sd_mask_reg;
-      beats_reg[sd_slot_reg] <= sd_beats_reg;
-      next_beats_reg[sd_slot_reg] <= sd_beats_reg - 8'd1;
-      single_reg[sd_slot_reg] <= (sd_beats_reg == 8'd0);
+      beats_reg[sd_slot_reg] <= store_beats;
+      next_beats_reg[sd_slot_reg] <= store_next_beats;
+      single_reg[sd_slot_reg] <= store_single;
       last_reg[sd_slot_reg] <= sd_last_reg;
       err_reg[sd_slot_reg] <= 1'b0;
     end
     if (sd_fix_valid) begin
-      beats_reg[sd_fix_slot] <= sd_fix_beats;
-      next_beats_reg[sd_fix_slot] <= sd_fix_beats - 8'd1;
-      single_reg[sd_fix_slot] <= (sd_fix_beats == 8'd0);
       last_reg[sd_fix_slot] <= 1'b1;
       err_reg[sd_fix_slot] <= 1'b1;
     end
@@ -498,24 +516,29 @@ module akg_front_rdata (
       .WORDS(WORDS)
   ) u_dec (
       .clk(clk),
-      .load(ram1_valid_reg),
+      .load(ram1_load_reg),
       .row(ram_row),
       .data(ram_rd_data),
       .single_error(ram_single),
       .double_error(ram_double)
   );
 
-  // Keep copies of the second-cycle flag for the wide selects
-  // The descriptor and the line each take their own copy, so that neither select sits behind the
-  // buffering of the other or of the control logic.
+  // Keep copies of the read flags for the wide selects
+  // The check register's load enable spans the whole corrected row, so it takes its own copy of
+  // the first-cycle flag, marked keep so that synthesis does not join it back, and the control
+  // logic keeps the original. In the second cycle the descriptor and the line each take their
+  // own copy, so that neither select sits behind the buffering of the other or of the control
+  // logic.
   always @(posedge clk) begin
     if (!rst_n) begin
       ram1_valid_reg <= 1'b0;
+      ram1_load_reg <= 1'b0;
       ram2_valid_reg <= 1'b0;
       ram2_desc_valid_reg <= 1'b0;
       ram2_data_valid_reg <= 1'b0;
     end else begin
       ram1_valid_reg <= ram_read;
+      ram1_load_reg <= ram_read;
       ram2_valid_reg <= ram1_valid_reg;
       ram2_desc_valid_reg <= ram1_valid_reg;
       ram2_data_valid_reg <= ram1_valid_reg;
