@@ -158,6 +158,7 @@ module akg_wbuf #(
   // Row reads
   reg                       read1_valid_reg;
   reg                       read2_valid_reg;
+  reg                       row_wthru_reg;
   reg     [     WBUF_W-1:0] read1_idx_reg;
   reg     [     WBUF_W-1:0] read2_idx_reg;
   reg                       fwd1_valid_reg;
@@ -304,12 +305,14 @@ module akg_wbuf #(
   // with poison. A write-through with an uncorrectable data or strobe row sends nothing and
   // completes with SLVERR. Strobes of an eviction come from its word mask, never from the strobe
   // RAM.
-  assign row_wthru = wthru_reg[read2_idx_reg];
+  // The refusal gates the writes of a whole held row, so it is formed from registers alone. A
+  // write-through row counts every word.
+  assign row_wthru = row_wthru_reg;
   assign row_words = row_wthru ? {WORDS{1'b1}} : words_reg[read2_idx_reg];
   assign row_ue = (|(data_double & row_words)) || (row_wthru && strb_double);
   assign row_ce = (|(data_single & row_words)) || (row_wthru && strb_single);
   assign row_poison = poison_reg[read2_idx_reg] || row_ue;
-  assign row_refused = read2_valid_reg && row_wthru && row_ue;
+  assign row_refused = read2_valid_reg && row_wthru && ((|data_double) || strb_double);
   assign row_hold = read2_valid_reg && !row_refused;
 
   genvar word;
@@ -625,6 +628,15 @@ module akg_wbuf #(
     read2_idx_reg <= read1_idx_reg;
     fwd1_idx_reg  <= dt_wb_rd_idx;
     fwd2_idx_reg  <= fwd1_idx_reg;
+  end
+
+  // Read the row's write-through flag beside its index
+  // The flag is taken a cycle ahead, with an allocation in that cycle followed as the flag itself
+  // follows it, so the refusal in the check cycle needs no select by the read index.
+  always @(posedge clk) begin
+    if (!rst_n) row_wthru_reg <= 1'b0;
+    else if (alloc_sel[read1_idx_reg]) row_wthru_reg <= tp_wb_alloc_wthru;
+    else row_wthru_reg <= wthru_reg[read1_idx_reg];
   end
 
 

@@ -32,6 +32,8 @@ module akg_wbuf_wbeat #(
   localparam BEAT_W = `AKG_BEAT_W;
   localparam STRB_W = 64;
   localparam LINE_W = `AKG_LINE_W;
+  localparam WORDS = 2 * BEAT_W / 64;
+  localparam COPIES = WORDS + 2;
 
   // Held rows
   reg [HOLD_ROWS-1:0] hold_valid_reg;
@@ -46,7 +48,11 @@ module akg_wbuf_wbeat #(
   reg [WBUF_W-1:0] hold_idx_reg[0:HOLD_ROWS-1];
   reg [LINE_W-1:0] hold_line_reg[0:HOLD_ROWS-1];
   reg [HOLD_ROWS-1:0] hold_poison_reg;
+  (* keep *) reg [COPIES*HOLD_ROWS-1:0] tail_sel_reg;
   wire w_take;
+  integer row;
+  integer word;
+  integer copy;
 
   assign w_take = m_axi_wvalid && m_axi_wready;
   assign w_done = w_take && hold_beat_reg;
@@ -83,13 +89,33 @@ module akg_wbuf_wbeat #(
     end
   end
 
+  // Keep one-hot copies of the tail for the row writes
+  // The late row valid writes a whole held row. Each 64-bit word of the data, the strobes and the
+  // address fields take their own copy, so the valid meets each copy in one gate and no net loads
+  // more than a word of a row. The copies are marked keep so that synthesis does not join them.
   always @(posedge clk) begin
-    if (row_valid) begin
-      hold_data_reg[hold_tail_reg] <= row_data;
-      hold_strb_reg[hold_tail_reg] <= row_strb;
-      hold_idx_reg[hold_tail_reg] <= row_idx;
-      hold_line_reg[hold_tail_reg] <= row_line;
-      hold_poison_reg[hold_tail_reg] <= row_poison;
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      if (!rst_n) tail_sel_reg[copy*HOLD_ROWS+:HOLD_ROWS] <= {{(HOLD_ROWS - 1) {1'b0}}, 1'b1};
+      else if (row_valid)
+        tail_sel_reg[copy*HOLD_ROWS+:HOLD_ROWS] <= {
+          tail_sel_reg[copy*HOLD_ROWS+:HOLD_ROWS-1], tail_sel_reg[copy*HOLD_ROWS+HOLD_ROWS-1]
+        };
+    end
+  end
+
+  // Write the row at the tail
+  always @(posedge clk) begin
+    for (row = 0; row < HOLD_ROWS; row = row + 1) begin
+      for (word = 0; word < WORDS; word = word + 1) begin
+        if (row_valid && tail_sel_reg[word*HOLD_ROWS+row])
+          hold_data_reg[row][64*word+:64] <= row_data[64*word+:64];
+      end
+      if (row_valid && tail_sel_reg[WORDS*HOLD_ROWS+row]) hold_strb_reg[row] <= row_strb;
+      if (row_valid && tail_sel_reg[(WORDS+1)*HOLD_ROWS+row]) begin
+        hold_idx_reg[row] <= row_idx;
+        hold_line_reg[row] <= row_line;
+        hold_poison_reg[row] <= row_poison;
+      end
     end
   end
 
