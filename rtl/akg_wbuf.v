@@ -157,6 +157,7 @@ module akg_wbuf #(
 
   // Row reads
   reg                       read1_valid_reg;
+  (* keep *) reg            read1_load_reg;
   reg                       read2_valid_reg;
   reg                       row_wthru_reg;
   reg     [     WBUF_W-1:0] read1_idx_reg;
@@ -586,7 +587,7 @@ module akg_wbuf #(
       .WORDS(WORDS)
   ) u_data_dec (
       .clk(clk),
-      .load(read1_valid_reg || fwd1_valid_reg),
+      .load(read1_load_reg || fwd1_valid_reg),
       .row(data_row_out),
       .data(row_data),
       .single_error(data_single),
@@ -597,7 +598,7 @@ module akg_wbuf #(
       .WORDS(1)
   ) u_strb_dec (
       .clk(clk),
-      .load(read1_valid_reg),
+      .load(read1_load_reg),
       .row(strb_row_out),
       .data(row_strb),
       .single_error(strb_single),
@@ -609,14 +610,18 @@ module akg_wbuf #(
   assign wb_dt_rd_wait = rd_wait_reg;
 
   // Track row reads
+  // The check registers load from a kept copy of the first read valid, so that their enables stay
+  // off the hold count and the next read.
   always @(posedge clk) begin
     if (!rst_n) begin
       read1_valid_reg <= 1'b0;
+      read1_load_reg  <= 1'b0;
       read2_valid_reg <= 1'b0;
       fwd1_valid_reg  <= 1'b0;
       fwd2_valid_reg  <= 1'b0;
     end else begin
       read1_valid_reg <= w_read;
+      read1_load_reg  <= w_read;
       read2_valid_reg <= read1_valid_reg;
       fwd1_valid_reg  <= dt_wb_rd_valid;
       fwd2_valid_reg  <= fwd1_valid_reg;
