@@ -126,7 +126,7 @@ module akg_wbuf #(
   reg     [     LINE_W-1:0] line_reg         [0:WBUFS-1];
   reg     [`AKG_SLOT_W-1:0] slot_reg         [0:WBUFS-1];
   reg     [            1:0] bresp_reg        [0:WBUFS-1];
-  reg                       run_reg;
+  (* keep *) reg            run_reg;
 
   // Registered B response
   reg                       b_valid_reg;
@@ -269,6 +269,8 @@ module akg_wbuf #(
   assign unused_ids = &{1'b0, m_axi_rid, m_axi_bid};
 
   // Hold readies low in reset
+  // The flag is marked keep, because it equals the reset copies of other units and synthesis
+  // would otherwise join them into one register that resets every MSHR entry and counter.
   always @(posedge clk) begin
     if (!rst_n) run_reg <= 1'b0;
     else run_reg <= 1'b1;
