@@ -81,13 +81,22 @@ module akg_mshr #(
   localparam [3:0] RAM_ID = 4'd4;
 
   // Copy the reset
-  // Every entry flag takes its reset from this register rather than from the slice's port, whose
+  // Every entry flag takes its reset from these registers rather than from the slice's port, whose
   // input delay and fan-out left too little of the cycle. The unit therefore enters and leaves
   // reset a cycle after the port, and the outputs that start work elsewhere are held low while
   // the copy is low, so no neighbour acts on state that has not been reset yet.
-  reg reset_n_reg;
+  // The copy is split so that no register drives every reset. The first bit holds the outputs and
+  // resets the unit's own control, the second resets both queues, and each further bit resets the
+  // flags of eight entries. The bits are marked keep, because synthesis would otherwise join them
+  // with each other and with equal registers of other units.
+  localparam GROUP_ENTRIES = 8;
+  localparam RESET_COPIES = 2 + (MSHRS + GROUP_ENTRIES - 1) / GROUP_ENTRIES;
 
-  always @(posedge clk) reset_n_reg <= rst_n;
+  (* keep *) reg [RESET_COPIES-1:0] reset_n_reg;
+  wire unit_reset_n = reset_n_reg[0];
+  wire queue_reset_n = reset_n_reg[1];
+
+  always @(posedge clk) reset_n_reg <= {RESET_COPIES{rst_n}};
 
   // Entry state
   reg     [      MSHRS-1:0] valid_reg;
@@ -256,22 +265,20 @@ module akg_mshr #(
   end
 
   always @(posedge clk) begin
-    if (!reset_n_reg) begin
-      valid_reg    <= {MSHRS{1'b0}};
-      noalloc_reg  <= {MSHRS{1'b0}};
-      fetch_reg    <= {MSHRS{1'b0}};
-      fetched_reg  <= {MSHRS{1'b0}};
-      closed_reg   <= {MSHRS{1'b0}};
-      dirty_reg    <= {MSHRS{1'b0}};
-      has_read_reg <= {MSHRS{1'b0}};
-      promote_reg  <= {MSHRS{1'b0}};
-      for (i = 0; i < MSHRS; i = i + 1) begin
-        ntgt_reg[i] <= {NTGT_W{1'b0}};
-        resp_reg[i] <= `AKG_RESP_OKAY;
-      end
-    end else begin
-      valid_reg <= valid_next;
-      for (i = 0; i < MSHRS; i = i + 1) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (!reset_n_reg[2+i/GROUP_ENTRIES]) begin
+        valid_reg[i]    <= 1'b0;
+        noalloc_reg[i]  <= 1'b0;
+        fetch_reg[i]    <= 1'b0;
+        fetched_reg[i]  <= 1'b0;
+        closed_reg[i]   <= 1'b0;
+        dirty_reg[i]    <= 1'b0;
+        has_read_reg[i] <= 1'b0;
+        promote_reg[i]  <= 1'b0;
+        ntgt_reg[i]     <= {NTGT_W{1'b0}};
+        resp_reg[i]     <= `AKG_RESP_OKAY;
+      end else begin
+        valid_reg[i] <= valid_next[i];
         if (alloc_sel[i]) begin
           noalloc_reg[i]  <= tp_ms_alloc_noalloc;
           fetch_reg[i]    <= tp_ms_alloc_fetch;
@@ -326,7 +333,7 @@ module akg_mshr #(
   end
 
   always @(posedge clk) begin
-    if (!reset_n_reg) begin
+    if (!unit_reset_n) begin
       free_valid_reg <= 1'b0;
       free_idx_reg   <= {MSHR_W{1'b0}};
     end else begin
@@ -362,7 +369,7 @@ module akg_mshr #(
   // Clear the lookup results on the port reset as well, so that none shows while the unit's
   // reset copy is still high in the first reset cycle
   always @(posedge clk) begin
-    if (!reset_n_reg || !rst_n) begin
+    if (!unit_reset_n || !rst_n) begin
       t2_hit_reg      <= 1'b0;
       t2_idx_reg      <= {MSHR_W{1'b0}};
       t2_closed_reg   <= 1'b0;
@@ -387,7 +394,7 @@ module akg_mshr #(
       .WIDTH(MSHR_W)
   ) u_fetch_queue (
       .clk(clk),
-      .rst_n(reset_n_reg),
+      .rst_n(queue_reset_n),
       .push0_valid(fetch_push),
       .push0_data(tp_ms_alloc_idx),
       .push1_valid(1'b0),
@@ -418,7 +425,7 @@ module akg_mshr #(
   assign fetch_idle_line = (tp_ms_alloc_valid && fetch_idle_alloc) ? tp_ms_alloc_line : fetch_idle_old;
 
   always @(posedge clk) begin
-    if (!reset_n_reg) fetch_taken_reg <= 1'b0;
+    if (!unit_reset_n) fetch_taken_reg <= 1'b0;
     else fetch_taken_reg <= wb_fetch_ready;
   end
 
@@ -445,7 +452,7 @@ module akg_mshr #(
       .WIDTH(MSHR_W)
   ) u_fill_queue (
       .clk(clk),
-      .rst_n(reset_n_reg),
+      .rst_n(queue_reset_n),
       .push0_valid(r_last),
       .push0_data(wb_ms_r_idx),
       .push1_valid(fill_push_direct),
@@ -526,7 +533,7 @@ module akg_mshr #(
   assign fill_kept_resp = (tp_ms_alloc_valid && fill_take_alloc) ? `AKG_RESP_OKAY : fill_old_resp;
 
   always @(posedge clk) begin
-    if (!reset_n_reg) begin
+    if (!unit_reset_n) begin
       fill_dirty_reg   <= 1'b0;
       fill_noalloc_reg <= 1'b0;
       fill_resp_reg    <= `AKG_RESP_OKAY;
@@ -565,7 +572,7 @@ module akg_mshr #(
   );
 
   always @(posedge clk) begin
-    if (!reset_n_reg) begin
+    if (!unit_reset_n) begin
       beat_low_reg  <= 1'b0;
       beat_high_reg <= 1'b0;
     end else begin
@@ -645,7 +652,7 @@ module akg_mshr #(
 
   // Carry the descriptor alongside the buffer read
   always @(posedge clk) begin
-    if (!reset_n_reg) begin
+    if (!unit_reset_n) begin
       fill_d1_valid_reg <= 1'b0;
       fill_d2_valid_reg <= 1'b0;
     end else begin
@@ -685,7 +692,7 @@ module akg_mshr #(
   reg [MSHR_W-1:0] err_row_reg;
 
   always @(posedge clk) begin
-    if (!reset_n_reg) begin
+    if (!unit_reset_n) begin
       err_valid_reg <= 1'b0;
     end else begin
       err_valid_reg <= fill_d2_valid_reg && (|{fill_ue, fill_ce});
@@ -698,8 +705,8 @@ module akg_mshr #(
   end
 
   // Drive outputs
-  assign ms_fetch_valid       = fetch_out_valid && reset_n_reg;
-  assign ms_fill_valid        = fill_out_valid && reset_n_reg;
+  assign ms_fetch_valid       = fetch_out_valid && unit_reset_n;
+  assign ms_fill_valid        = fill_out_valid && unit_reset_n;
   assign ms_t2_hit            = t2_hit_reg;
   assign ms_t2_idx            = t2_idx_reg;
   assign ms_t2_closed         = t2_closed_reg;
@@ -707,9 +714,9 @@ module akg_mshr #(
   assign ms_t2_has_read       = t2_has_read_reg;
   assign ms_t2_noalloc        = t2_noalloc_reg;
   assign ms_t2_rsv            = t2_rsv_reg;
-  assign ms_free_valid        = free_valid_reg && reset_n_reg;
+  assign ms_free_valid        = free_valid_reg && unit_reset_n;
   assign ms_free_idx          = free_idx_reg;
-  assign ms_dt_fill_valid     = fill_d2_valid_reg && reset_n_reg;
+  assign ms_dt_fill_valid     = fill_d2_valid_reg && unit_reset_n;
   assign ms_dt_fill_ntgt      = fill_d2_ntgt_reg;
   assign ms_dt_fill_tgt_write = fill_d2_write_reg;
   assign ms_dt_fill_tgt_slot  = fill_d2_slot_reg;
@@ -717,7 +724,7 @@ module akg_mshr #(
   assign ms_dt_fill_data      = {buffer_high, buffer_low};
   assign ms_dt_fill_ue        = fill_ue;
   assign ms_dt_fill_nofetch   = fill_d2_nofetch_reg;
-  assign ms_err_valid         = err_valid_reg && reset_n_reg;
+  assign ms_err_valid         = err_valid_reg && unit_reset_n;
   assign ms_err_code          = err_code_reg;
   assign ms_err_addr          = {
     {(`AKG_ADDR_W - 12) {1'b0}}, RAM_ID, {(8 - MSHR_W) {1'b0}}, err_row_reg
