@@ -126,7 +126,7 @@ module akg_wbuf #(
   reg     [     LINE_W-1:0] line_reg         [0:WBUFS-1];
   reg     [`AKG_SLOT_W-1:0] slot_reg         [0:WBUFS-1];
   reg     [            1:0] bresp_reg        [0:WBUFS-1];
-  reg                       run_reg;
+  (* keep *) reg            run_reg;
 
   // Registered B response
   reg                       b_valid_reg;
@@ -157,7 +157,9 @@ module akg_wbuf #(
 
   // Row reads
   reg                       read1_valid_reg;
+  (* keep *) reg            read1_load_reg;
   reg                       read2_valid_reg;
+  reg                       row_wthru_reg;
   reg     [     WBUF_W-1:0] read1_idx_reg;
   reg     [     WBUF_W-1:0] read2_idx_reg;
   reg                       fwd1_valid_reg;
@@ -267,6 +269,8 @@ module akg_wbuf #(
   assign unused_ids = &{1'b0, m_axi_rid, m_axi_bid};
 
   // Hold readies low in reset
+  // The flag is marked keep, because it equals the reset copies of other units and synthesis
+  // would otherwise join them into one register that resets every MSHR entry and counter.
   always @(posedge clk) begin
     if (!rst_n) run_reg <= 1'b0;
     else run_reg <= 1'b1;
@@ -304,12 +308,14 @@ module akg_wbuf #(
   // with poison. A write-through with an uncorrectable data or strobe row sends nothing and
   // completes with SLVERR. Strobes of an eviction come from its word mask, never from the strobe
   // RAM.
-  assign row_wthru = wthru_reg[read2_idx_reg];
+  // The refusal gates the writes of a whole held row, so it is formed from registers alone. A
+  // write-through row counts every word.
+  assign row_wthru = row_wthru_reg;
   assign row_words = row_wthru ? {WORDS{1'b1}} : words_reg[read2_idx_reg];
   assign row_ue = (|(data_double & row_words)) || (row_wthru && strb_double);
   assign row_ce = (|(data_single & row_words)) || (row_wthru && strb_single);
   assign row_poison = poison_reg[read2_idx_reg] || row_ue;
-  assign row_refused = read2_valid_reg && row_wthru && row_ue;
+  assign row_refused = read2_valid_reg && row_wthru && ((|data_double) || strb_double);
   assign row_hold = read2_valid_reg && !row_refused;
 
   genvar word;
@@ -583,7 +589,7 @@ module akg_wbuf #(
       .WORDS(WORDS)
   ) u_data_dec (
       .clk(clk),
-      .load(read1_valid_reg || fwd1_valid_reg),
+      .load(read1_load_reg || fwd1_valid_reg),
       .row(data_row_out),
       .data(row_data),
       .single_error(data_single),
@@ -594,7 +600,7 @@ module akg_wbuf #(
       .WORDS(1)
   ) u_strb_dec (
       .clk(clk),
-      .load(read1_valid_reg),
+      .load(read1_load_reg),
       .row(strb_row_out),
       .data(row_strb),
       .single_error(strb_single),
@@ -606,14 +612,18 @@ module akg_wbuf #(
   assign wb_dt_rd_wait = rd_wait_reg;
 
   // Track row reads
+  // The check registers load from a kept copy of the first read valid, so that their enables stay
+  // off the hold count and the next read.
   always @(posedge clk) begin
     if (!rst_n) begin
       read1_valid_reg <= 1'b0;
+      read1_load_reg  <= 1'b0;
       read2_valid_reg <= 1'b0;
       fwd1_valid_reg  <= 1'b0;
       fwd2_valid_reg  <= 1'b0;
     end else begin
       read1_valid_reg <= w_read;
+      read1_load_reg  <= w_read;
       read2_valid_reg <= read1_valid_reg;
       fwd1_valid_reg  <= dt_wb_rd_valid;
       fwd2_valid_reg  <= fwd1_valid_reg;
@@ -625,6 +635,15 @@ module akg_wbuf #(
     read2_idx_reg <= read1_idx_reg;
     fwd1_idx_reg  <= dt_wb_rd_idx;
     fwd2_idx_reg  <= fwd1_idx_reg;
+  end
+
+  // Read the row's write-through flag beside its index
+  // The flag is taken a cycle ahead, with an allocation in that cycle followed as the flag itself
+  // follows it, so the refusal in the check cycle needs no select by the read index.
+  always @(posedge clk) begin
+    if (!rst_n) row_wthru_reg <= 1'b0;
+    else if (alloc_sel[read1_idx_reg]) row_wthru_reg <= tp_wb_alloc_wthru;
+    else row_wthru_reg <= wthru_reg[read1_idx_reg];
   end
 
 
