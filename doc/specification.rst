@@ -211,10 +211,12 @@ Progress
 --------
 
 Once memory has answered every fetch and write that the slice has sent, the oldest open request
-completes within 2528 cycles in the large build and 2421 cycles in the small one. A read is open
-from its AR handshake and a write from its WLAST, and the oldest is the one that became open first.
-Cycles in which memory owes an answer, holds off AR, AW or W, or in which the agent holds off R or
-B are not counted.
+completes within 2528 cycles in the large build and 2421 cycles in the small one, while fewer than
+four retires wait, the retire credit leaves room and no read or write is deferred in akg_data behind
+a pending write, and the figure has not been derived for a read whose line a fill returns from its
+queue in akg_data. A read is open from its AR handshake and a write from its WLAST, and the oldest
+is the one that became open first. Cycles in which memory owes an answer, holds off AR, AW or W, or
+in which the agent holds off R or B are not counted.
 
 The figure is 5/3 × (14 × 64 + 4 × (``MSHRS`` + 64)) + 394, rounded up. The oldest request has at
 most 64 line operations. Each of them needs at most 14 cycles of T0: five for its own pass, five
@@ -225,16 +227,20 @@ and one empty cycle for each further target. At most ``MSHRS`` fills wait when m
 and each line operation allocates at most one more. System operations (maintenance steps and
 retires) are offered one at a time and the next is offered only after the last has reached T4,
 where T0 is left empty, so they take at most two T0 cycles in five, which scales the sum by 5/3.
-The figure holds while fewer than four retires wait, because a longer retire queue asks for an
-empty T0 cycle in every other cycle until it drains. It also holds only while the retire credit
-leaves room, because a hit is replayed without room as often as the credit stays high. The
-figure has not been derived for that case. Last, a read's 256 R beats can wait behind
-the 128 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take
-its last commit to its first R beat, which gives the 394 cycles. A write has no R beats and
-needs fewer cycles after its last commit while no other write is in flight: 9 to the B of a write
-hit, and 24 counted cycles for a write-through, which presents its last W beat 9 cycles after its
-commit and whose B is valid 15 cycles after memory's B handshake. The figure has not been derived
-for a write whose completion waits behind other completions.
+A queue of four or more retires asks for an empty T0 cycle in every other cycle until it drains, and
+while the retire credit leaves no room a hit is replayed as often as the credit stays high, so the
+figure has not been derived for either case. Last, a read's 256 R beats can wait behind the 128
+beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take its last
+commit, or the commit of the last fill that serves it, to its first R beat, which gives the 394
+cycles. A fill returns from its queue every target when it has a write target, and every target but
+the first when it has none. A write has no R beats and needs fewer cycles after its last commit
+while no other write is in flight: 9 to the B of a write hit, and 24 counted cycles for a
+write-through, which presents its last W beat 9 cycles after its commit and whose B is valid 15
+cycles after memory's B handshake. With other completions ahead of it, a write needs at most 369
+counted cycles after its last commit, or the commit of the last fill that applies it, in the large
+build and 333 in the small one, so the 394 cycles cover it as well. A read or write deferred in
+akg_data would reissue in the empty cycles that queued returns wait for, and the figure has not been
+derived for that case.
 
 While read hits arrive at every cycle and no other write is in flight, a write still completes
 within a fixed time. With another write in flight its B can come later.
