@@ -232,8 +232,8 @@ while the retire credit leaves no room a hit is replayed as often as the credit 
 figure has not been derived for either case. Last, a read's 256 R beats can wait behind the 128
 beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take its last
 commit, or the commit of the last fill that serves it, to its first R beat, which gives the 394
-cycles. A fill returns from its queue every target when it has a write target, and every target but
-the first when it has none. A write has no R beats and needs fewer cycles after its last commit
+cycles. A fill answered OKAY returns every target from its queue when it has a write target, and
+any other fill every target but the first. A write has no R beats and needs fewer cycles after its last commit
 while no other write is in flight: 9 to the B of a write hit, and 24 counted cycles for a
 write-through, which presents its last W beat 9 cycles after its commit and whose B is valid 15
 cycles after memory's B handshake. With other completions ahead of it, a write needs at most 369
