@@ -125,6 +125,10 @@ module akg_data_retire #(
   reg [WQ_W-1:0] snap_idx_reg[0:1];
   reg [ROW_W-1:0] snap_row_reg[0:1];
   reg [TAG_W-1:0] snap_tag_reg[0:1];
+  (* keep *) reg [ROW_W-1:0] snap_row_low_reg;
+  (* keep *) reg [ROW_W-1:0] snap_row_high_reg;
+  (* keep *) reg [TAG_W-1:0] snap_tag_low_reg;
+  (* keep *) reg [TAG_W-1:0] snap_tag_high_reg;
   reg [7:0] defer_words_reg[0:WQ_DEPTH-1];
   wire [DEPTH-1:0] head_sel;
   wire [DEPTH-1:0] succ_sel;
@@ -256,7 +260,11 @@ module akg_data_retire #(
       (head_same ? (head_words | raise_applied) : ALL_WORDS);
 
   // Compare entry rows
-  // A scrub entry that nothing narrowed says nothing about a line, so the lookups skip it.
+  // A scrub entry that nothing narrowed says nothing about a line, so the lookups skip it. Each
+  // half of the entries compares against its own copy of the snapshot's row and tag, so that the
+  // snapshot registers do not drive every compare ahead of the mask lookup and the deferred
+  // words' write. The copies are marked keep, because synthesis otherwise joins registers that
+  // are equal from reset on.
   always @* begin
     evict_queued = 8'h00;
     snap_queued = 8'h00;
@@ -269,8 +277,9 @@ module akg_data_retire #(
           !(any_reg[i] && (words_reg[i] == ALL_WORDS)) && (row_reg[i] == evict_row) &&
           (tag_reg[i] == evict_tag);
       snap_match[i] = valid_reg[i] && !void_reg[i] && !head_sel[i] &&
-          !(any_reg[i] && (words_reg[i] == ALL_WORDS)) && (row_reg[i] == snap_row_reg[1]) &&
-          (tag_reg[i] == snap_tag_reg[1]);
+          !(any_reg[i] && (words_reg[i] == ALL_WORDS)) &&
+          (row_reg[i] == ((i < DEPTH / 2) ? snap_row_low_reg : snap_row_high_reg)) &&
+          (tag_reg[i] == ((i < DEPTH / 2) ? snap_tag_low_reg : snap_tag_high_reg));
       evict_queued = evict_queued | (words_reg[i] & {8{evict_match[i]}});
       snap_queued = snap_queued | (words_reg[i] & {8{snap_match[i]}});
     end
@@ -388,6 +397,10 @@ module akg_data_retire #(
     snap_idx_reg[1] <= snap_idx_reg[0];
     snap_row_reg[1] <= snap_row_reg[0];
     snap_tag_reg[1] <= snap_tag_reg[0];
+    snap_row_low_reg <= snap_row_reg[0];
+    snap_row_high_reg <= snap_row_reg[0];
+    snap_tag_low_reg <= snap_tag_reg[0];
+    snap_tag_high_reg <= snap_tag_reg[0];
   end
 
   // Settle waiting decisions when their fill raises its retire or has none to raise
