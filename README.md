@@ -146,32 +146,30 @@ consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 re
 while no other write is in flight (9 cycles after a write hit commits, 15 after memory's B for a
 write-through) are checked by `write_among_hits`.
 
-Synthesis at the slow corner, one run of each build on RTL commit 5871406: `make synth BUILD=small`
-meets the 1,667 ps clock in every stage, the worst with +6.3 ps (237,319 cells), and `make synth
-BUILD=large` misses it in one stage by 281.1 ps (270,634 cells, known issues). Stages below the
-167 ps (10 % of the clock) that the timing target asks for, named by unit path and register
-prefix, with the slack of the same stage in the other build:
+Synthesis at the slow corner, one run of each build on RTL commit 9d8219c: `make synth BUILD=large`
+meets the 1,667 ps clock in every stage, the worst with +13.6 ps (270,076 cells), and `make synth
+BUILD=small` meets it too, the worst with +12.6 ps (235,704 cells). Stages below the 167 ps (10 %
+of the clock) that the timing target asks for, named by unit path and register prefix, with the
+slack of the same stage in the other build:
 
 | stage | large | small |
 | --- | --- | --- |
-| `u_front` `u_rdata next` | -281.1 ps | +601.4 ps |
-| `u_data` `u_retire scrub` | +60.2 ps | +387.2 ps |
-| `u_data` `u_retire room` | +71.4 ps | +358.9 ps |
-| `u_tagpipe` `u_sysop t4` | +89.4 ps | +6.3 ps |
-| `u_wbuf` `u_wbeat hold` | +93.1 ps | +51.3 ps |
-| `u_front` `u_rdata head` | +106.7 ps | +329.8 ps |
-| `u_data` `u_retire head` | +120.5 ps | +192.5 ps |
-| tag RAM macro pins (`u_tagpipe` `u_array.u_ram macro`) | +124.2 ps | +151.7 ps |
-| `u_mshr` `fill` | +125.5 ps | +423.7 ps |
-| `u_front` `u_write w` | +139.4 ps | +443.8 ps |
-| `u_wbuf` `u_strb_dec data` | +142.1 ps | +354.2 ps |
-| `u_data` `u_wq data` | +153.5 ps | +120.3 ps |
-| `u_data` `u_retire words` | +163.2 ps | +203.1 ps |
-| `u_wbuf` `u_strb_ram mem` | +163.2 ps | +484.5 ps |
-| `u_data` `u_retire late` | +179.1 ps | +103.2 ps |
-| `u_wbuf` `u_strb_ram array` | +243.4 ps | +121.3 ps |
-| `u_data` `u_fill head` | +273.8 ps | +141.9 ps |
-| `u_data` `u_retire defer` | +249.8 ps | +162.2 ps |
+| tag RAM macro pins (`u_tagpipe` `u_array.u_ram macro`) | +124.5 ps | +12.6 ps |
+| `u_mshr` `fill` | +13.6 ps | +387.3 ps |
+| `u_tagpipe` `u_sysop t4` | +21.8 ps | +37.8 ps |
+| `u_tagpipe` `t1` | +45.1 ps | +104.1 ps |
+| `u_data` `u_retire defer` | +186.2 ps | +57.4 ps |
+| `u_data` `u_fill head` | +546.9 ps | +98.3 ps |
+| `u_data` `u_fill ret` | +442.1 ps | +112.4 ps |
+| `u_data` `u_retire match` | +368.7 ps | +123.1 ps |
+| `u_data` `u_retire scrub` | +280.1 ps | +126.6 ps |
+| `u_regs` `u_maint line` | +134.5 ps | +299.8 ps |
+| `u_data` `u_retire late` | +290.7 ps | +137.2 ps |
+| `u_data` `u_retire room` | +322.3 ps | +142.8 ps |
+| `u_data` `u_wq data` | +159.0 ps | +158.7 ps |
+| `u_regs` `u_maint set` | +159.5 ps | +401.9 ps |
+| `u_data` `u_stage wb` | +162.9 ps | +163.0 ps |
+| `u_front` `u_rdata lq` | +165.8 ps | +355.3 ps |
 
 The slack of a stage moves between runs when other logic or the constraints change, because the
 synthesis tool's buffering and sizing follow the whole design, while two runs of the same RTL and
@@ -183,19 +181,11 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 review, with its reason.
 
 - **Timing margin target missed.** The target asks every stage for 167 ps (10 % of the clock) at
-  the slow corner. In the synthesis runs on RTL commit 5871406, 14 stages of the large build and 8
-  of the small build have less (listed with the synthesis results). The target was met in no run,
-  so the best figures are those of the list. Because a stage moves by up to about 300 ps between
-  runs when other logic or the constraints change, a later run can also miss the clock.
-- **`make synth BUILD=large` misses the clock in one stage.** On RTL commit 5871406 the read data
-  buffer's beat counts (`u_front` `u_rdata next`) miss by 281.1 ps, on the path from
-  `u_front.u_rsplit.check_len_reg[0]` to `u_front.u_rdata.next_beats_reg[11][1]`. The path has 9
-  levels of logic, but the synthesis tool drove its 896 loads through a chain of x1 inverters with
-  22 to 29 loads each. The same RTL with the constraints from before the port budgets between
-  units, synthesized once by `tools/synth.sh` with `SYNTH_SDC` pointing at them, met the clock in
-  every stage (worst +14.9 ps), and `make synth SYNTH_TOP=akg_front BUILD=large` meets it in that
-  stage with either constraints (+672.3 ps with the current ones, +607.2 ps with the earlier). The
-  large build is not laid out, and `make gls` uses the small build.
+  the slow corner. In the synthesis runs on RTL commit 9d8219c, 9 stages of the large build and 12
+  of the small build have less (listed with the synthesis results), the least +12.6 ps. The target
+  was met in no run, so the best figures are those of the list. Because a stage moves by up to
+  about 300 ps between runs when other logic or the constraints change, a later run can also miss
+  the clock.
 - **MSHR turnaround over its design budget.** `stream_turnaround` measures 69.16 cycles (large)
   and 69.04 cycles (small) per MSHR against the design budget of 68, so the test fails in both
   builds and is listed in `dv/tests/known_failures.txt`. A listed run counts as a known issue
@@ -224,6 +214,16 @@ review, with its reason.
   data). The progress bound of the
   specification has not been derived for that case. A retire that retried for a write-back entry
   keeps its claim until akg_data offers it again.
+- **The progress figure is derived only under conditions.** The Specification chapter (Progress)
+  gives 2,528 cycles (large) and 2,421 (small) while fewer than four retires wait, the retire credit
+  leaves room and no read or write is deferred in akg_data behind a pending write, and not for a
+  read whose line a fill returns from its queue. A deferred read or write reissues in the empty
+  cycles that queued returns wait for, about 49 cycles in each unbroken wait, which would move the
+  figure by about 150 cycles; a read returned from the fill queue can wait about 300 cycles before
+  its first beat, against the 10 that the read's tail allows. Both waits are bounded but not
+  derived into the figure. The derivation's 15 cycles for a fill's retire raise rest on an
+  argument, not a proof, and whether the 4 T0 cycles per fill cover the fill unit's throttle while
+  it merges four write targets was not checked. The port checker holds every test to the figure.
 - **The scrubber can still delay a hit in a short window.** A scrub read starts only while the
   retire queue and credits leave room for one more than the hits need, but it holds its credit
   for about three cycles until its decision, and hits or fills that reach the margin in that
