@@ -119,14 +119,14 @@ build with the same seed.
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 98.8 %, branches 99.9 %; 55 of 55 required cover points, 1 more reported only | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
 | `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 1 to 40 on RTL 5871406: 40 of 40; seeds 1 to 100 on an earlier RTL: 99 of 100 (a scoreboard fault, since fixed) | seeds 1 to 40 on RTL 5871406: 39 of 40 (a scoreboard fault, since fixed); seeds 1 to 100 on an earlier RTL: 100 of 100 | `make soak` |
-| layout of each unit: nets without wire | none | | 0 in each of the 7 units (RTL 5871406) | `make pnr` |
-| layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units (RTL 5871406) | `make pnr` |
-| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +16.92 ps (`akg_front`, WC), worst hold +8.89 ps (`akg_front`, BC), RTL 5871406 | `make pnr` |
-| routed netlist of each unit equal to its RTL | proved | | 7 of 7 units (RTL 5871406) | `make pnr-equiv` |
-| synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles (RTL 5871406) | `make gls` |
+| layout of each unit: nets without wire | none | | 0 in each of the 7 units (RTL 9d8219c) | `make pnr` |
+| layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units (RTL 9d8219c) | `make pnr` |
+| layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +17.64 ps (`akg_front`, WC), worst hold +11.24 ps (`akg_repl`, WC), RTL 9d8219c | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | | 7 of 7 units (RTL 9d8219c) | `make pnr-equiv` |
+| synthesized slice: one top-level test, and control outputs known after reset from X | pass | | `smoke` passes, no control output unknown in 12,288 cycles (RTL 9d8219c) | `make gls` |
 
-The layout rows come from the layout results in `syn/README.rst`. Five units
-were laid out on RTL commit f5eaaf6, whose RTL of these units is that of 5871406.
+The layout rows come from the layout results in `syn/README.rst`: all seven units were laid out
+on RTL commit 9d8219c with port budgets made on the same commit.
 
 The 60-cycle memory of these tests counts its latency from the AR handshake of a fetch to the
 first R beat. A handshake in cycle a gives the first beat in cycle a+60, or later while the R
