@@ -118,7 +118,7 @@ build with the same seed.
 | MSHR turnaround with a 60-cycle memory | design budget 68 cycles | 69.16 cycles | 69.04 cycles | `make test` (`stream_turnaround`) |
 | line and branch coverage of the RTL, both builds and unit testbenches together | at least 90 % | lines 98.8 %, branches 99.9 %; 55 of 55 required cover points, 1 more reported only | | `make coverage` |
 | mutants | 30, each killed or at most two waived | 28 killed, 2 waived | | `make mutants` |
-| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 1 to 40 on RTL 5871406: 40 of 40; seeds 1 to 100 on an earlier RTL: 99 of 100 (a scoreboard fault, since fixed) | seeds 1 to 40 on RTL 5871406: 39 of 40 (a scoreboard fault, since fixed); seeds 1 to 100 on an earlier RTL: 100 of 100 | `make soak` |
+| `hostile_mix`, every traffic and error source at once | at least 100 seeds per build | seeds 1 to 100 on RTL 9d8219c: 99 of 100, seed 83 fails (known issues) | seeds 1 to 100 on RTL 9d8219c: 100 of 100 | `make soak` |
 | layout of each unit: nets without wire | none | | 0 in each of the 7 units (RTL 9d8219c) | `make pnr` |
 | layout of each unit: rule violations in the final layout | none | | 0 in each of the 7 units (RTL 9d8219c) | `make pnr` |
 | layout of each unit: setup and hold slack at WC and BC, 600 MHz | 0 ps or more | | worst setup +17.64 ps (`akg_front`, WC), worst hold +11.24 ps (`akg_repl`, WC), RTL 9d8219c | `make pnr` |
@@ -132,9 +132,9 @@ The 60-cycle memory of these tests counts its latency from the AR handshake of a
 first R beat. A handshake in cycle a gives the first beat in cycle a+60, or later while the R
 channel still carries the beats of an earlier fetch.
 
-Figures reported without a target: in the 40-seed `make soak` run on RTL 5871406 the working set
-of `hostile_mix` hit in 79.4 % to 95.3 % of its line operations (large, 90.9 % on average) and
-83.1 % to 93.8 % (small, 89.0 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
+Figures reported without a target: in the 100-seed `make soak` run on RTL 9d8219c the working set
+of `hostile_mix` hit in 79.4 % to 95.3 % of its line operations (large, 90.6 % on average over the
+99 passing runs) and 80.0 % to 94.7 % (small, 89.1 %), after the misses of the reset, of invalidating commands, of retires and of its own mask
 changes. The scan pattern runs 48 passes and the first 24 are the
 warm-up. The first pass with 95 % working-set hits is pass 9 (large) and 8 (small) with one request
 outstanding, and pass 24 and 28 with many, because a working-set line that misses while every
@@ -262,14 +262,22 @@ review, with its reason.
   `make formal-data_land`), lands a write to a way's previous line after the new line's fill has
   delivered its data (row 75), or decides a younger write in a deferred read's reissue cycle
   (row 80). The data unit testbench reaches the last two.
-- **The soak of `hostile_mix` ran 40 seeds per build on the final RTL.** `make soak
-  SOAK_SEEDS=40` on RTL commit 5871406 passed 79 of 80 runs with the scoreboard as it was before
-  its write order was fixed. The failing run, small seed 34, and the one failure of an earlier
-  100-seed soak on an older RTL (large seed 44) both came from that scoreboard fault, not from the
-  slice: the scoreboard applied a later write before an earlier one that was answered SLVERR but
-  had still changed the same line, as the Interface chapter allows. Both seeds pass with the fixed
-  scoreboard, and `refused_burst_order` and `refused_line_order` reach the case directly. The soak
-  was not repeated in full with the fixed scoreboard, and not with 100 seeds on the final RTL.
+- **`hostile_mix` large seed 83 fails in simulation on an unknown buffer row.** In `make soak
+  SOAK_SEEDS=100` on RTL 9d8219c (199 of 200 runs passed; the same seed fails on the RTL before the
+  fan-out repairs), a fill that was never fetched, because its one write target covers the whole
+  line, takes its line from an MSHR buffer row that no fill has written since reset. Its write
+  target's data is refused as uncorrectable, so the line lands in the data array with every word
+  poisoned, and the poison inverts two bits of each word. In simulation the row is unknown (X), the
+  inverted bits stay X, and the X read by a later eviction spreads from akg_data's error flags into
+  the queues of every unit, so the run fails its checkers and never ends. With the MSHR buffers
+  filled with random bits, or the slice started from a two-state random state, the same seed
+  passes: the eviction finds an uncorrectable row, logs it and drops its write-back, and memory
+  keeps the line as it was, since the write was refused. The runner stopped the failing run at its
+  wall-clock limit. Landing such a line with known data would remove the X.
+- **Read data answered SLVERR for an uncorrectable line carry its stale bytes.** A read of a line
+  whose words are uncorrectable returns the array's bits with SLVERR, and only malformed requests
+  return zero data. In the case above those bits are the line that the MSHR buffer row held
+  before, which another requester may have read.
 - **The scoreboard can tie another write's write-through to a write.** It takes a partial memory
   write as a write's own write-through when every byte it carries matches that write, so a refused
   one-byte write-through of another write whose byte happens to hold the same value makes it expect
