@@ -206,8 +206,8 @@ Parked operation behind granted fills (``park_behind_fills``)
     write-back buffer. ID 1 then reads A and B. Memory answers A's write-back with OKAY while the
     read of A is in flight, and then answers every held fetch and B's fetch together, so that the
     fills are granted back to back while the read of A reaches T4 and finds no MSHR. Both reads
-    must complete within the progress bound. The hang needs three MSHRs or fewer, so in the
-    shipped builds the test checks the bound only.
+    must complete within the testbench's progress limit. The hang needs three MSHRs or fewer, so in
+    the shipped builds the test checks the limit only.
 
 ECC repair against the fill's tag write (``repair_against_fill``)
     A is clean in the bottom way of its group in S, and one copy of A's tag has a single flipped

@@ -211,36 +211,76 @@ Progress
 --------
 
 Once memory has answered every fetch and write that the slice has sent, the oldest open request
-completes within 2528 cycles in the large build and 2421 cycles in the small one, while fewer than
-four retires wait, the retire credit leaves room and no read or write is deferred in akg_data behind
-a pending write, and the figure has not been derived for a read whose line a fill returns from its
-queue in akg_data. A read is open from its AR handshake and a write from its WLAST, and the oldest
-is the one that became open first. Cycles in which memory owes an answer, holds off AR, AW or W, or
-in which the agent holds off R or B are not counted.
+completes within 322,024 cycles in the large build and 565,872 cycles in the small one, while no
+retire or rewrite of a corrected word waits and no access finds an error in a RAM. A read is open
+from its AR handshake and a write from its WLAST, and the oldest is the one that became open
+first. You count from the cycle in which a request becomes the oldest, and you leave out every
+cycle in which memory owes an answer or holds off AR, AW or W, or in which the agent holds off R or
+B.
 
-The figure is 5/3 × (14 × 64 + 4 × (``MSHRS`` + 64)) + 394, rounded up. The oldest request has at
-most 64 line operations. Each of them needs at most 14 cycles of T0: five for its own pass, five
-for one replay against the three commits ahead of it, one empty cycle for a tag write or a write
-hit ahead of it, one for a hold request of akg_data, and two while the write-back buffer presents a
-write that memory then owes. Fills take T0 first and hold it for at most four cycles each, its own
-and one empty cycle for each further target. At most ``MSHRS`` fills wait when memory falls quiet,
-and each line operation allocates at most one more. System operations (maintenance steps and
-retires) are offered one at a time and the next is offered only after the last has reached T4,
-where T0 is left empty, so they take at most two T0 cycles in five, which scales the sum by 5/3.
-A queue of four or more retires asks for an empty T0 cycle in every other cycle until it drains, and
-while the retire credit leaves no room a hit is replayed as often as the credit stays high, so the
-figure has not been derived for either case. Last, a read's 256 R beats can wait behind the 128
-beats of other reads that the 64 slots of the read data buffer hold, and 10 cycles take its last
-commit, or the commit of the last fill that serves it, to its first R beat, which gives the 394
-cycles. A fill answered OKAY returns every target from its queue when it has a write target, and
-any other fill every target but the first. A write has no R beats and needs fewer cycles after its last commit
-while no other write is in flight: 9 to the B of a write hit, and 24 counted cycles for a
-write-through, which presents its last W beat 9 cycles after its commit and whose B is valid 15
-cycles after memory's B handshake. With other completions ahead of it, a write needs at most 369
-counted cycles after its last commit, or the commit of the last fill that applies it, in the large
-build and 333 in the small one, so the 394 cycles cover it as well. A read or write deferred in
-akg_data would reissue in the empty cycles that queued returns wait for, and the figure has not been
-derived for that case.
+The figure is the larger of a read's bound and a write's bound. Each bound is the sum of the parts
+below, with N front operations (147 for a read, 659 for a write), W\ :sub:`D` = 315 +
+min(``WBUFS``, 24) and S = 64 beats per read data buffer slot, or 256 when ``PARTS`` is below 4.
+The last commit is the later of the commit of the request's last line operation and the commit of
+the last fill that serves it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - part
+     - read
+     - write
+   * - T0 part, ⌈5/3 × (34 × N + 23 × (2 × ``MSHRS`` + N) + 228 + ``WBUFS``)⌉
+     - 16,825 large, 15,585 small
+     - 65,465 large, 64,225 small
+   * - waits for a write-back entry, N × (W\ :sub:`D` + 5)
+     - 49,392 large, 48,216 small
+     - 221,424 large, 216,152 small
+   * - last commit to the first R beat, or to B
+     - 558 + ``WBUFS``
+     - 495 + 20 × ``WBUFS`` + min(``WBUFS``, 24)
+   * - R beats, the request's own and those of other reads
+     - 257 + 1958 × S
+     -
+   * - hold behind a wrapping read of the line
+     -
+     - 512 × (S + 3)
+   * - bound
+     - 192,360 large, 565,872 small
+     - 322,024 large, 413,648 small
+
+Reads and writes take turns for the issue queue, so younger operations of the other kind commit
+ahead of and between the oldest request's own, which gives up to 147 front operations for a
+64-line read. A write's line operation also waits while a younger wrapping read that revisits its
+line is split, which gives up to 659 for a 64-line write. Each front operation is given 34 T0
+cycles: its own pass, two replays for hazards or system operations, two for the retire credit, the
+two bubbles of a write hit on a clean line, the hold requests that its data operation causes in
+akg_data, the reissue and landing of a deferred operation, a T0 cycle refused to a fill while its
+reissued read holds a retire credit, the return cycle of its write-through's completion, and two
+cycles while the write-back buffer presents a write that memory then owes. Fills take T0 first.
+At most 2 × ``MSHRS`` + N of them are granted before the last commit, and each is given 23 cycles,
+because while three or more fills are pending akg_data holds T0 empty until the fill queue has
+merged the head's write targets and returned its targets. The 228 + ``WBUFS`` cycles cover the
+fills, bubbles and queued work that akg_data already holds when the request becomes the oldest.
+System operations take at most two T0 cycles in five, which gives the 5/3 scale.
+
+A read, write or eviction deferred in akg_data behind a pending write to its row waits at most
+W\ :sub:`D` cycles for its reissue, including the fill queue ahead of a fill that has not yet
+landed. An operation that needs a write-back entry while a deferred eviction holds it replays
+until the eviction's data reaches the entry, at most W\ :sub:`D` + 5 cycles, and each front
+operation is given one such wait. After the last commit, the 558 + ``WBUFS`` cycles cover a line
+that the fill queue returns behind seven other fills, the return cycles that reissued operations
+take from it, and a deferred read. The read data buffer drains its slots round robin by index, so
+other reads can send up to 1958 slots of S beats ahead of the oldest read's own 256 beats. A read
+that is malformed by its partition alone is answered from one slot, which carries up to 256 beats.
+For a write, the tail covers a write-through behind the completions of the other write-back
+entries, and its line operations can wait behind a wrapping read for 8 slots of other reads each.
+
+Some of these allowances are argued rather than derived cycle by cycle, and two cases are not
+shown to be bounded: a fill refused T0 for the retire credit after the last commit while younger
+operations keep the credit used, and a system operation that claims a freed write-back entry ahead
+of an operation that waits for it. The README's known issues list these steps.
 
 While read hits arrive at every cycle and no other write is in flight, a write still completes
 within a fixed time. With another write in flight its B can come later.

@@ -6,16 +6,15 @@ module akg_axi_port_chk #(
     parameter SETS = 2048,
     parameter MSHRS = 32,
     parameter WBUFS = 16,
+    parameter PARTS = 4,
     parameter READS = 64,
     parameter WRITES = 32,
-    // The oldest outstanding request on s_axi has at most 64 line ops and 256 beats left. Each op
-    // is given 24 cycles, which covers a replay (five cycles), the bubbles after a write hit and a
-    // four-target fill, and the data array's hold requests, so 64 * 24 + 256 rounds up to 2048.
+    // The testbench's own limit for the traffic that its tests send: 64 line ops of 24 cycles and
+    // 256 beats, rounded up. It is far below the Progress figure, which also covers narrow reads
+    // of many IDs and younger ops passing the oldest, so legal traffic outside the tests can
+    // exceed it.
     // Cycles in which memory owes an answer or an agent holds off R or B are not counted.
-    parameter OLDEST_BOUND = 2048,
-    // The Progress figure, 5/3 of the T0 cycles of 64 line ops and the fills ahead of them plus
-    // 394, rounded up: 2528 cycles large and 2421 small
-    parameter PROGRESS_BOUND = (5 * (14 * 64 + 4 * (MSHRS + 64)) + 2) / 3 + 394
+    parameter OLDEST_BOUND = 2048
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -93,6 +92,15 @@ module akg_axi_port_chk #(
   localparam TABLE = 128;
   localparam SLOT_W = 7;
   localparam INIT_CYCLES = SETS * WAYS;
+  // The Progress figure, the larger of a read's and a write's bound: 322,024 cycles large and
+  // 565,872 small
+  localparam SLOT_BEATS = (PARTS < 4) ? 256 : 64;
+  localparam DEFER_EXTRA = (WBUFS < 24) ? WBUFS : 24;
+  localparam READ_BOUND = (5 * (57 * 147 + 46 * MSHRS + 228 + WBUFS) + 2) / 3 +
+      147 * (320 + DEFER_EXTRA) + 815 + WBUFS + 1958 * SLOT_BEATS;
+  localparam WRITE_BOUND = (5 * (57 * 659 + 46 * MSHRS + 228 + WBUFS) + 2) / 3 +
+      659 * (320 + DEFER_EXTRA) + 512 * (SLOT_BEATS + 3) + 495 + 20 * WBUFS + DEFER_EXTRA;
+  localparam PROGRESS_BOUND = (READ_BOUND > WRITE_BOUND) ? READ_BOUND : WRITE_BOUND;
   localparam AGE_LIMIT = OLDEST_BOUND > PROGRESS_BOUND ? OLDEST_BOUND : PROGRESS_BOUND;
 
   // Handshakes

@@ -3,7 +3,8 @@ bind akg_slc akg_axi_port_chk #(
     .WAYS(WAYS),
     .SETS(SETS),
     .MSHRS(MSHRS),
-    .WBUFS(WBUFS)
+    .WBUFS(WBUFS),
+    .PARTS(PARTS)
 ) u_axi_port_chk (
     .clk(clk),
     .rst_n(rst_n),

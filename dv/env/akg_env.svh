@@ -40,7 +40,6 @@ class akg_env;
     mem = new(m_vif);
     scoreboard = new(mem, parts);
     scoreboard.s_vif = s_vif;
-    scoreboard.set_bound(mshrs);
     monitor.subscribe(scoreboard);
     apb = new(apb_vif);
     apb_monitor = new(apb_vif);

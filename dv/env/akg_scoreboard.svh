@@ -16,9 +16,10 @@ class akg_scoreboard extends akg_axi_listener;
 
   virtual akg_s_axi_if s_vif;
 
-  // Cycles the oldest open request may stay open while memory owes nothing, from the progress
-  // bound of the Specification chapter (2528 large, 2421 small)
-  longint unsigned bound;
+  // Cycles the oldest open request may stay open while memory owes nothing. This is the
+  // testbench's limit for the traffic of its tests, the same as the port checker's a_progress and
+  // below the Progress figure of the Specification chapter, which the port checker also checks.
+  longint unsigned bound = 2048;
   local int unsigned oldest_serial;
   local bit oldest_seen;
   local longint unsigned oldest_age;
@@ -63,11 +64,6 @@ class akg_scoreboard extends akg_axi_listener;
   function new(akg_mem_model mem, int unsigned parts);
     this.mem = mem;
     this.parts = parts;
-  endfunction
-
-  // Set the progress bound for the build's MSHR count
-  function void set_bound(int unsigned mshrs);
-    bound = (5 * (14 * 64 + 4 * (mshrs + 64)) + 2) / 3 + 394;
   endfunction
 
   // The monitor rebuilds its own bursts from the pins, so an expectation names the burst by its

@@ -171,7 +171,7 @@ class akg_test_park_behind_fills extends akg_model_case_test;
     idle(delay);
     env.mem.hold_reads = 0;
 
-    // Expect both reads within the progress bound
+    // Expect both reads within the testbench's progress limit
     env.axi.wait_done(read_a, env.scoreboard.bound);
     env.axi.wait_done(read_b, env.scoreboard.bound);
     env.axi.wait_done(write, env.scoreboard.bound);
