@@ -17,8 +17,9 @@ operations can hold off added row 69, and a review of the fix for row 68 added r
 and 72 are the refused writes and the fills with bad words that left lines to memory, rows 73 to
 75 were found while fixing them, and a review of those fixes added rows 76 to 79. The data unit
 testbench found row 80 while row 75 was fixed, and row 81 came from a top-level test of resets of
-one edge. The table keeps each finding, its fix and the test or run that covers it. A row whose
-test does not exist yet says so.
+one edge. Rows 82 to 84 came from deriving the progress figure for ordinary traffic, row 82 from
+a probe of the read channel. The table keeps each finding, its fix and the test or run that covers
+it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -545,9 +546,11 @@ test does not exist yet says so.
      - No progress bound is derived while the retire credit has no room or four or more retires
        are queued, although completion within a bound is an acceptance invariant.
      - document gap
-     - None yet. The case is a known issue in the README, and the bound is not derived or
-       measured.
-     - none
+     - The progress figure of the Specification counts two replays for the credit per front
+       operation and 5 cycles per fill, and it is stated while no retire waits, which needs a RAM
+       error. Whether a fill refused for the credit after the request's last commit is granted
+       within that is not shown (README, known issues).
+     - none needed (documents only). The port checker checks the figure in every test.
    * - 66
      - A scrub read could take the last credit of the margin, clearing the room flag so that a read
        hit at T4 in the next cycle replayed, although the specification says the scrubber never
@@ -704,3 +707,37 @@ test does not exist yet says so.
      - While the copy is low, the read data of the registers behind it is their reset value, and a
        command is judged against an idle engine and a zero MAINT_SETWAY. No wait state is added.
      - ``reset_apb_first`` in both builds; the port checker's ``a_plain_value``
+   * - 82
+     - A 64-line read of ID 0 stays open for 48,455 counted cycles in the large build while 63
+       other IDs keep 1-byte reads of one line outstanding, far above the progress figure then
+       stated (2528).
+       The figure allowed 128 beats of other reads, but the read data buffer drains round robin by
+       slot index, younger reads refill the slots, and one line can carry 64 beats.
+     - document gap
+     - The figure counts up to 1958 slots of other reads ahead of the oldest read, 64 beats each,
+       or 256 for a read malformed by its partition alone. The drain order is unchanged and is a
+       known issue in the README.
+     - a probe outside the test list (48,455 counted cycles, and 113,351 with the free list set in
+       descending order). No test of the list sends such traffic.
+   * - 83
+     - The figure gave each fill 4 T0 cycles and each of 64 line operations 14. While three or
+       more fills are pending, akg_data holds T0 until the fill queue has merged the head's write
+       targets and returned its targets. A write hit on a clean line empties T0 twice, younger
+       operations pass the oldest request in the issue queue, and an eviction deferred in akg_data
+       holds its write-back entry while other operations replay for it.
+     - document gap
+     - The figure gives 23 cycles per fill and 34 per front operation, counts up to 147 front
+       operations for a read and 659 for a write, and gives each a wait for a write-back entry.
+     - none needed (documents only)
+   * - 84
+     - The figure was not derived for a read that a fill returns from its queue, a read or write
+       deferred behind a pending write to its row, or a hit replayed while deferred operations and
+       waiting fills use up the retire credit, all of which ordinary traffic reaches.
+     - document gap
+     - The figure gives 558 + ``WBUFS`` cycles from the last commit to the first beat of a line
+       returned from the fill queue, a deferred operation's wait of 315 + min(``WBUFS``, 24)
+       cycles, and two replays for the credit per front operation. A deferred operation leaves a
+       free return cycle at its own commit, so reissues cannot keep a queued return waiting
+       without bound. A fill refused for the credit after the request's last commit is not shown
+       to be granted in bounded time.
+     - none needed (documents only)

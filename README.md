@@ -141,8 +141,9 @@ outstanding, and pass 24 and 28 with many, because a working-set line that misse
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
-(`narrow_stream`, both builds). The progress bound of the specification (2,528 cycles large,
-2,421 small) is checked in every test, and the bounds on a write's B among continuous read hits
+(`narrow_stream`, both builds). The progress figure of the specification (322,024 cycles large,
+565,872 small) is checked in every test of `make test`, and so is the testbench's own limit of 2,048 cycles, which
+every test of the list meets. The bounds on a write's B among continuous read hits
 while no other write is in flight (9 cycles after a write hit commits, 15 after memory's B for a
 write-through) are checked by `write_among_hits`.
 
@@ -211,19 +212,46 @@ review, with its reason.
   until its retire decision, and the tag pipe replays hits while queued retires and credits leave
   fewer than 8 entries. With no retire queued this needs more than 8 such operations undecided
   (reads or writes deferred behind pending writes, or fills waiting for their write targets'
-  data). The progress bound of the
-  specification has not been derived for that case. A retire that retried for a write-back entry
+  data). The progress figure counts these replays. A retire that retried for a write-back entry
   keeps its claim until akg_data offers it again.
-- **The progress figure is derived only under conditions.** The Specification chapter (Progress)
-  gives 2,528 cycles (large) and 2,421 (small) while fewer than four retires wait, the retire credit
-  leaves room and no read or write is deferred in akg_data behind a pending write, and not for a
-  read whose line a fill returns from its queue. A deferred read or write reissues in the empty
-  cycles that queued returns wait for, about 49 cycles in each unbroken wait, which would move the
-  figure by about 150 cycles; a read returned from the fill queue can wait about 300 cycles before
-  its first beat, against the 10 that the read's tail allows. Both waits are bounded but not
-  derived into the figure. The derivation's 15 cycles for a fill's retire raise rest on an
-  argument, not a proof, and whether the 4 T0 cycles per fill cover the fill unit's throttle while
-  it merges four write targets was not checked. The port checker holds every test to the figure.
+- **A read can wait behind about 2,000 lines of other reads.** The read data buffer drains its
+  slots round robin by index, with no regard to age, and younger reads of other IDs refill the
+  slots that the oldest read frees. Each line of the oldest read can wait behind up to 62 other
+  lines (63 for the first, 1,958 in all with those already in flight), and a line of 1-byte beats
+  carries 64 beats, or 256 for a read malformed by its partition in the small build. This term
+  sets most of the small build's progress figure. A probe outside the test list (a 64-line read of
+  16-byte beats while 63 other IDs keep 1-byte reads of one line outstanding) measured 48,455
+  counted cycles in the large build and 41,927 in the small one from reset, and 113,351 in both
+  builds with the buffer's free list set to descending order by the probe. With 2-beat reads as
+  the other traffic it reached 2,265 counted cycles in the small build. No test of the list sends
+  such traffic, and `a_progress` and the scoreboard hold every test to 2,048 counted cycles, so
+  legal traffic outside the list can exceed the testbench's limit while it meets the figure.
+- **Younger operations pass the oldest request.** Reads and writes take turns for the issue queue,
+  and a write to the line that a younger wrapping read revisits waits until that read is split,
+  which can need read data buffer slots that only R frees. Up to 147 front operations commit up to
+  a 64-line read's last one and up to 659 up to a 64-line write's.
+- **Queued work in akg_data can hold T0 or wait long.** While three or more fills are pending, T0
+  stays empty until the fill queue has merged the head's write targets and returned its targets,
+  about 12 cycles for a fill with four write targets. A reissued operation always takes the return
+  port ahead of a queued return, which is bounded only because each deferred operation leaves a
+  free port cycle at its own commit. An eviction deferred behind a pending write holds its
+  write-back entry, and an operation that needs that entry replays until the eviction's data
+  arrives.
+- **The progress figure rests on argued and open steps.** The Specification chapter (Progress)
+  gives one figure per build while no retire or rewrite waits and no access finds an error in a
+  RAM. Two cases are not shown to be bounded: a fill refused T0 for want of retire credit after the
+  request's last commit while younger operations keep the credit used (the figure allows 5 cycles
+  per fill), and a system operation that claims a freed write-back entry ahead of an operation that
+  waits for it. These allowances are argued rather than derived cycle by cycle: two replays for
+  hazards or system operations and two hold requests per front operation, the work queue's
+  throttle cycles, one wait for a write-back entry per front operation including 5 cycles for the
+  deferred eviction's data to arrive (this term sets most of the large build's figure), the count
+  of fills granted before the last commit, the number of younger operations ahead of the oldest
+  one, a write's wait behind a wrapping read, which assumes the other reads' lines are back, and
+  the deferred eviction and reissues in a write's tail. The 8 cycles from a return grant to the
+  first beat are taken from the read-hit timing, the write-through part of the write's tail from
+  the write-through timing, and the two write-back cycles per operation are an allowance; none of
+  the three is derived cycle by cycle. No part is shown to be reached.
 - **The scrubber can still delay a hit in a short window.** A scrub read starts only while the
   retire queue and credits leave room for one more than the hits need, but it holds its credit
   for about three cycles until its decision, and hits or fills that reach the margin in that
