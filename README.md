@@ -142,9 +142,9 @@ bottom way of its set awaits a fill is not allocated. The fixed visit orders set
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
 (`narrow_stream`, both builds). The progress figure of the specification (322,024 cycles large,
-565,872 small) is checked in every test of `make test`, and so is the testbench's own limit of 2,048 cycles, which
-every test of the list meets. The bounds on a write's B among continuous read hits
-while no other write is in flight (9 cycles after a write hit commits, 15 after memory's B for a
+565,872 small) is checked in every test of `make test`, and so is the testbench's own limit of
+2,048 cycles, which every test of the list meets. The bounds on a write's B among continuous read
+hits while no other write is in flight (9 cycles after a write hit commits, 15 after memory's B for a
 write-through) are checked by `write_among_hits`.
 
 Synthesis at the slow corner, one run of each build on RTL commit 9d8219c: `make synth BUILD=large`
