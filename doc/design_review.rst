@@ -547,9 +547,10 @@ it. A row whose test does not exist yet says so.
        are queued, although completion within a bound is an acceptance invariant.
      - document gap
      - The progress figure of the Specification counts two replays for the credit per front
-       operation and 5 cycles per fill, and it is stated while no retire waits, which needs a RAM
-       error. Whether a fill refused for the credit after the request's last commit is granted
-       within that is not shown (README, known issues).
+       operation and one per fill, and 28 cycles for each fill refused for the credit after the
+       commit of the request's last line operation, and it is stated while no retire waits, which
+       needs a RAM error. The 28 cycles hold while no younger operation takes a credit. It is not
+       shown that younger operations cannot keep a fill refused longer (README, known issues).
      - none needed (documents only). The port checker checks the figure in every test.
    * - 66
      - A scrub read could take the last credit of the margin, clearing the room flag so that a read
@@ -720,15 +721,22 @@ it. A row whose test does not exist yet says so.
      - a probe outside the test list (48,455 counted cycles, and 113,351 with the free list set in
        descending order). No test of the list sends such traffic.
    * - 83
-     - The figure gave each fill 4 T0 cycles and each of 64 line operations 14. While three or
-       more fills are pending, akg_data holds T0 until the fill queue has merged the head's write
-       targets and returned its targets. A write hit on a clean line empties T0 twice, younger
-       operations pass the oldest request in the issue queue, and an eviction deferred in akg_data
-       holds its write-back entry while other operations replay for it.
+     - The figure gave each fill 4 T0 cycles and each of 64 line operations 14, with one replay
+       against the commits ahead of it. While three or more fills are pending, akg_data holds T0
+       until the fill queue has merged the head's write targets and returned its targets. A write
+       hit on a clean line empties T0 twice, younger operations pass the oldest request in the
+       issue queue, an eviction deferred in akg_data holds its write-back entry while other
+       operations replay for it, an operation on a line that a write-through holds replays until
+       its completion is returned, and a maintenance step replays an operation of its set once, so
+       a command that walks the set replays it at least ``WAYS`` times, and again for each step
+       reissued while it waits for a write-back entry.
      - document gap
-     - The figure gives 23 cycles per fill and 34 per front operation, counts up to 147 front
-       operations for a read and 659 for a write, and gives each a wait for a write-back entry.
-     - none needed (documents only)
+     - The figure gives 34 cycles per fill and 29 per front operation, counts up to 147 front
+       operations for a read and 659 for a write, gives each a wait for a write-back entry, and is
+       stated while no maintenance command runs. No bound is derived for the write-back entries
+       that maintenance steps take (README, known issues).
+     - none needed (documents only). A probe outside the test list measured 12 and 14 replays of
+       one read by the steps of a clean in its set, in the large build.
    * - 84
      - The figure was not derived for a read that a fill returns from its queue, a read or write
        deferred behind a pending write to its row, or a hit replayed while deferred operations and
@@ -738,6 +746,6 @@ it. A row whose test does not exist yet says so.
        returned from the fill queue, a deferred operation's wait of 315 + min(``WBUFS``, 24)
        cycles, and two replays for the credit per front operation. A deferred operation leaves a
        free return cycle at its own commit, so reissues cannot keep a queued return waiting
-       without bound. A fill refused for the credit after the request's last commit is not shown
-       to be granted in bounded time.
+       without bound. A fill refused for the credit after the commit of the request's last line
+       operation is not shown to be granted in bounded time.
      - none needed (documents only)

@@ -211,18 +211,19 @@ Progress
 --------
 
 Once memory has answered every fetch and write that the slice has sent, the oldest open request
-completes within 322,024 cycles in the large build and 565,872 cycles in the small one, while no
-retire or rewrite of a corrected word waits and no access finds an error in a RAM. A read is open
-from its AR handshake and a write from its WLAST, and the oldest is the one that became open
-first. You count from the cycle in which a request becomes the oldest, and you leave out every
-cycle in which memory owes an answer or holds off AR, AW or W, or in which the agent holds off R or
-B.
+completes within 415,711 cycles in the large build and 577,655 cycles in the small one, while no
+maintenance command runs, no retire or rewrite of a corrected word waits and no access finds an
+error in a RAM. A read is open from its AR handshake and a write from its WLAST, and the oldest is
+the one that became open first. You count from the cycle in which a request becomes the oldest,
+and you leave out every cycle in which memory owes an answer or holds off AR, AW or W, or in which
+the agent holds off R or B.
 
 The figure is the larger of a read's bound and a write's bound. Each bound is the sum of the parts
-below, with N front operations (147 for a read, 659 for a write), W\ :sub:`D` = 315 +
-min(``WBUFS``, 24) and S = 64 beats per read data buffer slot, or 256 when ``PARTS`` is below 4.
-The last commit is the later of the commit of the request's last line operation and the commit of
-the last fill that serves it.
+below, with N front operations (147 for a read, 659 for a write), S = 64 beats per read data
+buffer slot, or 256 when ``PARTS`` is below 4, W\ :sub:`D` = 315 + min(``WBUFS``, 24) and
+W\ :sub:`E` = max(W\ :sub:`D` + 5 × ``WBUFS`` + 28, 20 × ``WBUFS`` + 145), which is 465 large and
+391 small. The last commit is the later of the commit of the request's last line operation and
+the commit of the last fill that serves it.
 
 .. list-table::
    :header-rows: 1
@@ -231,12 +232,16 @@ the last fill that serves it.
    * - part
      - read
      - write
-   * - T0 part, ⌈5/3 × (34 × N + 23 × (2 × ``MSHRS`` + N) + 228 + ``WBUFS``)⌉
-     - 16,825 large, 15,585 small
-     - 65,465 large, 64,225 small
-   * - waits for a write-back entry, N × (W\ :sub:`D` + 5)
-     - 49,392 large, 48,216 small
-     - 221,424 large, 216,152 small
+   * - T0 part, ⌈5/3 × (29 × N + 34 × (2 × ``MSHRS`` + N) + 238 + ``WBUFS``)⌉
+     - 19,485 large, 17,659 small
+     - 73,245 large, 71,419 small
+   * - fills refused T0 for the retire credit after the request's last line operation,
+       28 × ``MSHRS``
+     - 896 large, 448 small
+     - 896 large, 448 small
+   * - waits for a write-back entry, N × W\ :sub:`E`
+     - 68,355 large, 57,477 small
+     - 306,435 large, 257,669 small
    * - last commit to the first R beat, or to B
      - 558 + ``WBUFS``
      - 495 + 20 × ``WBUFS`` + min(``WBUFS``, 24)
@@ -247,40 +252,49 @@ the last fill that serves it.
      -
      - 512 × (S + 3)
    * - bound
-     - 192,360 large, 565,872 small
-     - 322,024 large, 413,648 small
+     - 214,879 large, 577,655 small
+     - 415,711 large, 462,807 small
 
 Reads and writes take turns for the issue queue, so younger operations of the other kind commit
 ahead of and between the oldest request's own, which gives up to 147 front operations for a
 64-line read. A write's line operation also waits while a younger wrapping read that revisits its
-line is split, which gives up to 659 for a 64-line write. Each front operation is given 34 T0
-cycles: its own pass, two replays for hazards or system operations, two for the retire credit, the
-two bubbles of a write hit on a clean line, the hold requests that its data operation causes in
-akg_data, the reissue and landing of a deferred operation, a T0 cycle refused to a fill while its
-reissued read holds a retire credit, the return cycle of its write-through's completion, and two
-cycles while the write-back buffer presents a write that memory then owes. Fills take T0 first.
-At most 2 × ``MSHRS`` + N of them are granted before the last commit, and each is given 23 cycles,
-because while three or more fills are pending akg_data holds T0 empty until the fill queue has
-merged the head's write targets and returned its targets. The 228 + ``WBUFS`` cycles cover the
-fills, bubbles and queued work that akg_data already holds when the request becomes the oldest.
-System operations take at most two T0 cycles in five, which gives the 5/3 scale.
+line is split, which gives up to 659 for a 64-line write. Each front operation is given 29 T0
+cycles: its own pass, one replay that it causes in a younger operation through a line or victim
+hazard, two replays for the retire credit, the two bubbles of a write hit on a clean line, the hold
+requests that its data operation causes in akg_data, the reissue and landing of a deferred
+operation, a T0 cycle refused to a fill while its reissued read holds a retire credit, the return
+cycle of its write-through's completion, and two cycles while the write-back buffer presents a
+write that memory then owes. Fills take T0 first. At most 2 × ``MSHRS`` + N of them are granted
+before the last commit, and each is given 34 cycles. While three or more fills are pending,
+akg_data holds T0 empty until the fill queue has merged the head's write targets and returned its
+targets, and a fill can also cause one replay for its line and one for the retire credit, and
+takes one cycle for its land and 5 for a throttle episode that the work queue starts. The 238 +
+``WBUFS`` cycles cover the fills, bubbles, queued work and replays that are already under way when
+the request becomes the oldest. The sum is scaled by 5/3, which leaves room for system operations,
+although none is granted while no maintenance command runs and no retire waits.
 
 A read, write or eviction deferred in akg_data behind a pending write to its row waits at most
 W\ :sub:`D` cycles for its reissue, including the fill queue ahead of a fill that has not yet
-landed. An operation that needs a write-back entry while a deferred eviction holds it replays
-until the eviction's data reaches the entry, at most W\ :sub:`D` + 5 cycles, and each front
-operation is given one such wait. After the last commit, the 558 + ``WBUFS`` cycles cover a line
-that the fill queue returns behind seven other fills, the return cycles that reissued operations
-take from it, and a deferred read. The read data buffer drains its slots round robin by index, so
-other reads can send up to 1958 slots of S beats ahead of the oldest read's own 256 beats. A read
-that is malformed by its partition alone is answered from one slot, which carries up to 256 beats.
-For a write, the tail covers a write-through behind the completions of the other write-back
-entries, and its line operations can wait behind a wrapping read for 8 slots of other reads each.
+landed. An operation whose line a write-back entry holds replays until that entry frees, or for a
+read until the entry's data can be forwarded. An operation that needs an entry while every entry
+is busy replays until one frees. Either wait lasts at most W\ :sub:`E` cycles. An eviction's entry
+frees once its deferred data has arrived and memory has answered its write, and a write-through's
+entry frees once akg_data has returned its completion. Each front operation is given one such
+wait. After the last commit, the 558 + ``WBUFS`` cycles cover a line that the fill queue returns
+behind seven other fills, the return cycles that reissued operations take from it, and a deferred
+read. The read data buffer drains its slots round robin by index, so other reads can send up to
+1958 slots of S beats ahead of the oldest read's own 256 beats. A read that is malformed by its
+partition alone is answered from one slot, which carries up to 256 beats. For a write, the tail
+covers a write-through behind the completions of the other write-back entries, and its line
+operations can wait behind a wrapping read for 8 slots of other reads each.
 
-Some of these allowances are argued rather than derived cycle by cycle, and two cases are not
-shown to be bounded: a fill refused T0 for the retire credit after the last commit while younger
-operations keep the credit used, and a system operation that claims a freed write-back entry ahead
-of an operation that waits for it. The README's known issues list these steps.
+While a maintenance command runs, the figure does not hold. Each step of the command in the set of
+one of the request's line operations can replay that operation once, for 5 cycles, and a step that
+takes a freed write-back entry lengthens the wait of an operation that needs one, by a count that
+can grow with the dirty lines in the cache. Some allowances of the figure are argued rather than
+derived cycle by cycle. The 28 cycles of a fill refused for the retire credit hold while no
+younger operation takes a credit, and it is not shown that younger operations cannot keep a fill
+refused longer. The README's known issues list these steps.
 
 While read hits arrive at every cycle and no other write is in flight, a write still completes
 within a fixed time. With another write in flight its B can come later.

@@ -92,14 +92,16 @@ module akg_axi_port_chk #(
   localparam TABLE = 128;
   localparam SLOT_W = 7;
   localparam INIT_CYCLES = SETS * WAYS;
-  // The Progress figure, the larger of a read's and a write's bound: 322,024 cycles large and
-  // 565,872 small
+  // The Progress figure, the larger of a read's and a write's bound: 415,711 cycles large and
+  // 577,655 small
   localparam SLOT_BEATS = (PARTS < 4) ? 256 : 64;
-  localparam DEFER_EXTRA = (WBUFS < 24) ? WBUFS : 24;
-  localparam READ_BOUND = (5 * (57 * 147 + 46 * MSHRS + 228 + WBUFS) + 2) / 3 +
-      147 * (320 + DEFER_EXTRA) + 815 + WBUFS + 1958 * SLOT_BEATS;
-  localparam WRITE_BOUND = (5 * (57 * 659 + 46 * MSHRS + 228 + WBUFS) + 2) / 3 +
-      659 * (320 + DEFER_EXTRA) + 512 * (SLOT_BEATS + 3) + 495 + 20 * WBUFS + DEFER_EXTRA;
+  localparam DEFER_WAIT = 315 + ((WBUFS < 24) ? WBUFS : 24);
+  localparam ENTRY_WAIT = (DEFER_WAIT + 5 * WBUFS + 28 > 20 * WBUFS + 145) ?
+      DEFER_WAIT + 5 * WBUFS + 28 : 20 * WBUFS + 145;
+  localparam READ_BOUND = (5 * (63 * 147 + 68 * MSHRS + 238 + WBUFS) + 2) / 3 + 28 * MSHRS +
+      147 * ENTRY_WAIT + 815 + WBUFS + 1958 * SLOT_BEATS;
+  localparam WRITE_BOUND = (5 * (63 * 659 + 68 * MSHRS + 238 + WBUFS) + 2) / 3 + 28 * MSHRS +
+      659 * ENTRY_WAIT + 512 * (SLOT_BEATS + 3) + 495 + 20 * WBUFS + DEFER_WAIT - 315;
   localparam PROGRESS_BOUND = (READ_BOUND > WRITE_BOUND) ? READ_BOUND : WRITE_BOUND;
   localparam AGE_LIMIT = OLDEST_BOUND > PROGRESS_BOUND ? OLDEST_BOUND : PROGRESS_BOUND;
 

@@ -141,8 +141,8 @@ outstanding, and pass 24 and 28 with many, because a working-set line that misse
 bottom way of its set awaits a fill is not allocated. The fixed visit orders settle at 50.00 %
 (pairs) and 0.00 % (sweeps) in both builds (`scan_fixed_orders`). 32-byte single-beat reads to
 consecutive addresses reach 9.14 bytes per cycle with 1,024 replays for 2,048 reads
-(`narrow_stream`, both builds). The progress figure of the specification (322,024 cycles large,
-565,872 small) is checked in every test of `make test`, and so is the testbench's own limit of
+(`narrow_stream`, both builds). The progress figure of the specification (415,711 cycles large,
+577,655 small) is checked in every test of `make test`, and so is the testbench's own limit of
 2,048 cycles, which every test of the list meets. The bounds on a write's B among continuous read
 hits while no other write is in flight (9 cycles after a write hit commits, 15 after memory's B for a
 write-through) are checked by `write_among_hits`.
@@ -235,23 +235,32 @@ review, with its reason.
   about 12 cycles for a fill with four write targets. A reissued operation always takes the return
   port ahead of a queued return, which is bounded only because each deferred operation leaves a
   free port cycle at its own commit. An eviction deferred behind a pending write holds its
-  write-back entry, and an operation that needs that entry replays until the eviction's data
-  arrives.
+  write-back entry, and an operation that needs that entry replays until the entry frees, after
+  the eviction's data has arrived and memory has answered its write. An operation on a line that a
+  write-through entry holds replays until akg_data has returned that write-through's completion.
 - **The progress figure rests on argued and open steps.** The Specification chapter (Progress)
-  gives one figure per build while no retire or rewrite waits and no access finds an error in a
-  RAM. Two cases are not shown to be bounded: a fill refused T0 for want of retire credit after the
-  request's last commit while younger operations keep the credit used (the figure allows 5 cycles
-  per fill), and a system operation that claims a freed write-back entry ahead of an operation that
-  waits for it. These allowances are argued rather than derived cycle by cycle: two replays for
-  hazards or system operations and two hold requests per front operation, the work queue's
-  throttle cycles, one wait for a write-back entry per front operation including 5 cycles for the
-  deferred eviction's data to arrive (this term sets most of the large build's figure), the count
-  of fills granted before the last commit, the number of younger operations ahead of the oldest
-  one, a write's wait behind a wrapping read, which assumes the other reads' lines are back, and
-  the deferred eviction and reissues in a write's tail. The 8 cycles from a return grant to the
-  first beat are taken from the read-hit timing, the write-through part of the write's tail from
-  the write-through timing, and the two write-back cycles per operation are an allowance; none of
-  the three is derived cycle by cycle. No part is shown to be reached.
+  gives one figure per build while no maintenance command runs, no retire or rewrite waits and no
+  access finds an error in a RAM. The figure is not stated while maintenance runs. Each step in
+  the set of one of the request's operations replays it once, 5 cycles, for each of up to `WAYS`
+  acting steps per command pass and again for every reissue of a step that waits for a write-back
+  entry, which is not bounded. A probe outside the test list measured 12 and 14 replays of one
+  read in the large build. A step that takes a freed write-back entry ahead of a waiting operation
+  lengthens its wait. That wait is finite, because a command can write back only the lines that are
+  dirty or that fills make dirty meanwhile, but every entry a clean takes can add a counted cycle,
+  so it can grow with the dirty lines in the cache (a probe saw one operation lose 742 freed entries
+  to a clean in one wait). A fill refused for the retire credit after the request's last line
+  operation has committed is refused for at most 28 cycles while no younger operation takes a
+  credit, and it is not shown that younger operations cannot keep it refused longer (no probe
+  reached a fill refused for the credit alone). Argued rather than derived cycle by cycle: the
+  write-through part of the write-back entry wait (`20 × WBUFS + 145`, which sets that wait in the
+  large build), the count of fills granted before the last commit, the number of younger operations
+  ahead of the oldest one, a write's wait behind a wrapping read, which assumes the other reads'
+  lines are back, and the deferred eviction and reissues in a write's tail. The waits for a
+  write-back entry make up most of the large build's figure. The 8 cycles from a return grant to
+  the first beat are taken from the read-hit timing, the write-through part of the write's tail
+  from the write-through timing, and the two write-back cycles per operation are an allowance.
+  None of the three is derived cycle by cycle. The 5 cycles per fill for a throttle episode that
+  the work queue starts are kept as margin. No part is shown to be reached.
 - **The scrubber can still delay a hit in a short window.** A scrub read starts only while the
   retire queue and credits leave room for one more than the hits need, but it holds its credit
   for about three cycles until its decision, and hits or fills that reach the margin in that
