@@ -95,13 +95,14 @@ module akg_axi_port_chk #(
   // The Progress figure, the larger of a read's and a write's bound: 415,711 cycles large and
   // 577,655 small
   localparam SLOT_BEATS = (PARTS < 4) ? 256 : 64;
-  localparam DEFER_WAIT = 315 + ((WBUFS < 24) ? WBUFS : 24);
+  localparam WBUFS_CAP = (WBUFS < 24) ? WBUFS : 24;
+  localparam DEFER_WAIT = 315 + WBUFS_CAP;
   localparam ENTRY_WAIT = (DEFER_WAIT + 5 * WBUFS + 28 > 20 * WBUFS + 145) ?
       DEFER_WAIT + 5 * WBUFS + 28 : 20 * WBUFS + 145;
   localparam READ_BOUND = (5 * (63 * 147 + 68 * MSHRS + 238 + WBUFS) + 2) / 3 + 28 * MSHRS +
       147 * ENTRY_WAIT + 815 + WBUFS + 1958 * SLOT_BEATS;
   localparam WRITE_BOUND = (5 * (63 * 659 + 68 * MSHRS + 238 + WBUFS) + 2) / 3 + 28 * MSHRS +
-      659 * ENTRY_WAIT + 512 * (SLOT_BEATS + 3) + 495 + 20 * WBUFS + DEFER_WAIT - 315;
+      659 * ENTRY_WAIT + 512 * (SLOT_BEATS + 3) + 495 + 20 * WBUFS + WBUFS_CAP;
   localparam PROGRESS_BOUND = (READ_BOUND > WRITE_BOUND) ? READ_BOUND : WRITE_BOUND;
   localparam AGE_LIMIT = OLDEST_BOUND > PROGRESS_BOUND ? OLDEST_BOUND : PROGRESS_BOUND;
 
